@@ -1,0 +1,371 @@
+module orw_warpctl
+  import orw_pkg::*;
+(
+  input  logic                                           clk,
+  input  logic                                           rst_n,
+  input  ctrl_t                                          ctrl,
+
+  // cta dispatcher
+  input  logic                                           launch_valid,
+  output logic                                           launch_ready,
+  input  launch_t                                        launch,
+  output logic                                           exit_valid,
+  input  logic                                           exit_ready,
+  output exit_t                                          exit,
+  output logic [NumWarps-1:0]                            warp_free,
+  output logic [NumBarriers-1:0]                         barrier_free,
+
+  // accepted launch and per-warp state
+  output logic                                           warpctl_launch_valid,
+  output launch_t                                        warpctl_launch,
+  output warp_info_t [NumWarps-1:0]                      warp_info,
+  output logic [NumWarps-1:0]                            warpctl_part_ended,
+
+  // partitions
+  input  logic [NumPartitions-1:0]                       simt_warpctl_bar_arrive_valid,
+  input  warp_id_t [NumPartitions-1:0]                   simt_warpctl_bar_arrive_warp,
+  input  logic [NumPartitions-1:0]                       simt_warpctl_exit_valid,
+  input  warp_id_t [NumPartitions-1:0]                   simt_warpctl_exit_warp,
+  input  logic [NumWarps-1:0]                            part_warpctl_drained,
+  output logic [NumWarps-1:0]                            warpctl_simt_bar_release,
+  output logic [NumWarps-1:0]                            warpctl_simt_bar_timeout,
+
+  // trap unit
+  input  logic [NumWarps-1:0]                            trap_warpctl_kill,
+  input  cause_e [NumWarps-1:0]                          trap_warpctl_cause,
+  output logic                                           warpctl_trap_error_valid,
+  output error_record_t                                  warpctl_trap_error,
+  output logic [NumWarps-1:0]                            warpctl_trap_resident,
+  output logic [NumWarps-1:0]                            warpctl_trap_bar_wait,
+  output logic [NumWarps-1:0]                            warpctl_trap_draining
+);
+
+  localparam int DrainConfirm = 3;
+  localparam int TimerWidth = 24;
+  localparam int CountWidth = CtaWarpsWidth;
+
+  logic ready_q;
+
+  logic launch_valid_c1_q;
+  launch_t launch_c1_q;
+
+  logic [NumWarps-1:0] resident_q;
+  logic [NumWarps-1:0] ended_q;
+  logic [NumWarps-1:0] arrived_q;
+  warp_info_t [NumWarps-1:0] info_q;
+  logic [NumWarps-1:0][DrainConfirm-1:0] drained_q;
+
+  logic [NumBarriers-1:0] bar_busy_q;
+  logic [NumBarriers-1:0][CtaIdWidth-1:0] bar_cta_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_warps_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_launched_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrived_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_ended_q;
+  logic [NumBarriers-1:0][TimerWidth-1:0] bar_timer_q;
+
+  logic exit_valid_q;
+  exit_t exit_q;
+  logic [NumWarps-1:0] exit_sent_q;
+
+  // ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign launch_ready = ready_q;
+
+  // launch capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_valid_c1_q <= 1'b0;
+    end else begin
+      launch_valid_c1_q <= launch_valid && launch_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch_valid && launch_ready) begin
+      launch_c1_q <= launch;
+    end
+  end
+
+  // launch checks
+  logic [BarrierWidth-1:0] launch_bar_c1;
+  logic launch_bar_busy_c1;
+  logic launch_bar_same_cta_c1;
+  logic [RowAddrWidth:0] launch_reg_end_c1;
+  logic launch_bad_c1;
+  logic launch_good_c1;
+
+  assign launch_bar_c1 = launch_c1_q.barrier;
+  assign launch_bar_busy_c1 = bar_busy_q[launch_bar_c1];
+  assign launch_bar_same_cta_c1 = bar_cta_q[launch_bar_c1] == launch_c1_q.cta;
+  assign launch_reg_end_c1 = {1'b0, launch_c1_q.reg_base} + (RowAddrWidth + 1)'(launch_c1_q.reg_count);
+
+  always_comb begin
+    launch_bad_c1 = 1'b0;
+    if (launch_c1_q.warp >= GlobalWarpWidth'(NumWarps)) launch_bad_c1 = 1'b1;
+    else if (resident_q[launch_c1_q.warp]) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.reg_count == '0) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.reg_count > RegCountWidth'(MaxRegsPerThread)) launch_bad_c1 = 1'b1;
+    if (launch_reg_end_c1 > (RowAddrWidth + 1)'(PartitionRows)) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.stack_base > launch_c1_q.stack_limit) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.cta_warps == '0) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.cta_warps > CtaWarpsWidth'(NumWarps)) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.mask == '0) launch_bad_c1 = 1'b1;
+    if (launch_bar_busy_c1 && !launch_bar_same_cta_c1) launch_bad_c1 = 1'b1;
+    if (launch_bar_busy_c1 && launch_bar_same_cta_c1 &&
+        (launch_c1_q.cta_warps != bar_warps_q[launch_bar_c1] ||
+         bar_launched_q[launch_bar_c1] >= bar_warps_q[launch_bar_c1])) begin
+      launch_bad_c1 = 1'b1;
+    end
+  end
+
+  assign launch_good_c1 = launch_valid_c1_q && !launch_bad_c1;
+
+  // accepted launch broadcast
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warpctl_launch_valid <= 1'b0;
+      warpctl_trap_error_valid <= 1'b0;
+    end else begin
+      warpctl_launch_valid <= launch_good_c1;
+      warpctl_trap_error_valid <= launch_valid_c1_q && launch_bad_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch_valid_c1_q) begin
+      warpctl_launch <= launch_c1_q;
+      warpctl_trap_error.warp <= launch_c1_q.warp;
+      warpctl_trap_error.cta <= launch_c1_q.cta;
+      warpctl_trap_error.pc <= launch_c1_q.start_pc;
+      warpctl_trap_error.cause <= CauseLaunchError;
+      warpctl_trap_error.mask <= launch_c1_q.mask;
+    end
+  end
+
+  // warp end events
+  logic [NumWarps-1:0] exit_event;
+  logic [NumWarps-1:0] end_event;
+  logic [NumWarps-1:0] arrive_event;
+
+  always_comb begin
+    exit_event = '0;
+    arrive_event = '0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (simt_warpctl_exit_valid[p]) begin
+        exit_event[p*WarpsPerPartition+int'(simt_warpctl_exit_warp[p])] = 1'b1;
+      end
+      if (simt_warpctl_bar_arrive_valid[p]) begin
+        arrive_event[p*WarpsPerPartition+int'(simt_warpctl_bar_arrive_warp[p])] = 1'b1;
+      end
+    end
+  end
+
+  assign end_event = resident_q & ~ended_q & (exit_event | trap_warpctl_kill);
+
+  // barrier bookkeeping
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_add;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_sub;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_end_add;
+  logic [NumBarriers-1:0] bar_release;
+  logic [NumBarriers-1:0] bar_timeout;
+  logic [NumBarriers-1:0] bar_all_ended;
+
+  always_comb begin
+    bar_arrive_add = '0;
+    bar_arrive_sub = '0;
+    bar_end_add = '0;
+    for (int w = 0; w < NumWarps; w++) begin
+      if (arrive_event[w] && resident_q[w]) begin
+        bar_arrive_add[info_q[w].barrier] = bar_arrive_add[info_q[w].barrier] + 1'b1;
+      end
+      if (end_event[w]) begin
+        bar_end_add[info_q[w].barrier] = bar_end_add[info_q[w].barrier] + 1'b1;
+      end
+      if (end_event[w] && arrived_q[w]) begin
+        bar_arrive_sub[info_q[w].barrier] = bar_arrive_sub[info_q[w].barrier] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBarriers; b++) begin
+      bar_release[b] = bar_busy_q[b] && bar_arrived_q[b] != '0 &&
+          bar_arrived_q[b] + bar_ended_q[b] == bar_warps_q[b];
+      bar_timeout[b] = bar_busy_q[b] && bar_arrived_q[b] != '0 && !bar_release[b] &&
+          bar_timer_q[b] >= ctrl.barrier_timeout;
+      bar_all_ended[b] = bar_busy_q[b] && bar_ended_q[b] == bar_warps_q[b];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_busy_q <= '0;
+      bar_cta_q <= '0;
+      bar_warps_q <= '0;
+      bar_launched_q <= '0;
+      bar_arrived_q <= '0;
+      bar_ended_q <= '0;
+      bar_timer_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBarriers; b++) begin
+        if (bar_release[b] || bar_timeout[b]) begin
+          bar_arrived_q[b] <= bar_arrive_add[b];
+          bar_timer_q[b] <= '0;
+        end else begin
+          bar_arrived_q[b] <= bar_arrived_q[b] + bar_arrive_add[b] - bar_arrive_sub[b];
+          if (bar_arrived_q[b] != '0) begin
+            bar_timer_q[b] <= bar_timer_q[b] + 1'b1;
+          end
+        end
+
+        if (bar_all_ended[b]) begin
+          bar_busy_q[b] <= 1'b0;
+          bar_ended_q[b] <= '0;
+          bar_launched_q[b] <= '0;
+        end else begin
+          bar_ended_q[b] <= bar_ended_q[b] + bar_end_add[b];
+        end
+      end
+
+      if (launch_good_c1) begin
+        bar_busy_q[launch_bar_c1] <= 1'b1;
+        bar_cta_q[launch_bar_c1] <= launch_c1_q.cta;
+        bar_warps_q[launch_bar_c1] <= launch_c1_q.cta_warps;
+        bar_launched_q[launch_bar_c1] <= (launch_bar_busy_c1 ? bar_launched_q[launch_bar_c1] : '0) + 1'b1;
+      end
+    end
+  end
+
+  assign barrier_free = ~bar_busy_q;
+
+  // release and timeout per waiting warp
+  always_comb begin
+    for (int w = 0; w < NumWarps; w++) begin
+      warpctl_simt_bar_release[w] = arrived_q[w] && bar_release[info_q[w].barrier];
+      warpctl_simt_bar_timeout[w] = arrived_q[w] && bar_timeout[info_q[w].barrier];
+    end
+  end
+
+  // exit selection
+  logic [NumWarps-1:0] exit_ready_warp;
+  logic exit_pick_valid;
+  global_warp_t exit_pick;
+  logic exit_load;
+
+  always_comb begin
+    for (int w = 0; w < NumWarps; w++) begin
+      exit_ready_warp[w] = resident_q[w] && ended_q[w] && !exit_sent_q[w] && (&drained_q[w]) &&
+          part_warpctl_drained[w];
+    end
+  end
+
+  always_comb begin
+    exit_pick_valid = 1'b0;
+    exit_pick = '0;
+    for (int w = NumWarps - 1; w >= 0; w--) begin
+      if (exit_ready_warp[w]) begin
+        exit_pick_valid = 1'b1;
+        exit_pick = GlobalWarpWidth'(w);
+      end
+    end
+  end
+
+  assign exit_load = exit_pick_valid && (!exit_valid_q || exit_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_valid_q <= 1'b0;
+    end else if (exit_load) begin
+      exit_valid_q <= 1'b1;
+    end else if (exit_ready) begin
+      exit_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exit_load) begin
+      exit_q.warp <= exit_pick;
+      exit_q.cta <= info_q[exit_pick].cta;
+      exit_q.trapped <= trap_warpctl_kill[exit_pick];
+      exit_q.cause <= trap_warpctl_kill[exit_pick] ? trap_warpctl_cause[exit_pick] : CauseNone;
+    end
+  end
+
+  assign exit_valid = exit_valid_q;
+  assign exit = exit_q;
+
+  // per-warp state
+  logic [NumWarps-1:0] exit_leave;
+
+  always_comb begin
+    exit_leave = '0;
+    if (exit_valid_q && exit_ready) begin
+      exit_leave[exit_q.warp] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resident_q <= '0;
+      ended_q <= '0;
+      arrived_q <= '0;
+      drained_q <= '0;
+      exit_sent_q <= '0;
+    end else begin
+      if (exit_load) begin
+        exit_sent_q[exit_pick] <= 1'b1;
+      end
+
+      for (int w = 0; w < NumWarps; w++) begin
+        drained_q[w] <= {drained_q[w][DrainConfirm-2:0], part_warpctl_drained[w] && ended_q[w]};
+
+        if (exit_leave[w]) begin
+          resident_q[w] <= 1'b0;
+          ended_q[w] <= 1'b0;
+          arrived_q[w] <= 1'b0;
+          drained_q[w] <= '0;
+          exit_sent_q[w] <= 1'b0;
+        end else begin
+          if (end_event[w]) begin
+            ended_q[w] <= 1'b1;
+          end
+          if (warpctl_simt_bar_release[w] || warpctl_simt_bar_timeout[w] || end_event[w]) begin
+            arrived_q[w] <= 1'b0;
+          end else if (arrive_event[w] && resident_q[w]) begin
+            arrived_q[w] <= 1'b1;
+          end
+        end
+
+        if (launch_good_c1 && int'(launch_c1_q.warp) == w) begin
+          resident_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch_good_c1) begin
+      info_q[launch_c1_q.warp].cta <= launch_c1_q.cta;
+      info_q[launch_c1_q.warp].barrier <= launch_c1_q.barrier;
+      info_q[launch_c1_q.warp].reg_base <= launch_c1_q.reg_base;
+      info_q[launch_c1_q.warp].reg_count <= launch_c1_q.reg_count;
+      info_q[launch_c1_q.warp].stack_base <= launch_c1_q.stack_base;
+      info_q[launch_c1_q.warp].stack_limit <= launch_c1_q.stack_limit;
+    end
+  end
+
+  assign warp_free = ~resident_q;
+  assign warp_info = info_q;
+  assign warpctl_part_ended = ended_q;
+  assign warpctl_trap_resident = resident_q;
+  assign warpctl_trap_bar_wait = arrived_q;
+  assign warpctl_trap_draining = ended_q;
+
+endmodule
