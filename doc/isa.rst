@@ -1,0 +1,291 @@
+Instruction set
+===============
+
+Every thread of a warp runs the same program. An instruction is one 64-bit word,
+stored little-endian at an 8-byte aligned address. It names an opcode, a guard
+predicate, a destination and up to three 32-bit register sources, and carries a
+3-bit next-use hint for the destination and for each source.
+
+Encoding
+--------
+
+=========  ==========================================================
+Bits       Field
+=========  ==========================================================
+7:0        opcode
+10:8       guard predicate index (7 is always true)
+11         guard negate
+19:12      d field: destination register, predicate destination and
+           compare code, or the data register of a store
+27:20      a field: source register a
+35:28      b field: source register b
+43:36      c field: source register c
+43:28      imm16 of the immediate forms, in place of b and c
+46:44      next-use hint of the d field
+49:47      next-use hint of a
+52:50      next-use hint of b
+55:53      next-use hint of c
+63:56      reserved
+=========  ==========================================================
+
+Every field that an opcode does not use must be zero, and so must the hint of
+every operand it does not use. A word with a nonzero reserved field, a nonzero
+unused field or hint, or an opcode missing from the table below is an illegal
+encoding. Because most of the word must be zero, a random word is illegal with
+high probability.
+
+The formats name the fields an opcode uses.
+
+======  ===================================================================
+Format  Fields
+======  ===================================================================
+R3      d, a, b, c
+R2      d, a, b
+R1      d, a
+RI      d, a, imm16 (sign-extended)
+DI      d, imm16
+P2      d[14:12] destination predicate (0 to 6), d[17:15] compare code,
+        d[19:18] zero, a, b; the d hint must be zero
+P1I     as P2 with imm16 in place of b
+======  ===================================================================
+
+The guard field is used by every opcode.
+
+Opcodes
+-------
+
+======  =======  =====  ========================================  ===================================
+Opcode  Name     Port   Format                                    Result per lane
+======  =======  =====  ========================================  ===================================
+0x00    NOP      ctrl   none                                      none
+0x01    SSY      ctrl   imm16                                     push reconvergence point
+0x02    BRA      ctrl   imm16                                     relative branch of the guarded lanes
+0x03    BRX      ctrl   a                                         indirect branch to byte address a
+0x04    SYNC     ctrl   imm16                                     pop
+0x05    BAR      ctrl   none                                      CTA barrier
+0x06    EXIT     ctrl   none                                      the guarded lanes exit
+0x10    IADD     alu    R2                                        a + b
+0x11    ISUB     alu    R2                                        a - b
+0x12    AND      alu    R2                                        a & b
+0x13    OR       alu    R2                                        a | b
+0x14    XOR      alu    R2                                        a ^ b
+0x15    SHL      alu    R2                                        a << (b & 31)
+0x16    SHR      alu    R2                                        logical a >> (b & 31)
+0x17    SRA      alu    R2                                        arithmetic a >> (b & 31)
+0x18    IMIN     alu    R2                                        signed minimum
+0x19    IMAX     alu    R2                                        signed maximum
+0x1a    MOV      alu    R1                                        a
+0x1b    SEL      alu    d, a, b, c[38:36] predicate, c[43:39]     P ? a : b
+                        zero, c hint zero
+0x1c    ISETP    alu    P2                                        integer compare to predicate
+0x1d    IABS     alu    R1                                        absolute value (0x80000000 stays)
+0x1e    MOVHI    alu    DI                                        imm16 << 16
+0x1f    S2R      alu    d, a[22:20] selector, a[27:23] zero,      selector 0: lane index (0 to 31),
+                        a hint zero                               1: global warp number (0 to 47)
+0x20    IADDI    alu    RI                                        a + imm
+0x22    ANDI     alu    RI                                        a & imm
+0x23    ORI      alu    RI                                        a | imm
+0x24    XORI     alu    RI                                        a ^ imm
+0x25    SHLI     alu    RI                                        a << (imm & 31)
+0x26    SHRI     alu    RI                                        logical a >> (imm & 31)
+0x27    SRAI     alu    RI                                        arithmetic a >> (imm & 31)
+0x28    IMINI    alu    RI                                        signed minimum
+0x29    IMAXI    alu    RI                                        signed maximum
+0x2a    MOVI     alu    DI                                        sign-extended imm16
+0x2c    ISETPI   alu    P1I                                       integer compare with imm16
+0x30    IMUL     fma    R2                                        low 32 bits of a * b
+0x31    IMAD     fma    R3                                        low 32 bits of a * b + c
+0x32    IMULHI   fma    R2                                        high 32 bits of the signed product
+0x33    FADD     fma    R2                                        a + b
+0x34    FMUL     fma    R2                                        a * b
+0x35    FFMA     fma    R3                                        a * b + c with one rounding
+0x36    FSETP    fma    P2                                        float compare to predicate
+0x37    F2I      fma    R1                                        float to signed integer
+0x38    I2F      fma    R1                                        signed integer to float
+0x39    IMULI    fma    RI                                        low 32 bits of a * imm
+0x40    RCP      sfu    R1                                        1 / a
+0x41    SQRT     sfu    R1                                        square root of a
+0x42    SIN      sfu    R1                                        sine of a (radians)
+0x43    COS      sfu    R1                                        cosine of a (radians)
+0x44    EX2      sfu    R1                                        2 to the power a
+0x45    LG2      sfu    R1                                        base-2 logarithm of a
+0x50    VADD8    media  R2                                        four wrapping 8-bit sums
+0x51    VSUB8    media  R2                                        four wrapping 8-bit differences
+0x52    VADD16   media  R2                                        two wrapping 16-bit sums
+0x53    VSUB16   media  R2                                        two wrapping 16-bit differences
+0x54    VADDS16  media  R2                                        two signed saturating 16-bit sums
+0x55    VSUBS16  media  R2                                        two signed saturating 16-bit differences
+0x56    VABSD8   media  R2                                        four unsigned 8-bit absolute differences
+0x57    VMIN8    media  R2                                        four unsigned 8-bit minima
+0x58    VMAX8    media  R2                                        four unsigned 8-bit maxima
+0x59    VAVG8    media  R2                                        four unsigned 8-bit averages, (x + y + 1) >> 1
+0x5a    VMUL16   media  R2                                        two 16-bit products, low 16 bits each
+0x60    LD       lsu    RI                                        32-bit load from a + imm
+0x61    ST       lsu    d data register, a, imm16; d hint is      32-bit store of d to a + imm
+                        the data register's hint
+======  =======  =====  ========================================  ===================================
+
+Branch and reconvergence targets are PC + 8 + imm16 * 8, where PC is the address
+of the instruction itself. A register source is read as a 32-bit value. ST reads
+its d field as a register source and writes no register.
+
+Compare codes
+~~~~~~~~~~~~~
+
+====  ======  ======================================
+Code  Name    Meaning
+====  ======  ======================================
+0     EQ      a == b
+1     NE      a != b
+2     LT      a < b, signed or float
+3     LE      a <= b
+4     GT      a > b
+5     GE      a >= b
+6     LTU     a < b, unsigned (ISETP and ISETPI only)
+7     GEU     a >= b, unsigned (ISETP and ISETPI only)
+====  ======  ======================================
+
+FSETP with code 6 or 7 is illegal. A float compare with a NaN operand is false,
+except NE, which is true.
+
+Arithmetic
+~~~~~~~~~~
+
+Integer arithmetic wraps modulo 2^32. Float arithmetic is IEEE 754 single
+precision with round to nearest even. Subnormal inputs and results are kept,
+and every NaN result is returned as 0x7FC00000. FFMA rounds once. F2I rounds
+toward zero and saturates to the signed 32-bit range, and a NaN gives 0. I2F
+rounds to nearest even.
+
+RCP and SQRT are correctly rounded. SIN, COS, EX2 and LG2 are within 2 units in
+the last place of the exact result. The block does not compute any of these
+results, so the exact bits are those of the attached execution unit. The
+testbench's units and the reference model share one implementation.
+
+Predicates and lane masks
+-------------------------
+
+Each lane has predicates P0 to P6, which are false after launch, and P7, which
+always reads true. ISETP, ISETPI and FSETP write the predicate named in
+d[14:12], and destination 7 is illegal. The lane mask of an instruction is the
+warp's active mask and its guard, which is the guard predicate, inverted when
+the negate bit is set. An instruction whose lane mask is empty still issues,
+reaches its port and writes nothing.
+
+Registers hold unspecified values until they are first written after launch.
+
+Next-use hints
+--------------
+
+A hint is the distance, in instructions executed by the warp, to the next read
+of a value. The d hint describes the value written and each source hint the
+source register. A hint of 0 means the value is never read again, 1 to 6 give
+the distance, and 7 means farther or unknown. Hints steer the register-file
+cache only. The architectural result never depends on them, so 7 is always a
+correct hint.
+
+Control flow
+------------
+
+Each warp has a PC, an active mask, an exited mask and a reconvergence stack.
+A stack entry holds a kind (RECONV or DIVERGE), a PC and a lane mask.
+
+SSY L
+   Pushes {RECONV, L, active mask} and continues at PC + 8.
+
+BRA T
+   The taken lanes are the instruction's lane mask. If every active lane is
+   taken, the warp continues at T. If none is taken, it continues at PC + 8.
+   Otherwise it pushes {DIVERGE, PC + 8, active lanes not taken} and continues
+   at T with the taken lanes.
+
+BRX a
+   Each lane of the lane mask names its own target in register a. Let T be the
+   target of the lowest lane of the lane mask and S the lanes whose target is T.
+   Active lanes outside the lane mask are pushed first as {DIVERGE, PC + 8}.
+   If S is not the whole lane mask, the other lanes of the lane mask are pushed
+   as {DIVERGE, PC of the BRX}. The warp continues at T with S. The BRX is thus
+   executed once for every unique target.
+
+SYNC L
+   Pops the top entry. The warp continues at the entry's PC with the entry's
+   mask less the exited lanes. A RECONV entry whose PC is not L traps with
+   mismatched reconvergence. SYNC on an empty stack traps with stack underflow.
+   If the new mask is empty, the entry is discarded and the pop is repeated
+   without the PC check. When the stack runs empty during such a repeat, every
+   lane has exited and the warp ends.
+
+EXIT
+   The lanes of the lane mask are added to the exited mask and leave the active
+   mask. If active lanes remain, the warp continues at PC + 8. Otherwise it pops
+   as a repeated SYNC does, and ends when the stack is empty.
+
+BAR
+   The lane mask must equal the warp's live lanes (the launch mask less the
+   exited lanes), or the warp traps with barrier partial mask. The warp waits
+   until every warp of its CTA has arrived at the barrier or ended, then
+   continues at PC + 8.
+
+A push of a DIVERGE entry whose PC equals that of the DIVERGE entry on top of the
+stack merges into it by OR of the masks. A loop whose lanes leave on different
+iterations therefore uses one entry.
+
+The stack has no architectural depth limit. The hardware keeps eight entries of
+each warp on chip and spills the bottom four as one 32-byte block to the warp's
+backing store. Block k lies at stack_base + 32k and holds four 8-byte entries.
+The layout of an entry in the block is not architectural. A push that needs
+block k where stack_base + 32(k + 1) exceeds stack_limit traps with spill
+limit.
+
+Memory
+------
+
+LD and ST move 32-bit words. Each lane's address is its a register plus the
+sign-extended imm16. An address that is not 4-byte aligned, or that lies outside
+the memory the warp may use, returns a poisoned result from the load-store unit.
+Within a warp, memory operations take effect in program order. Across warps the
+order is free, except that a store issued before a BAR is complete before any
+warp leaves that barrier.
+
+Traps
+-----
+
+A warp traps on the causes below. The trap is precise: every instruction older
+than the faulting one completes and retires, and neither the faulting
+instruction nor any younger one has an effect on registers, predicates, memory
+or barriers. When several instructions of a warp fault, the oldest in program
+order names the trap, whatever the order in which the faults were seen. The
+error record {warp, CTA, PC, cause, lane mask} is queued once every older
+instruction has completed. A trapped warp never runs again.
+
+=====  ======================  ==============================================
+Code   Cause                   Raised when
+=====  ======================  ==============================================
+1      illegal encoding        the word breaks an encoding rule
+2      register range          a register operand is not below the warp's
+                               register count
+3      PC window               the PC lies outside [CODE_BASE, CODE_LIMIT)
+4      misaligned PC           PC[2:0] is not zero
+5      fetch error             the instruction fetch returned an error
+6      stack underflow         SYNC on an empty stack
+7      mismatched              SYNC pops a RECONV entry of another PC
+       reconvergence
+8      spill limit             a push needs a block past stack_limit
+9      barrier partial mask    BAR with a lane mask other than the live lanes
+10     barrier timeout         the warp waited at a barrier longer than
+                               BAR_TIMEOUT cycles
+11     poisoned result         an execution unit returned a poisoned result
+12     watchdog                the warp issued nothing for WATCHDOG cycles
+13     launch error            a launch failed its checks (no warp runs)
+=====  ======================  ==============================================
+
+A fault found by fetch or decode is taken when its instruction would issue. The
+record of a PC window, misaligned PC or fetch error names the faulting PC. The
+lane mask of a record is the faulting instruction's lane mask. For a fault found
+by fetch or decode, whose guard field cannot be trusted, it is the active mask.
+
+The watchdog counts the cycles in which a resident warp issues nothing while it
+is not waiting at a barrier and has not ended. It squashes every instruction of
+the warp in flight, and its record names the next instruction the warp would
+have issued. A barrier timeout traps every warp waiting at that barrier, each
+record naming its BAR.
