@@ -1,0 +1,345 @@
+Interface
+=========
+
+The block has one clock and one reset. Every port below is sampled and driven on
+the rising edge of ``clk``. Types named in the tables are the packed structs of
+the package ``orw_pkg``, and widths come from its constants. Arrays marked
+[P] have one element per partition (two), and [W] one element per warp slot
+(48). Warp slots 0 to 23 belong to partition 0 and 24 to 47 to partition 1.
+
+The top module ``orw_top`` has one parameter, ``HalfRate``. At 0 the block is
+the full-rate variant and at 1 the half-rate variant.
+
+Clock and reset
+---------------
+
+==========  =====  ==================================================
+Port        Dir    Description
+==========  =====  ==================================================
+clk         in     core clock, 2.6 ns
+rst_n       in     asynchronous active-low reset; the release must be
+                   synchronous to clk
+==========  =====  ==================================================
+
+While ``rst_n`` is low every valid and ready output is low, so no port accepts
+or offers a transfer. Every warp slot and barrier is free after reset, the error
+queue is empty, the counters are zero and the registers hold their reset values.
+The first cycle after the release may carry a transfer on any port. A reset in
+mid-traffic discards every warp, every outstanding fetch and every dispatched
+instruction: results that return after the reset for instructions dispatched
+before it must not be presented, because their tags are unknown to the block.
+The block has a single reset domain.
+
+Handshakes
+----------
+
+Every valid/ready port follows the usual rules. A transfer takes place in a cycle
+in which valid and ready are both high. A valid output never depends on the
+ready input of the same port, and once raised it stays high with a stable
+payload until the transfer. A ready output of a result port depends only on the
+state of the block, never on the valid or payload of that port in the same
+cycle.
+
+Instruction fetch
+-----------------
+
+Each partition has an AXI4 read manager with a 128-bit data bus to the L1
+instruction cache.
+
+==============  =====  =====  ==================================================
+Port            Dir    Width  Description
+==============  =====  =====  ==================================================
+icache_arvalid  out    [P]    address valid
+icache_arready  in     [P]    address ready
+icache_arid     out    1 [P]  miss register
+icache_araddr   out    32 [P] 64-byte aligned line address
+icache_arlen    out    8 [P]  always 3 (four beats)
+icache_arsize   out    3 [P]  always 4 (16 bytes)
+icache_arburst  out    2 [P]  always INCR
+icache_rvalid   in     [P]    read data valid
+icache_rready   out    [P]    read data ready
+icache_rid      in     1 [P]  miss register of the beat
+icache_rdata    in     128 [P] beat data
+icache_rresp    in     2 [P]  OKAY, or SLVERR or DECERR for a fetch error
+icache_rlast    in     [P]    last beat
+==============  =====  =====  ==================================================
+
+At most two bursts are outstanding per partition, one per ARID. Beats of the two
+IDs may interleave in any order. Beats of one ID arrive in address order. An
+error response on any beat makes the whole line a fetch error, and every warp
+that fetches a PC in that line traps with fetch error when the PC would issue.
+A line is not kept in the L0 cache after an error.
+
+Warp launch and exit
+--------------------
+
+============  =====  =========  ====================================================
+Port          Dir    Type       Description
+============  =====  =========  ====================================================
+launch_valid  in                launch request
+launch_ready  out               high whenever the block is out of reset
+launch        in     launch_t   warp slot, CTA, barrier, warp count, start PC, lane
+                                mask, register base and count, backing store
+exit_valid    out               exit record valid
+exit_ready    in                exit record ready
+exit          out    exit_t     warp slot, CTA, trapped flag and cause
+warp_free     out    [W]        slot is free for a launch
+barrier_free  out    [16]       barrier id is free for a new CTA
+============  =====  =========  ====================================================
+
+=============  ======  =========================================================
+launch_t       Width   Meaning
+=============  ======  =========================================================
+warp           6       warp slot, 0 to 47
+cta            16      CTA id, reported in records
+barrier        4       barrier id of the CTA
+cta_warps      6       number of warps in the CTA, 1 to 48
+start_pc       32      first instruction
+mask           32      lanes that run
+reg_base       10      first register-file row of the warp in its partition
+reg_count      9       registers per thread, 1 to 256
+stack_base     32      first byte of the backing store
+stack_limit    32      end of the backing store (exclusive)
+=============  ======  =========================================================
+
+Register r of the warp lives in row reg_base + r of its partition's register
+file. A launch is checked before it touches any state. It fails when the slot is
+not free, reg_count is 0 or above 256, reg_base + reg_count is above 1024,
+stack_base is above stack_limit, cta_warps is 0 or above 48, the mask is empty,
+the barrier id belongs to another CTA, or the CTA already has cta_warps warps
+or gave another cta_warps before. A failed launch is still accepted, changes no
+slot, and queues an error record {warp, cta, start_pc, launch error, mask}.
+Launches of the warps of one CTA may arrive at any time and in any order.
+
+A warp ends when all its lanes have exited or it traps. After it ends, the
+block waits until every instruction of the warp has written back or been
+squashed, no stack spill or fill of it is outstanding and its register-file
+cache entries are written back. Then it sends one exit record. The slot's
+``warp_free`` bit rises in the cycle after the record is accepted, and the slot
+may be launched again from that cycle on. If an instruction older than an EXIT
+traps while the warp drains, the exit record reports the trap. A barrier id is
+free again when every warp of its CTA has ended.
+
+Execution ports
+---------------
+
+Each partition owns an ALU and an FMA port. The SFU, load-store (LSU) and media
+ports are shared by the partitions.
+
+=================================  =====  ============  ================================
+Port                               Dir    Type          Description
+=================================  =====  ============  ================================
+alu_dispatch_valid, _ready         out/in [P]           ALU dispatch handshake
+alu_dispatch                       out    dispatch_t    ALU instruction
+fma_dispatch_valid, _ready         out/in [P]           FMA dispatch handshake
+fma_dispatch                       out    dispatch_t    FMA instruction
+sfu_dispatch_valid, _ready         out/in               SFU dispatch handshake
+sfu_dispatch                       out    dispatch_t
+lsu_dispatch_valid, _ready         out/in               LSU dispatch handshake
+lsu_dispatch                       out    dispatch_t
+media_dispatch_valid, _ready       out/in               media dispatch handshake
+media_dispatch                     out    dispatch_t
+alu_result_valid, _ready           in/out [P]           ALU result handshake
+alu_result                         in     result_t
+fma_result_valid, _ready           in/out [P]           FMA result handshake
+fma_result                         in     result_t
+sfu_result_valid, _ready           in/out               SFU result handshake
+sfu_result                         in     result_t
+lsu_result_valid, _ready           in/out               LSU result handshake
+lsu_result                         in     result_t
+media_result_valid, _ready         in/out               media result handshake
+media_result                       in     result_t
+=================================  =====  ============  ================================
+
+==========  ======  =============================================================
+dispatch_t  Width   Meaning
+==========  ======  =============================================================
+tag         11      tag_t, returned with the result
+opcode      8       opcode of the instruction
+func        3       compare code of ISETP, ISETPI and FSETP, selector of S2R
+mask        32      lanes to execute
+pred_value  32      lanes of the SEL predicate
+imm_valid   1       immediate form
+imm         16      imm16
+operand     3x1024  source operands, lane l at bits 32l+31 to 32l
+==========  ======  =============================================================
+
+Operand i holds source i of the instruction in the order a, b, c. For ST,
+operand 0 is the address register and operand 1 the data register. Lanes outside
+``mask`` carry no meaning.
+
+==========  ======  =============================================================
+result_t    Width   Meaning
+==========  ======  =============================================================
+tag         11      the dispatch tag
+mask        32      lanes written, equal to the dispatch mask
+data        1024    result lanes
+pred_value  32      predicate result of ISETP, ISETPI and FSETP
+poison      1       the instruction faulted
+==========  ======  =============================================================
+
+=========  ======  ==============================================================
+tag_t      Width   Meaning
+=========  ======  ==============================================================
+simt       1       stack spill or fill traffic (LSU only)
+partition  1       partition of the instruction
+warp       5       warp within the partition
+entry      3       pending-write entry of the instruction
+half       1       half-rate half (0 for lanes 0 to 15, 1 for lanes 16 to 31)
+=========  ======  ==============================================================
+
+Every dispatch returns exactly one result with the same tag, in any order and
+with any latency. A store returns a result too, with no data. A poisoned result
+traps its warp. A shared result port is ready only when both partitions can take
+a result, so its ready does not depend on the tag.
+
+At full rate every instruction is one dispatch with ``tag.half`` = 0. At half
+rate a port carries 16 lanes in the low 512 bits of each operand and of the data.
+Each instruction is two dispatches on consecutive transfers of its port, lanes 0
+to 15 with ``tag.half`` = 0 and then lanes 16 to 31 with ``tag.half`` = 1, and
+``mask`` holds the half's lanes in its low 16 bits. Each half returns its own
+result.
+
+Stack spill and fill use the LSU port with ``tag.simt`` = 1, ``tag.entry`` = 0
+and lane mask 0xFF. A spill is an ST whose operand 0 holds the eight word
+addresses of the block and operand 1 the eight words. A fill is an LD of the
+eight words of a block. These accesses lie in the warp's backing store.
+
+The SFU is busy for four cycles after each dispatch at full rate and eight at
+half rate, so ``sfu_dispatch_valid`` does not rise in those cycles. Every
+instruction that is ready for a shared port is dispatched within 8 cycles,
+not counting the cycles in which that port's ready is low.
+
+Register block
+--------------
+
+The registers are reached through an APB4 completer with 32-bit data. A transfer
+completes in its first access cycle. ``apb_pslverr`` is raised for an unmapped
+address, a write to a read-only register, a read of a write-only register, or a
+write whose ``apb_pstrb`` is not 0xF, and such a write changes nothing.
+``apb_pprot`` is ignored.
+
+===========  =====  =====  =======================================================
+Port         Dir    Width  Description
+===========  =====  =====  =======================================================
+apb_psel     in     1      select
+apb_penable  in     1      access phase
+apb_pwrite   in     1      write
+apb_paddr    in     12     byte address
+apb_pwdata   in     32     write data
+apb_pstrb    in     4      write strobes
+apb_pprot    in     3      protection (ignored)
+apb_prdata   out    32     read data
+apb_pready   out    1      ready, high whenever the block is out of reset
+apb_pslverr  out    1      error
+irq          out    1      interrupt, level
+===========  =====  =====  =======================================================
+
+======  ===============  ======  ============  ===================================================
+Offset  Name             Access  Reset         Fields
+======  ===============  ======  ============  ===================================================
+0x000   CTRL             RW      0x00000001    [0] RFC_EN, [1] ICACHE_INV (write 1 to invalidate,
+                                               reads 0), [2] IRQ_EN_NOT_EMPTY, [3] IRQ_EN_OVERFLOW
+0x004   QUANTUM          RW      0x00000400    [15:0] cycles an active warp keeps its slot while a
+                                               ready pending warp waits
+0x008   CODE_BASE        RW      0x00000000    [31:3] first valid PC
+0x00C   CODE_LIMIT       RW      0xFFFFFFF8    [31:3] end of the code window (exclusive)
+0x010   BAR_TIMEOUT      RW      0x00FFFFFF    [23:0] barrier timeout in cycles
+0x014   WATCHDOG         RW      0x00FFFFFF    [23:0] watchdog limit in cycles
+0x018   ERRQ_STATUS      RW1C    0x00000000    [5:0] records held (read only), [8] overflow, write 1
+                                               to clear it and ERRQ_LOST
+0x01C   ERRQ_LOST        RO      0x00000000    records lost while the queue was full
+0x020   ERRQ_POP         WO                    any write removes the head record
+0x024   ERRQ_INFO        RO      0x00000000    head record: [5:0] warp, [11:8] cause, [31:16] CTA
+0x028   ERRQ_PC          RO      0x00000000    head record PC
+0x02C   ERRQ_MASK        RO      0x00000000    head record lane mask
+0x030   COUNTER_CLEAR    WO                    any write clears every counter
+0x034   ID               RO      0x00003000    [0] half rate, [15:8] warp slots (48)
+0x040   CYCLES           RO      0             cycles since the counters were cleared
+0x044   ISSUED_P0        RO      0             instructions issued by partition 0
+0x048   ISSUED_P1        RO      0             instructions issued by partition 1
+0x04C   BANK_READS       RO      0             row reads of the main banks by collectors
+0x050   BANK_WRITES      RO      0             row writes of the main banks
+0x054   RFC_READ_HITS    RO      0             source operands served wholly by the RFC
+0x058   RFC_ALLOCS       RO      0             RFC allocations
+0x05C   RFC_EVICTIONS    RO      0             dirty RFC entries written to the banks
+0x060   BANK_CONFLICTS   RO      0             cycles in which a bank read waited for its bank
+0x064   PORT_WAIT        RO      0             cycles in which a ready shared-port request waited
+0x068   SPILLS           RO      0             stack blocks spilled
+0x06C   FILLS            RO      0             stack blocks filled
+0x070   ICACHE_MISSES    RO      0             L0 instruction cache misses
+0x074   TRAPS            RO      0             warp traps (launch errors are not counted)
+======  ===============  ======  ============  ===================================================
+
+The counters are 32 bits wide and wrap. The ID register reads 0x00003001 in the
+half-rate variant.
+
+The error queue holds 32 records. The head record reads as zero when the queue
+is empty, and ERRQ_POP on an empty queue does nothing. Up to three records can
+arrive in one cycle, from the two partitions and from a failed launch, and they
+enter in that order. A record that finds the queue full is counted in
+ERRQ_LOST and sets the overflow bit, which stays set until it is cleared. When a
+record arrives in the cycle that the overflow bit is cleared, the bit stays set.
+
+``irq`` is high while IRQ_EN_NOT_EMPTY is set and the queue is not empty, or
+while IRQ_EN_OVERFLOW is set and the overflow bit is set.
+
+Clearing RFC_EN writes every dirty register-file cache entry back to the banks
+and stops new allocations. The results of programs do not depend on RFC_EN.
+Writing ICACHE_INV invalidates both L0 caches. Fetches that are outstanding at
+that moment complete, and their lines are not kept. Changes of CODE_BASE and
+CODE_LIMIT apply to fetches that start after the write, and should be made while
+no warp runs. A new watchdog limit or barrier timeout applies to the counts in
+progress.
+
+Trace
+-----
+
+Each partition has a trace port with two records per cycle, both without
+ready.
+
+=========================  =====  ==============  =============================================
+Port                       Dir    Type            Description
+=========================  =====  ==============  =============================================
+trace_issue_valid          out    [P]             an instruction issued
+trace_issue                out    trace_issue_t   warp slot, entry, sequence, PC, lane mask,
+                                                  opcode
+trace_retire_valid         out    [P]             an instruction retired
+trace_retire               out    trace_retire_t  warp slot, sequence, squashed
+=========================  =====  ==============  =============================================
+
+Every issued instruction has an issue record, including control instructions,
+NOPs and instructions that carry a fetch or decode fault. Sequence numbers count
+the issued instructions of a warp from 0 at launch and wrap at 16 bits. Every
+issued instruction later has exactly one retire record, and the retire records
+of a warp are in program order. ``squashed`` is set when the instruction had no
+architectural effect, because it faulted or is younger than a fault. The entry
+field of the issue record is the ``tag.entry`` of its dispatch, so results can be
+matched to issue records by warp and entry. An entry is reused only after its
+retire record.
+
+Ordering where requests meet
+----------------------------
+
+==============================================  =================================================
+Case                                            Outcome
+==============================================  =================================================
+two results of one warp in one cycle            both are written, in any order; they never name
+                                                the same register (the scoreboard holds WAW)
+a result and a read of the same register        impossible: the reader does not issue while
+                                                the write is pending
+a store and a later load of the same warp       the load issues only after the store's result
+a store or BAR and older instructions           the store or BAR issues after every older
+                                                instruction has completed
+several warps ready for one shared port         the oldest request wins, see the 8-cycle bound
+launch into a slot whose exit record is         the launch fails the free-slot check until the
+pending                                         cycle after the record is accepted
+two trap records in one cycle                   partition 0, then partition 1, then a launch
+                                                error
+fault and younger fault seen in reverse order   the older fault is recorded, once
+EXIT while an older instruction is in flight    the older instruction completes; a trap of it is
+                                                reported in its record and the exit record
+barrier release and barrier timeout in one      the release wins
+cycle
+a result for a squashed instruction             accepted and dropped
+==============================================  =================================================
