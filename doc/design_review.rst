@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who were
+given only the requirements and the plan. They worked concrete cases through it
+and reported the faults they could show. A second reading of the plan added the
+cases marked R. The table gives each failing case, its severity, the fix that
+the design carries and the test or run that covers it. A test named here that
+does not exist yet is marked "planned".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two results of one active warp reach write-back in one cycle, both miss
+       the RFC and pick the same victim, so one value is lost. Same loss when
+       one result hits an entry that another picks as its victim.
+     - high
+     - A slot takes at most one allocation per cycle, and an entry hit in that
+       cycle is never the victim. Other misses of the warp write their banks.
+     - RFC unit test, Murphi pipeline model
+   * - 2
+     - A flush writes r5 back and clears dirty in the cycle that a younger
+       result hits r5, so the new value is lost when the slot is freed.
+     - high
+     - A hit during a flush sets dirty and wins over the clear. No allocation
+       into a flushing slot. The flush ends only when nothing is dirty and no
+       replacement into the slot is in progress.
+     - RFC unit test, Murphi pipeline model
+   * - 3
+     - A pop starts a fill, and a push of the same warp lands before the fill
+       returns, so the filled block ends above newer entries.
+     - high
+     - Every control instruction of a warp waits while its fill is
+       outstanding.
+     - SIMT unit test
+   * - 4
+     - All lanes of a RECONV entry exit early, and the pop leaves the warp
+       running with an empty mask.
+     - medium
+     - An entry left empty is discarded and the pop repeated. An empty stack
+       means the warp has ended.
+     - SIMT unit test
+   * - 5
+     - Three warps miss on three lines of one set, and a refill is replaced
+       before its waiter looks it up, so the waiter can starve.
+     - medium
+     - A refilled line is locked until every waiter has looked it up once, and
+       the waiters have fetch priority.
+     - fetch unit test
+   * - 6
+     - Eight active warps loop without a long wait, so pending warps are never
+       promoted and the watchdog traps them.
+     - high
+     - After the quantum the scheduler demotes an active warp in favour of a
+       ready pending warp. The watchdog ignores barrier waits and draining.
+     - scheduler unit test
+   * - 7
+     - A poisoned load returns after a younger EXIT, BAR or store has taken
+       effect, so the trap is not precise.
+     - high
+     - Retire records leave in program order with younger ones squashed.
+       Stores and BAR wait for older instructions. EXIT does not wait, and a
+       trap during the drain is reported in the exit record.
+     - scheduler unit test, planned top-level poison tests
+   * - 8
+     - A launch with base 992 and count 64 maps onto another warp's rows, and a
+       launch into a busy slot overwrites a running warp.
+     - medium
+     - Warp control checks every launch field. A bad launch changes nothing
+       and queues a launch-error record.
+     - planned top-level launch tests
+   * - 9
+     - A fuzzed word is decoded behind a head that waits 200 cycles, and traps
+       long after 64 cycles.
+     - high
+     - Only active warps whose head is not in a long wait are fetched.
+     - planned containment test
+   * - 10
+     - Write-back in one cycle needs about 5.5 ns, and the result ready is a
+       combinational path.
+     - high
+     - Skid buffers on the result buses, two write-back stages with a
+       per-bank eviction register and a locked entry.
+     - synthesis timing run (planned), RFC unit test
+   * - 11
+     - Victim and flush reads of whole entries were missing from the RFC port
+       budget.
+     - medium
+     - Four eviction read ports, one per bank.
+     - RFC unit test, synthesis area report (planned)
+   * - R1
+     - A result hits entry E in write-back stage 1 while a younger miss of the
+       same warp picks E as its victim in the next cycle, so the new value is
+       written into E and then overwritten by the victim's replacement.
+     - high
+     - Stage 1 is checked against stage 2. An entry awaiting an in-place write
+       is never a victim, and a flush stays open until pending writes finish.
+     - RFC unit test, Murphi pipeline model
+   * - R2
+     - A warp traps with a miss outstanding, and its refilled line stays
+       locked because the warp never looks it up. Two such warps pin both ways
+       of a set.
+     - high
+     - A warp leaves every waiter list when it is killed, ends or is no longer
+       eligible to fetch.
+     - fetch unit test
+   * - R3
+     - Seven looping warps keep the issue slot, and the quantum demotes the
+       starved healthy warp instead of a looping one.
+     - high
+     - An active warp ready for a fixed bound takes priority over greedy then
+       oldest, and the quantum demotes the warp that has been active longest.
+     - scheduler unit test
+   * - R4
+     - A load overtakes an older store of the same warp to the same address.
+     - high
+     - A load issues only when its warp has no store awaiting its response.
+     - scheduler unit test, planned top-level store-load test
+   * - R5
+     - A younger FMA is poisoned before an older load, and the record names
+       the FMA.
+     - high
+     - The oldest fault of a warp wins and its record is queued once every
+       older instruction has completed.
+     - scheduler unit test
+   * - R6
+     - At half rate the SFU is busy for 8 cycles per grant, so a request can
+       wait for the current occupancy and the other partition's, 12 cycles or
+       more.
+     - medium
+     - At half rate the partitions share one SFU issue credit, offered
+       alternately, so only one ungranted SFU request exists.
+     - port arbiter unit test
