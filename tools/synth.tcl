@@ -1,0 +1,34 @@
+# arguments
+lassign $argv out_dir top half_rate file_list sdc dont_use
+set libs [lrange $argv 6 end]
+
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use $dont_use
+set_thread_count 2
+
+# registers keep the polarity of the source for the equivalence check
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+
+# sources from the file list
+set files {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "//*" $line]} {
+    lappend files $line
+  }
+}
+close $list_file
+
+read_rtl -top $top -parameter HalfRate=$half_rate -ignore_assertions {*}$files
+read_sdc $sdc
+synthesize -stages $out_dir/stages
+
+report_results
+report_results > $out_dir/results.rpt
+report_checks -path_count 50 > $out_dir/timing.rpt
+report_cell_usage > $out_dir/cells.rpt
+write_netlist $out_dir/$top.v
