@@ -1,0 +1,79 @@
+TOP := orw_top
+VARIANTS := 0 1
+BUILD := build
+
+RTL_F := rtl/orw.f
+SIM_F := rtl/orw_sim.f
+CHK_F := rtl/orw_chk.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := doc/known_issues.rst
+
+MACROS := fakeram7_256x32 fakeram_256x128 fakeram_256x64
+MACRO_MODELS := $(foreach macro,$(MACROS),rtl/models/$(macro).sv)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+
+# synthesis at the slow corner
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYN_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(addsuffix .lib,$(MACROS)))
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC := syn/orw_top.sdc
+
+TESTS :=
+
+include tools/tools.mk
+-include dv/dv.mk
+-include model/model.mk
+-include formal/formal.mk
+include $(wildcard dv/unit/*/unit.mk)
+
+.PHONY: lint elab test synth clean
+.PHONY: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
+.PHONY: $(addprefix elab-,$(VARIANTS)) $(addprefix synth-,$(VARIANTS))
+
+lint: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
+
+$(addprefix lint-verilator-,$(VARIANTS)): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F) --top-module $(TOP) -GHalfRate=$*
+
+$(addprefix lint-slang-,$(VARIANTS)): lint-slang-%:
+	$(SLANG) -Werror -f $(SIM_F) -f $(CHK_F) --top $(TOP) -G HalfRate=$*
+
+elab: $(addprefix elab-,$(VARIANTS))
+
+$(addprefix elab-,$(VARIANTS)): elab-%:
+	$(SYNTH_LINT) --top $(TOP) -G HalfRate=$* -f $(RTL_F)
+
+# A failed test named in the known-issues list is counted and reported but does not fail the run.
+test:
+	@pass=0; fail=0; unknown=0; \
+	if [ -z "$(strip $(TESTS))" ]; then echo "test: no test target is registered"; exit 1; fi; \
+	for name in $(TESTS); do \
+	  if $(MAKE) --no-print-directory $$name; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); \
+	    if grep -q "\`\`$$name\`\`" $(KNOWN_ISSUES); then \
+	      echo "known failure: $$name"; \
+	    else \
+	      echo "failure: $$name"; unknown=$$((unknown + 1)); \
+	    fi; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$unknown -eq 0 ]
+
+synth: $(addprefix synth-,$(VARIANTS))
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(BUILD)/synth/halfrate$*
+	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) $* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" $(SYN_LIBS)
+
+clean:
+	rm -rf $(BUILD)

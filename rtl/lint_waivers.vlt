@@ -1,0 +1,8 @@
+`verilator_config
+
+// Packages hold the named widths and fields of every interface. A constant that no unit of
+// one build reads costs nothing in hardware.
+lint_off -rule UNUSEDPARAM -file "*rtl/orw*_pkg.sv"
+
+// Helper functions in packages take a whole packed struct and read only the fields they need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/orw*_pkg.sv" -match "Bits of function variable are not used*"

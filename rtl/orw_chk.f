@@ -1,0 +1,7 @@
+rtl/chk/orw_collect_chk.sv
+rtl/chk/orw_decode_chk.sv
+rtl/chk/orw_fetch_chk.sv
+rtl/chk/orw_port_arb_chk.sv
+rtl/chk/orw_ram_sp_chk.sv
+rtl/chk/orw_rf_chk.sv
+rtl/chk/orw_binds.sv

@@ -1,0 +1,18 @@
+current_design orw_top
+
+# times in ps, the unit of the ASAP7 libraries
+set clk_period 2600
+set io_max [expr {0.2 * $clk_period}]
+set io_min 25
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# rst_n is released by the reset synchronizer of the SM clock domain outside this block, and its
+# recovery and removal are timed there on the buffered reset tree. The net has no buffers here
+# until placement, so timing it would only show its fan-out.
+set_false_path -from [get_ports rst_n]
