@@ -407,7 +407,7 @@ package orw_pkg;
     logic [2:0] bank_reads;
     logic [2:0] bank_writes;
     logic [1:0] rfc_read_hits;
-    logic rfc_allocations;
+    logic [2:0] rfc_allocations;
     logic [2:0] rfc_evictions;
     logic bank_conflict;
     logic spill;

@@ -13,7 +13,10 @@ module orw_trap
   input  logic [ApbAddrWidth-1:0]                 apb_paddr,
   input  logic [ApbDataWidth-1:0]                 apb_pwdata,
   input  logic [ApbDataWidth/8-1:0]               apb_pstrb,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // protection attributes are ignored by this completer
   input  logic [2:0]                              apb_pprot,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [ApbDataWidth-1:0]                 apb_prdata,
   output logic                                    apb_pready,
   output logic                                    apb_pslverr,

@@ -3,7 +3,10 @@ module orw_warpctl
 (
   input  logic                                           clk,
   input  logic                                           rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the barrier timeout is read here
   input  ctrl_t                                          ctrl,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // cta dispatcher
   input  logic                                           launch_valid,
