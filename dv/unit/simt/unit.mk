@@ -1,0 +1,20 @@
+SIMT_BUILD := $(BUILD)/simt
+SIMT_SEEDS ?= 1 2 3
+SIMT_RTL := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv rtl/ram/orw_ram_sp.sv \
+  rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv rtl/orw_simt_spill.sv \
+  rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv
+SIMT_TB := dv/unit/simt/tb_simt.sv
+
+.PHONY: test-simt
+
+test-simt: $(SIMT_BUILD)/Vtb_simt
+	@for seed in $(SIMT_SEEDS); do \
+	  echo "test-simt: seed $$seed"; \
+	  $(SIMT_BUILD)/Vtb_simt +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 || exit 1; \
+	done
+
+$(SIMT_BUILD)/Vtb_simt: $(SIMT_RTL) $(SIMT_TB) dv/unit/simt/unit.mk
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -Irtl --top-module tb_simt \
+	  -Mdir $(SIMT_BUILD) -o Vtb_simt $(SIMT_RTL) $(SIMT_TB)
+
+TESTS += test-simt

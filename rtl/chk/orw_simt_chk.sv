@@ -1,0 +1,193 @@
+module orw_simt_chk
+  import orw_pkg::*;
+#(
+    parameter  int Warps          = WarpsPerPartition,
+    parameter  int Depth          = StackEntries,
+    localparam int CountWidth     = $clog2(Depth + 1),
+    localparam int WarpIndexWidth = $clog2(Warps)
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            issue_control,
+    input logic       [WarpIndexWidth-1:0]                 issue_warp,
+    input logic       [         Warps-1:0]                 slot_valid_q,
+    input logic                                            r_valid_q,
+    input warp_id_t                                        r_warp_q,
+    input logic                                            r_ram_ce,
+    input logic                                            x_valid_q,
+    input warp_id_t                                        x_warp_q,
+    input logic                                            x_kill,
+    input logic                                            x_poisoned_q,
+    input logic                                            pop_valid,
+    input logic                                            push_valid,
+    input logic                                            push_merge,
+    input logic                                            x_blocks,
+    input logic       [    CountWidth-1:0]                 x_count_q,
+    input logic                                            x_spill_request,
+    input logic                                            x_fill_request,
+    input cause_e                                          x_cause,
+    input logic       [         Warps-1:0][CountWidth-1:0] count_q,
+    input lane_mask_t [         Warps-1:0]                 active_q,
+    input logic                                            spill_ram_use,
+    input logic                                            spill_done_valid,
+    input logic                                            fill_done_valid,
+    input warp_id_t                                        fill_done_warp,
+    input logic       [         Warps-1:0]                 spill_idle,
+    input logic                                            simt_arb_req_valid,
+    input dispatch_t                                       simt_arb_req,
+    input logic                                            arb_simt_grant,
+    input logic                                            wb_simt_fill_valid,
+    input logic       [WarpIndexWidth-1:0]                 fill_warp,
+    input logic                                            fill_simt,
+    input logic                                            simt_fetch_redirect_valid,
+    input warp_id_t                                        simt_fetch_redirect_warp,
+    input logic                                            simt_sb_complete_valid,
+    input warp_id_t                                        simt_sb_complete_warp,
+    input entry_id_t                                       simt_sb_complete_entry,
+    input logic                                            simt_sb_complete_fault,
+    input cause_e                                          simt_sb_complete_cause
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checker samples the reset synchronously to mask its assertions
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // neighbours keep the one-instruction rule
+  control_issue_one_pending_a :
+  assert property (issue_control |-> !slot_valid_q[issue_warp]);
+
+  // one owner of the stack ram port
+  ram_port_one_owner_a :
+  assert property (!(spill_ram_use && r_ram_ce));
+
+  // a warp is never in two stages at once
+  pipeline_warp_distinct_a :
+  assert property (r_valid_q && x_valid_q |-> r_warp_q != x_warp_q);
+
+  // on-chip depth
+  for (genvar w = 0; w < Warps; w++) begin : g_warp
+    stack_count_range_a :
+    assert property (int'(count_q[w]) <= Depth);
+  end
+
+  // a pop never finds spilled blocks below an empty on-chip stack
+  pop_empty_no_blocks_a :
+  assert property (x_valid_q && pop_valid && !push_valid && !x_kill && !x_poisoned_q &&
+                   x_count_q == '0 |-> !x_blocks);
+
+  // spill only from a full stack, fill only from the last on-chip entry
+  spill_from_full_a :
+  assert property (x_spill_request |-> int'(x_count_q) == Depth);
+
+  fill_from_last_a :
+  assert property (x_fill_request |-> x_count_q == CountWidth'(1));
+
+  fill_lands_on_empty_a :
+  assert property (fill_done_valid |-> count_q[fill_done_warp] == '0);
+
+  // a warp never runs on with an empty mask
+  redirect_mask_live_a :
+  assert property (simt_fetch_redirect_valid |-> active_q[simt_fetch_redirect_warp] != '0);
+
+  // request held until granted
+  arb_request_stable_a :
+  assert property (simt_arb_req_valid && !arb_simt_grant |=> simt_arb_req_valid && $stable(
+      simt_arb_req
+  ));
+
+  arb_grant_requested_a :
+  assert property (arb_simt_grant |-> simt_arb_req_valid);
+
+  // every stack response was asked for
+  fill_response_expected_a :
+  assert property (wb_simt_fill_valid |-> !spill_idle[fill_warp]);
+
+  fill_response_tag_a :
+  assert property (wb_simt_fill_valid |-> fill_simt);
+
+  // completion fields known and consistent
+  complete_known_a :
+  assert property (simt_sb_complete_valid |-> !$isunknown(
+      {simt_sb_complete_warp, simt_sb_complete_entry, simt_sb_complete_fault}
+  ));
+
+  complete_fault_cause_a :
+  assert property (simt_sb_complete_valid |->
+                   simt_sb_complete_fault == (simt_sb_complete_cause != CauseNone));
+
+  // interesting cases
+  spill_c :
+  cover property (spill_done_valid);
+
+  fill_c :
+  cover property (fill_done_valid);
+
+  merge_c :
+  cover property (x_valid_q && push_valid && push_merge && !x_kill);
+
+  spill_limit_c :
+  cover property (x_valid_q && x_cause == CauseSpillLimit);
+
+  underflow_c :
+  cover property (x_valid_q && x_cause == CauseStackUnderflow);
+
+  mismatch_c :
+  cover property (x_valid_q && x_cause == CauseReconvMismatch);
+
+  barrier_timeout_c :
+  cover property (x_valid_q && x_cause == CauseBarrierTimeout);
+
+  kill_in_flight_c :
+  cover property (x_valid_q && x_kill);
+
+endmodule
+
+bind orw_simt orw_simt_chk #(
+    .Warps(Warps),
+    .Depth(Depth)
+) u_orw_simt_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .issue_control            (issue_control),
+    .issue_warp               (sched_issue.warp[WarpIndexWidth-1:0]),
+    .slot_valid_q             (slot_valid_q),
+    .r_valid_q                (r_valid_q),
+    .r_warp_q                 (r_warp_q),
+    .r_ram_ce                 (r_ram_ce),
+    .x_valid_q                (x_valid_q),
+    .x_warp_q                 (x_warp_q),
+    .x_kill                   (x_kill),
+    .x_poisoned_q             (x_poisoned_q),
+    .pop_valid                (pop_valid),
+    .push_valid               (push_valid),
+    .push_merge               (push_merge),
+    .x_blocks                 (x_blocks),
+    .x_count_q                (x_count_q),
+    .x_spill_request          (x_spill_request),
+    .x_fill_request           (x_fill_request),
+    .x_cause                  (x_cause),
+    .count_q                  (count_q),
+    .active_q                 (active_q),
+    .spill_ram_use            (spill_ram_use),
+    .spill_done_valid         (spill_done_valid),
+    .fill_done_valid          (fill_done_valid),
+    .fill_done_warp           (fill_done_warp),
+    .spill_idle               (spill_idle),
+    .simt_arb_req_valid       (simt_arb_req_valid),
+    .simt_arb_req             (simt_arb_req),
+    .arb_simt_grant           (arb_simt_grant),
+    .wb_simt_fill_valid       (wb_simt_fill_valid),
+    .fill_warp                (wb_simt_fill.tag.warp[WarpIndexWidth-1:0]),
+    .fill_simt                (wb_simt_fill.tag.simt),
+    .simt_fetch_redirect_valid(simt_fetch_redirect_valid),
+    .simt_fetch_redirect_warp (simt_fetch_redirect_warp),
+    .simt_sb_complete_valid   (simt_sb_complete_valid),
+    .simt_sb_complete_warp    (simt_sb_complete_warp),
+    .simt_sb_complete_entry   (simt_sb_complete_entry),
+    .simt_sb_complete_fault   (simt_sb_complete_fault),
+    .simt_sb_complete_cause   (simt_sb_complete_cause)
+);
