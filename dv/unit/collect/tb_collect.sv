@@ -1,0 +1,875 @@
+module tb_collect;
+  import orw_pkg::*;
+
+  parameter bit HalfRate = 1'b0;
+  parameter int Cycles = 20000;
+
+  localparam int W = WarpsPerPartition;
+  localparam int RegsPerWarp = 40;
+  localparam int MaxInFlight = 64;
+  localparam int NumPorts = 6;
+  localparam int PortBrx = 5;
+  localparam int HalfLanes = NumLanes / 2;
+  localparam int Never = 32'h7fff_ffff;
+  localparam int DrainCycles = 2000;
+
+  // one issued instruction as the testbench sees it
+  typedef struct {
+    bit                                   valid;
+    warp_id_t                             warp;
+    entry_id_t                            entry;
+    port_e                                port;
+    opcode_e                              opcode;
+    lane_mask_t                           mask;
+    lane_mask_t                           pred_value;
+    logic [FuncWidth-1:0]                 func;
+    bit                                   imm_valid;
+    logic [ImmWidth-1:0]                  imm;
+    bit [NumSources-1:0]                  src_valid;
+    reg_idx_t [NumSources-1:0]            src;
+    row_data_t [NumSources-1:0]           expected;
+    bit [NumSources-1:0]                  needs_read;
+    bit [NumSources-1:0]                  read_done;
+    logic [NumSources-1:0][BankWidth-1:0] bank;
+    bank_row_t [NumSources-1:0]           row;
+    int                                   issue_cycle;
+    int                                   squash_cycle;
+    int                                   halves_sent;
+  } record_t;
+
+  logic                                                clk;
+  logic                                                rst_n;
+
+  // stimulus
+  logic                                                sched_issue_valid;
+  issue_t                                              sched_issue;
+  warp_info_t [             W-1:0]                     warp_info;
+  logic       [             W-1:0][PendingEntries-1:0] sb_squash;
+  lane_mask_t [    NumSources-1:0]                     rfc_collect_hit_mask;
+  row_data_t  [    NumSources-1:0]                     rfc_collect_data;
+  logic       [      NumBanks-1:0]                     wb_rf_write_valid;
+  bank_row_t  [      NumBanks-1:0]                     wb_rf_write_row;
+  lane_mask_t [      NumBanks-1:0]                     wb_rf_write_mask;
+  row_data_t  [      NumBanks-1:0]                     wb_rf_write_data;
+  logic                                                alu_dispatch_ready;
+  logic                                                fma_dispatch_ready;
+  logic       [NumSharedPorts-1:0]                     grant_enable;
+  logic       [NumSharedPorts-1:0]                     arb_collect_grant;
+
+  // responses
+  logic       [    NumSources-1:0]                     collect_rfc_lookup_valid;
+  slot_id_t   [    NumSources-1:0]                     collect_rfc_lookup_slot;
+  reg_idx_t   [    NumSources-1:0]                     collect_rfc_lookup_reg;
+  logic       [      NumBanks-1:0]                     collect_rf_read_valid;
+  bank_row_t  [      NumBanks-1:0]                     collect_rf_read_row;
+  row_data_t  [      NumBanks-1:0]                     rf_collect_read_data;
+  logic                                                alu_dispatch_valid;
+  dispatch_t                                           alu_dispatch;
+  logic                                                fma_dispatch_valid;
+  dispatch_t                                           fma_dispatch;
+  logic       [NumSharedPorts-1:0]                     collect_arb_req_valid;
+  dispatch_t  [NumSharedPorts-1:0]                     collect_arb_req;
+  logic                                                collect_simt_brx_valid;
+  warp_id_t                                            collect_simt_brx_warp;
+  entry_id_t                                           collect_simt_brx_entry;
+  lane_mask_t                                          collect_simt_brx_mask;
+  row_data_t                                           collect_simt_brx_target;
+  logic       [ NumCollectors-1:0]                     collect_sb_war_valid;
+  warp_id_t   [ NumCollectors-1:0]                     collect_sb_war_warp;
+  reg_idx_t   [ NumCollectors-1:0][    NumSources-1:0] collect_sb_war_reg;
+  logic       [ NumCollectors-1:0][    NumSources-1:0] collect_sb_war_pending;
+  logic                                                collect_sb_drop_valid;
+  warp_id_t                                            collect_sb_drop_warp;
+  entry_id_t                                           collect_sb_drop_entry;
+  logic       [NumSharedPorts-1:0]                     collect_arb_credit_return;
+  logic       [  CollectorWidth:0]                     collect_sched_free_count;
+  logic       [               2:0]                     collect_event_bank_reads;
+  logic       [               1:0]                     collect_event_rfc_hits;
+  logic                                                collect_event_bank_conflict;
+
+  assign arb_collect_grant = collect_arb_req_valid & grant_enable;
+
+  orw_collect #(
+      .HalfRate   (HalfRate),
+      .PartitionId(1'b1)
+  ) u_collect (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_issue_valid          (sched_issue_valid),
+      .sched_issue                (sched_issue),
+      .warp_info                  (warp_info),
+      .sb_squash                  (sb_squash),
+      .collect_rfc_lookup_valid   (collect_rfc_lookup_valid),
+      .collect_rfc_lookup_slot    (collect_rfc_lookup_slot),
+      .collect_rfc_lookup_reg     (collect_rfc_lookup_reg),
+      .rfc_collect_hit_mask       (rfc_collect_hit_mask),
+      .rfc_collect_data           (rfc_collect_data),
+      .collect_rf_read_valid      (collect_rf_read_valid),
+      .collect_rf_read_row        (collect_rf_read_row),
+      .rf_collect_read_data       (rf_collect_read_data),
+      .wb_collect_bank_busy       (wb_rf_write_valid),
+      .alu_dispatch_valid         (alu_dispatch_valid),
+      .alu_dispatch_ready         (alu_dispatch_ready),
+      .alu_dispatch               (alu_dispatch),
+      .fma_dispatch_valid         (fma_dispatch_valid),
+      .fma_dispatch_ready         (fma_dispatch_ready),
+      .fma_dispatch               (fma_dispatch),
+      .collect_arb_req_valid      (collect_arb_req_valid),
+      .collect_arb_req            (collect_arb_req),
+      .arb_collect_grant          (arb_collect_grant),
+      .collect_simt_brx_valid     (collect_simt_brx_valid),
+      .collect_simt_brx_warp      (collect_simt_brx_warp),
+      .collect_simt_brx_entry     (collect_simt_brx_entry),
+      .collect_simt_brx_mask      (collect_simt_brx_mask),
+      .collect_simt_brx_target    (collect_simt_brx_target),
+      .collect_sb_war_valid       (collect_sb_war_valid),
+      .collect_sb_war_warp        (collect_sb_war_warp),
+      .collect_sb_war_reg         (collect_sb_war_reg),
+      .collect_sb_war_pending     (collect_sb_war_pending),
+      .collect_sb_drop_valid      (collect_sb_drop_valid),
+      .collect_sb_drop_warp       (collect_sb_drop_warp),
+      .collect_sb_drop_entry      (collect_sb_drop_entry),
+      .collect_arb_credit_return  (collect_arb_credit_return),
+      .collect_sched_free_count   (collect_sched_free_count),
+      .collect_event_bank_reads   (collect_event_bank_reads),
+      .collect_event_rfc_hits     (collect_event_rfc_hits),
+      .collect_event_bank_conflict(collect_event_bank_conflict)
+  );
+
+  orw_rf u_rf (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wb_rf_write_valid    (wb_rf_write_valid),
+      .wb_rf_write_row      (wb_rf_write_row),
+      .wb_rf_write_mask     (wb_rf_write_mask),
+      .wb_rf_write_data     (wb_rf_write_data),
+      .collect_rf_read_valid(collect_rf_read_valid),
+      .collect_rf_read_row  (collect_rf_read_row),
+      .rf_collect_read_data (rf_collect_read_data)
+  );
+
+  // model state
+  row_data_t  model_row    [PartitionRows];
+  bit         rfc_valid    [  ActiveSlots] [   RegsPerWarp];
+  lane_mask_t rfc_mask     [  ActiveSlots] [   RegsPerWarp];
+  row_data_t  rfc_data     [  ActiveSlots] [   RegsPerWarp];
+  record_t    inflight     [  MaxInFlight];
+  record_t    blank_record;
+  bit         entry_busy   [            W] [PendingEntries];
+  int         present_since[     NumPorts];
+  bit         present_valid[     NumPorts];
+
+  // register writes planned for the coming cycle
+  typedef enum int {
+    WriteBank,
+    WriteEvict,
+    WriteUpdate,
+    WriteAllocate
+  } write_kind_e;
+
+  typedef struct {
+    write_kind_e kind;
+    int          warp;
+    int          register;
+    lane_mask_t  mask;
+    row_data_t   data;
+  } write_plan_t;
+
+  write_plan_t plan[$];
+  write_plan_t next_plan[$];
+
+  typedef enum int {
+    PhaseWarmup,
+    PhaseRun,
+    PhaseReset,
+    PhaseDrain
+  } phase_e;
+
+  phase_e phase;
+  int     seed;
+  int     cycle;
+  int     warm_row;
+  int     errors;
+  int     issued;
+  int     finished;
+  int     dropped;
+  int     bank_reads;
+  int     bank_writes;
+  int     rfc_served;
+  int     conflicts;
+  int     squashes;
+  int     issue_rate;
+  int     write_rate;
+  int     ready_rate;
+  int     issue_record;
+  int     lookup_record;
+  int     expected_bank_reads;
+  int     expected_rfc_hits;
+  bit     first_after_reset;
+
+  function automatic row_addr_t base_of(int warp);
+    return row_addr_t'(warp * RegsPerWarp);
+  endfunction
+
+  function automatic int find_record(warp_id_t warp, entry_id_t entry);
+    for (int index = 0; index < MaxInFlight; index++) begin
+      if (inflight[index].valid && inflight[index].warp == warp &&
+          inflight[index].entry == entry) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_record();
+    for (int index = 0; index < MaxInFlight; index++) begin
+      if (!inflight[index].valid) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic row_data_t random_row();
+    row_data_t value;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      value[lane*DataWidth+:DataWidth] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic lane_mask_t random_mask();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return '1;
+      1: return '0;
+      2: return 32'h0000_ffff;
+      default: return $urandom;
+    endcase
+  endfunction
+
+  function automatic row_data_t merge(row_data_t old_value, row_data_t new_value, lane_mask_t mask);
+    row_data_t value;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      value[lane*DataWidth+:DataWidth] = mask[lane] ? new_value[lane*DataWidth+:DataWidth] :
+          old_value[lane*DataWidth+:DataWidth];
+    end
+    return value;
+  endfunction
+
+  function automatic bit takes_collector(issue_t issue);
+    return !issue.inst.fault && (issue.inst.port != PortCtrl || issue.inst.opcode == OpBrx);
+  endfunction
+
+  // a source not yet read may not be overwritten
+  function automatic bit register_blocked(int warp, int register);
+    for (int index = 0; index < MaxInFlight; index++) begin
+      if (!inflight[index].valid || inflight[index].warp != warp_id_t'(warp)) continue;
+      for (int source = 0; source < NumSources; source++) begin
+        if (inflight[index].src_valid[source] &&
+            inflight[index].src[source] == reg_idx_t'(register) &&
+            !inflight[index].read_done[source] &&
+            (inflight[index].needs_read[source] || inflight[index].issue_cycle >= cycle)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit register_planned(int warp, int register);
+    foreach (next_plan[index]) begin
+      if (next_plan[index].warp == warp && next_plan[index].register == register) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("tb_collect: cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic retire(int index);
+    entry_busy[inflight[index].warp][inflight[index].entry] = 1'b0;
+    sb_squash[inflight[index].warp][inflight[index].entry] <= 1'b0;
+    inflight[index].valid = 1'b0;
+  endtask
+
+  // compare one transfer, or one branch target row, against the record
+  task automatic check_transfer(int port, dispatch_t payload, bit whole);
+    int index;
+    int half;
+    index = find_record(payload.tag.warp, payload.tag.entry);
+    if (index < 0) begin
+      fail($sformatf(
+           "port %0d sent unknown warp %0d entry %0d", port, payload.tag.warp, payload.tag.entry));
+      return;
+    end
+    if (inflight[index].port != ((port == PortBrx) ? PortCtrl : port_e'(port))) begin
+      fail($sformatf("port %0d got an instruction of port %0d", port, inflight[index].port));
+    end
+    if (inflight[index].squash_cycle < present_since[port] && inflight[index].halves_sent == 0) begin
+      fail($sformatf(
+           "port %0d sent warp %0d entry %0d squashed at cycle %0d",
+           port,
+           payload.tag.warp,
+           payload.tag.entry,
+           inflight[index].squash_cycle
+           ));
+    end
+    half = (HalfRate && !whole) ? inflight[index].halves_sent : 0;
+    if (!whole && (32'(payload.tag.half) != half || payload.tag.simt ||
+                   payload.tag.partition != 1'b1)) begin
+      fail($sformatf(
+           "port %0d tag half %0d simt %0d partition %0d",
+           port,
+           payload.tag.half,
+           payload.tag.simt,
+           payload.tag.partition
+           ));
+    end
+    if (!whole && (payload.opcode != inflight[index].opcode ||
+                   payload.func != inflight[index].func ||
+                   payload.imm_valid != inflight[index].imm_valid ||
+                   (inflight[index].imm_valid && payload.imm != inflight[index].imm))) begin
+      fail($sformatf(
+           "port %0d fields of warp %0d entry %0d", port, payload.tag.warp, payload.tag.entry));
+    end
+    if (HalfRate && !whole) begin
+      if (payload.mask[NumLanes-1:HalfLanes] != '0 ||
+          payload.mask[HalfLanes-1:0] != inflight[index].mask[half*HalfLanes+:HalfLanes]) begin
+        fail($sformatf(
+             "port %0d half %0d mask %h of %h", port, half, payload.mask, inflight[index].mask));
+      end
+    end else if (payload.mask != inflight[index].mask) begin
+      fail($sformatf("port %0d mask %h expected %h", port, payload.mask, inflight[index].mask));
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      int source_lane;
+      if (HalfRate && !whole && lane >= HalfLanes) continue;
+      source_lane = (HalfRate && !whole) ? lane + half * HalfLanes : lane;
+      if (!inflight[index].mask[source_lane]) continue;
+      if (!whole && payload.pred_value[lane] != inflight[index].pred_value[source_lane]) begin
+        fail($sformatf("port %0d predicate lane %0d", port, source_lane));
+      end
+      for (int source = 0; source < NumSources; source++) begin
+        if (!inflight[index].src_valid[source]) continue;
+        if (payload.operand[source][lane*DataWidth+:DataWidth] !=
+            inflight[index].expected[source][source_lane*DataWidth+:DataWidth]) begin
+          fail($sformatf(
+               "port %0d warp %0d entry %0d source %0d lane %0d: %h, expected %h",
+               port,
+               payload.tag.warp,
+               payload.tag.entry,
+               source,
+               source_lane,
+               payload.operand[source][lane*DataWidth+:DataWidth],
+               inflight[index].expected[source][source_lane*DataWidth+:DataWidth]
+               ));
+        end
+      end
+    end
+    inflight[index].halves_sent++;
+    if (!HalfRate || whole || inflight[index].halves_sent == 2) begin
+      retire(index);
+      finished++;
+    end
+  endtask
+
+  // checks of one cycle
+  task automatic check_cycle();
+    int index;
+
+    // events of the previous cycle
+    if (32'(collect_event_bank_reads) != expected_bank_reads) begin
+      fail($sformatf(
+           "bank read event %0d, expected %0d", collect_event_bank_reads, expected_bank_reads));
+    end
+    if (32'(collect_event_rfc_hits) != expected_rfc_hits) begin
+      fail($sformatf("rfc hit event %0d, expected %0d", collect_event_rfc_hits, expected_rfc_hits));
+    end
+    conflicts += 32'(collect_event_bank_conflict);
+
+    // lookup of the instruction issued last cycle
+    expected_rfc_hits = 0;
+    if (lookup_record >= 0) begin
+      for (int source = 0; source < NumSources; source++) begin
+        bit expect_lookup;
+        expect_lookup = inflight[lookup_record].src_valid[source] &&
+            inflight[lookup_record].warp < ActiveSlots;
+        if (collect_rfc_lookup_valid[source] != expect_lookup ||
+            (expect_lookup &&
+             (collect_rfc_lookup_slot[source] != slot_id_t'(inflight[lookup_record].warp) ||
+              collect_rfc_lookup_reg[source] != inflight[lookup_record].src[source]))) begin
+          fail($sformatf("lookup of source %0d", source));
+        end
+        if (expect_lookup && !inflight[lookup_record].needs_read[source] &&
+            (inflight[lookup_record].mask & rfc_collect_hit_mask[source]) != '0) begin
+          expected_rfc_hits++;
+          rfc_served++;
+        end
+      end
+    end else if (|collect_rfc_lookup_valid) begin
+      fail("lookup without an issue");
+    end
+
+    // bank reads, the oldest pending operand of each bank first
+    expected_bank_reads = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      int best;
+      int best_source;
+      best = -1;
+      best_source = 0;
+      for (int record = 0; record < MaxInFlight; record++) begin
+        if (!inflight[record].valid || inflight[record].issue_cycle > cycle - 2 ||
+            inflight[record].squash_cycle < cycle)
+          continue;
+        if (best >= 0 && inflight[record].issue_cycle >= inflight[best].issue_cycle) continue;
+        for (int source = 0; source < NumSources; source++) begin
+          if (inflight[record].needs_read[source] && !inflight[record].read_done[source] &&
+              inflight[record].bank[source] == BankWidth'(bank)) begin
+            best = record;
+            best_source = source;
+            break;
+          end
+        end
+      end
+      if (best >= 0 && !wb_rf_write_valid[bank]) begin
+        if (!collect_rf_read_valid[bank] ||
+            collect_rf_read_row[bank] != inflight[best].row[best_source]) begin
+          fail($sformatf(
+               "bank %0d read %0d row %0d, expected warp %0d entry %0d source %0d row %0d",
+               bank,
+               collect_rf_read_valid[bank],
+               collect_rf_read_row[bank],
+               inflight[best].warp,
+               inflight[best].entry,
+               best_source,
+               inflight[best].row[best_source]
+               ));
+        end
+        inflight[best].read_done[best_source] = 1'b1;
+        expected_bank_reads++;
+        bank_reads++;
+      end else if (collect_rf_read_valid[bank]) begin
+        fail($sformatf("bank %0d read with nothing to read or while written", bank));
+      end
+    end
+
+    // unread sources are reported to the scoreboard
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (!inflight[record].valid || inflight[record].issue_cycle >= cycle ||
+          inflight[record].squash_cycle < cycle)
+        continue;
+      for (int source = 0; source < NumSources; source++) begin
+        bit seen;
+        if (!inflight[record].src_valid[source] || inflight[record].read_done[source] ||
+            (!inflight[record].needs_read[source] && inflight[record].issue_cycle < cycle - 1))
+          continue;
+        seen = 1'b0;
+        for (int collector = 0; collector < NumCollectors; collector++) begin
+          for (int other = 0; other < NumSources; other++) begin
+            if (collect_sb_war_valid[collector] && collect_sb_war_pending[collector][other] &&
+                collect_sb_war_warp[collector] == inflight[record].warp &&
+                collect_sb_war_reg[collector][other] == inflight[record].src[source]) begin
+              seen = 1'b1;
+            end
+          end
+        end
+        if (!seen) begin
+          fail($sformatf(
+               "unread source %0d of warp %0d entry %0d not reported",
+               source,
+               inflight[record].warp,
+               inflight[record].entry
+               ));
+        end
+      end
+    end
+
+    // transfers
+    for (int port = 0; port < NumPorts; port++) begin
+      bit        valid;
+      bit        accept;
+      dispatch_t payload;
+      payload = '0;
+      case (port)
+        PortAlu: begin
+          valid   = alu_dispatch_valid;
+          accept  = alu_dispatch_ready;
+          payload = alu_dispatch;
+        end
+        PortFma: begin
+          valid   = fma_dispatch_valid;
+          accept  = fma_dispatch_ready;
+          payload = fma_dispatch;
+        end
+        PortSfu, PortLsu, PortMedia: begin
+          valid   = collect_arb_req_valid[port-2];
+          accept  = arb_collect_grant[port-2];
+          payload = collect_arb_req[port-2];
+        end
+        default: begin
+          valid              = collect_simt_brx_valid;
+          accept             = 1'b1;
+          payload.tag.warp   = collect_simt_brx_warp;
+          payload.tag.entry  = collect_simt_brx_entry;
+          payload.mask       = collect_simt_brx_mask;
+          payload.operand[0] = collect_simt_brx_target;
+        end
+      endcase
+      if (valid && !present_valid[port]) present_since[port] = cycle;
+      present_valid[port] = valid && !accept;
+      if (valid && accept) check_transfer(port, payload, port == PortBrx);
+    end
+
+    // drops
+    if (collect_sb_drop_valid) begin
+      index = find_record(collect_sb_drop_warp, collect_sb_drop_entry);
+      if (index < 0 || inflight[index].squash_cycle >= cycle || inflight[index].halves_sent != 0) begin
+        fail($sformatf(
+             "drop of warp %0d entry %0d that was not squashed",
+             collect_sb_drop_warp,
+             collect_sb_drop_entry
+             ));
+      end else begin
+        logic [NumSharedPorts-1:0] credit;
+        credit = '0;
+        if (inflight[index].port == PortSfu) credit[SharedSfu] = 1'b1;
+        if (inflight[index].port == PortLsu) credit[SharedLsu] = 1'b1;
+        if (inflight[index].port == PortMedia) credit[SharedMedia] = 1'b1;
+        if (collect_arb_credit_return != credit) fail("credit return with a drop");
+        retire(index);
+        dropped++;
+      end
+    end else if (collect_arb_credit_return != '0) begin
+      fail("credit return without a drop");
+    end
+  endtask
+
+  // writes of the cycle reach the model and the rfc stub
+  task automatic apply_writes();
+    foreach (plan[index]) begin
+      int        slot;
+      row_addr_t row;
+      slot = plan[index].warp;
+      row  = base_of(plan[index].warp) + row_addr_t'(plan[index].register);
+      case (plan[index].kind)
+        WriteBank: begin
+          model_row[row] = merge(model_row[row], plan[index].data, plan[index].mask);
+        end
+        WriteEvict: begin
+          rfc_valid[slot][plan[index].register] = 1'b0;
+        end
+        WriteUpdate: begin
+          model_row[row] = merge(model_row[row], plan[index].data, plan[index].mask);
+          rfc_mask[slot][plan[index].register] |= plan[index].mask;
+          rfc_data[slot][plan[index].register] =
+              merge(rfc_data[slot][plan[index].register], plan[index].data, plan[index].mask);
+        end
+        default: begin
+          model_row[row] = merge(model_row[row], plan[index].data, plan[index].mask);
+          rfc_valid[slot][plan[index].register] = 1'b1;
+          rfc_mask[slot][plan[index].register] = plan[index].mask;
+          rfc_data[slot][plan[index].register] = plan[index].data;
+        end
+      endcase
+    end
+    plan.delete();
+  endtask
+
+  // lookup answer and expected operands of the instruction issued this cycle
+  task automatic prepare_lookup();
+    lane_mask_t [NumSources-1:0] hit;
+    row_data_t  [NumSources-1:0] data;
+    for (int source = 0; source < NumSources; source++) begin
+      hit[source]  = $urandom;
+      data[source] = random_row();
+    end
+    if (issue_record >= 0) begin
+      int warp;
+      warp = inflight[issue_record].warp;
+      for (int source = 0; source < NumSources; source++) begin
+        row_addr_t row;
+        int register;
+        lane_mask_t hit_lanes;
+        register = inflight[issue_record].src[source];
+        row = base_of(warp) + row_addr_t'(register);
+        hit_lanes = '0;
+        if (warp < ActiveSlots && inflight[issue_record].src_valid[source]) begin
+          hit[source] = rfc_valid[warp][register] ? rfc_mask[warp][register] : '0;
+          if (rfc_valid[warp][register]) data[source] = rfc_data[warp][register];
+          hit_lanes = hit[source];
+        end
+        inflight[issue_record].expected[source] = model_row[row];
+        inflight[issue_record].bank[source] = row_bank(row);
+        inflight[issue_record].row[source] = row_in_bank(row);
+        inflight[issue_record].needs_read[source] = inflight[issue_record].src_valid[source] &&
+            ((inflight[issue_record].mask & ~hit_lanes) != '0);
+      end
+    end
+    rfc_collect_hit_mask <= hit;
+    rfc_collect_data     <= data;
+  endtask
+
+  // random writes for the next cycle that respect unread sources
+  task automatic plan_writes();
+    bit [NumBanks-1:0] bank_used;
+    bank_used = '0;
+    next_plan.delete();
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      write_plan_t item;
+      int          bank;
+      row_addr_t   row;
+      if ($urandom_range(0, 99) >= write_rate) continue;
+      item.warp = $urandom_range(0, W - 1);
+      item.register = $urandom_range(0, RegsPerWarp - 1);
+      item.mask = random_mask();
+      item.data = random_row();
+      row = base_of(item.warp) + row_addr_t'(item.register);
+      bank = row_bank(row);
+      if (register_planned(item.warp, item.register)) continue;
+      if (item.warp < ActiveSlots && rfc_valid[item.warp][item.register]) begin
+        if ($urandom_range(0, 1) == 0 && !bank_used[bank]) begin
+          item.kind = WriteEvict;
+          item.mask = rfc_mask[item.warp][item.register];
+          item.data = rfc_data[item.warp][item.register];
+        end else begin
+          item.kind = WriteUpdate;
+        end
+      end else if (item.warp < ActiveSlots && $urandom_range(0, 1) == 0) begin
+        item.kind = WriteAllocate;
+      end else begin
+        item.kind = WriteBank;
+      end
+      if (item.kind != WriteEvict && register_blocked(item.warp, item.register)) continue;
+      if ((item.kind == WriteBank || item.kind == WriteEvict) && bank_used[bank]) continue;
+      if (item.kind == WriteBank || item.kind == WriteEvict) begin
+        bank_used[bank] = 1'b1;
+        wb_rf_write_row[bank]  <= row_in_bank(row);
+        wb_rf_write_mask[bank] <= item.mask;
+        wb_rf_write_data[bank] <= item.data;
+      end
+      next_plan.push_back(item);
+    end
+    wb_rf_write_valid <= bank_used;
+  endtask
+
+  // the next instruction, within the free collectors
+  task automatic plan_issue();
+    issue_t issue;
+    int     warp;
+    int     entry;
+    int     record;
+    int     free_after;
+    sched_issue_valid <= 1'b0;
+    issue_record = -1;
+    free_after = 32'(collect_sched_free_count) -
+        ((sched_issue_valid && takes_collector(sched_issue)) ? 1 : 0);
+    if (phase != PhaseRun || free_after <= 0 || !(first_after_reset || $urandom_range(
+            0, 99
+        ) < issue_rate)) begin
+      return;
+    end
+    warp  = $urandom_range(0, W - 1);
+    entry = -1;
+    for (int candidate = 0; candidate < PendingEntries; candidate++) begin
+      if (!entry_busy[warp][candidate] && !sb_squash[warp][candidate]) entry = candidate;
+    end
+    record = free_record();
+    if (entry < 0 || record < 0) return;
+    issue            = '0;
+    issue.warp       = warp_id_t'(warp);
+    issue.slot       = slot_id_t'(warp);
+    issue.slot_valid = warp < ActiveSlots;
+    issue.entry      = entry_id_t'(entry);
+    issue.seq        = 16'($urandom);
+    issue.mask       = random_mask();
+    issue.pred_value = $urandom;
+    case ($urandom_range(
+        0, 11
+    ))
+      0, 1, 2: issue.inst.opcode = OpIadd;
+      3, 4:    issue.inst.opcode = OpFfma;
+      5:       issue.inst.opcode = OpRcp;
+      6:       issue.inst.opcode = OpLd;
+      7:       issue.inst.opcode = OpSt;
+      8:       issue.inst.opcode = OpVadd8;
+      9:       issue.inst.opcode = OpBrx;
+      10:      issue.inst.opcode = OpNop;
+      default: issue.inst.opcode = OpSel;
+    endcase
+    issue.inst.port      = opcode_port(issue.inst.opcode);
+    issue.inst.fault     = $urandom_range(0, 30) == 0;
+    issue.inst.func      = FuncWidth'($urandom);
+    issue.inst.imm_valid = $urandom_range(0, 3) == 0;
+    issue.inst.imm       = ImmWidth'($urandom);
+    issue.inst.pc        = $urandom;
+    for (int source = 0; source < NumSources; source++) begin
+      issue.inst.src_valid[source] = issue.inst.opcode != OpNop &&
+          (source == 0 || (issue.inst.opcode != OpBrx && $urandom_range(0, 3) != 0));
+      issue.inst.src[source] = reg_idx_t'($urandom_range(0, RegsPerWarp - 1));
+    end
+    sched_issue       <= issue;
+    sched_issue_valid <= 1'b1;
+    first_after_reset = 1'b0;
+    if (!takes_collector(issue)) return;
+    entry_busy[warp][entry]       = 1'b1;
+    inflight[record]              = blank_record;
+    inflight[record].valid        = 1'b1;
+    inflight[record].warp         = issue.warp;
+    inflight[record].entry        = issue.entry;
+    inflight[record].port         = issue.inst.port;
+    inflight[record].opcode       = issue.inst.opcode;
+    inflight[record].mask         = issue.mask;
+    inflight[record].pred_value   = issue.pred_value;
+    inflight[record].func         = issue.inst.func;
+    inflight[record].imm_valid    = issue.inst.imm_valid;
+    inflight[record].imm          = issue.inst.imm;
+    inflight[record].src_valid    = issue.inst.src_valid;
+    inflight[record].src          = issue.inst.src;
+    inflight[record].issue_cycle  = cycle + 1;
+    inflight[record].squash_cycle = Never;
+    issue_record                  = record;
+    issued++;
+  endtask
+
+  // a trap squashes the younger entries of one warp
+  task automatic plan_squash();
+    int warp;
+    int oldest;
+    if (phase != PhaseRun || $urandom_range(0, 99) >= 3) return;
+    warp   = $urandom_range(0, W - 1);
+    oldest = cycle + 1 - $urandom_range(0, 10);
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (inflight[record].valid && inflight[record].warp == warp_id_t'(warp) &&
+          inflight[record].issue_cycle >= oldest && inflight[record].squash_cycle == Never) begin
+        inflight[record].squash_cycle = cycle + 1;
+        sb_squash[warp][inflight[record].entry] <= 1'b1;
+        squashes++;
+      end
+    end
+  endtask
+
+  // clock and phases
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    phase      = PhaseWarmup;
+    rst_n      = 1'b0;
+    issue_rate = 70;
+    write_rate = 30;
+    ready_rate = 70;
+    for (int warp = 0; warp < W; warp++) begin
+      warp_info[warp]           = '0;
+      warp_info[warp].reg_base  = base_of(warp);
+      warp_info[warp].reg_count = RegCountWidth'(RegsPerWarp);
+    end
+    wait (warm_row == BankRows);
+    @(negedge clk);
+    rst_n = 1'b1;
+    phase = PhaseRun;
+    first_after_reset = 1'b1;
+    repeat (Cycles / 2) @(negedge clk);
+
+    // reset in mid-traffic
+    phase = PhaseReset;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    phase = PhaseRun;
+    first_after_reset = 1'b1;
+    issue_rate = 95;
+    write_rate = 60;
+    ready_rate = 40;
+    repeat (Cycles / 4) @(negedge clk);
+    issue_rate = 60;
+    write_rate = 10;
+    ready_rate = 95;
+    repeat (Cycles / 4) @(negedge clk);
+
+    // drain
+    phase = PhaseDrain;
+    ready_rate = 100;
+    for (int wait_cycle = 0; wait_cycle < DrainCycles; wait_cycle++) begin
+      @(negedge clk);
+      if (finished + dropped == issued) break;
+    end
+    if (finished + dropped != issued) begin
+      fail($sformatf(
+           "%0d instructions lost: issued %0d, dispatched %0d, dropped %0d",
+           issued - finished - dropped,
+           issued,
+           finished,
+           dropped
+           ));
+    end
+    $display(
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d conflict cycles",
+        HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
+        conflicts);
+    if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0) begin
+      $display("tb_collect: FAIL with %0d errors", errors);
+      $fatal(1);
+    end
+    $display("tb_collect: PASS");
+    $finish;
+  end
+
+  // per cycle: checks, model update, next stimulus
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    foreach (plan[index]) begin
+      if (plan[index].kind == WriteBank || plan[index].kind == WriteEvict) bank_writes++;
+    end
+    apply_writes();
+
+    if (phase == PhaseWarmup) begin
+      // every row written once under reset, so the model starts known
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        row_data_t data;
+        data = random_row();
+        if (warm_row < BankRows) model_row[warm_row*NumBanks+bank] = data;
+        wb_rf_write_row[bank]  <= bank_row_t'(warm_row);
+        wb_rf_write_mask[bank] <= '1;
+        wb_rf_write_data[bank] <= data;
+      end
+      wb_rf_write_valid <= (warm_row < BankRows) ? '1 : '0;
+      if (warm_row < BankRows) warm_row <= warm_row + 1;
+    end else if (!rst_n || phase == PhaseReset) begin
+      for (int record = 0; record < MaxInFlight; record++) inflight[record].valid = 1'b0;
+      for (int warp = 0; warp < W; warp++) begin
+        for (int entry = 0; entry < PendingEntries; entry++) entry_busy[warp][entry] = 1'b0;
+      end
+      for (int port = 0; port < NumPorts; port++) present_valid[port] = 1'b0;
+      issued              = finished + dropped;
+      issue_record        = -1;
+      lookup_record       = -1;
+      expected_bank_reads = 0;
+      expected_rfc_hits   = 0;
+      sb_squash         <= '0;
+      sched_issue_valid <= 1'b0;
+      wb_rf_write_valid <= '0;
+      next_plan.delete();
+    end else begin
+      check_cycle();
+      prepare_lookup();
+      lookup_record = issue_record;
+      plan_issue();
+      plan_squash();
+      plan_writes();
+      alu_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
+      fma_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
+      for (int port = 0; port < NumSharedPorts; port++) begin
+        grant_enable[port] <= $urandom_range(0, 99) < ready_rate;
+      end
+    end
+    plan = next_plan;
+  end
+
+endmodule

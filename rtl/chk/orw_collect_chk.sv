@@ -1,0 +1,213 @@
+module orw_collect_chk
+  import orw_pkg::*;
+  import orw_collect_pkg::*;
+#(
+    parameter bit HalfRate = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                        issue_take,
+    input logic [NumCollectors-1:0]                    alloc,
+    input logic [NumCollectors-1:0]                    unit_valid,
+    input logic [NumCollectors-1:0]                    unit_ready,
+    input logic [NumCollectors-1:0]                    unit_send,
+    input logic [NumCollectors-1:0]                    unit_send_final,
+    input logic [NumCollectors-1:0]                    unit_drop,
+    input logic [NumCollectors-1:0]                    unit_squash,
+    input logic [NumCollectors-1:0]                    unit_half_sent,
+    input logic [NumCollectors-1:0][NumCollectors-1:0] older_q,
+    input logic [ CollectorWidth:0]                    collect_sched_free_count,
+
+    input logic [NumBanks-1:0] collect_rf_read_valid,
+    input logic [NumBanks-1:0] wb_collect_bank_busy,
+
+    input logic      alu_dispatch_valid,
+    input logic      alu_dispatch_ready,
+    input dispatch_t alu_dispatch,
+    input logic      fma_dispatch_valid,
+    input logic      fma_dispatch_ready,
+    input dispatch_t fma_dispatch,
+
+    input logic      [NumSharedPorts-1:0] collect_arb_req_valid,
+    input dispatch_t [NumSharedPorts-1:0] collect_arb_req,
+    input logic      [NumSharedPorts-1:0] arb_collect_grant,
+
+    input logic collect_simt_brx_valid,
+    input logic collect_sb_drop_valid
+);
+
+  // allocation only into a free collector, one per cycle
+  collect_alloc_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> |(~unit_valid));
+
+  collect_alloc_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc) && (|alloc == issue_take));
+
+  collect_alloc_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(alloc & (unit_send | unit_drop))));
+
+  // release only of held instructions
+  collect_send_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(unit_send & ~unit_valid)));
+
+  collect_send_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(unit_send & (~unit_ready | (unit_squash & ~unit_half_sent)))));
+
+  collect_final_send_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(unit_send_final & ~unit_send)));
+
+  collect_drop_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      unit_drop
+  ) && !(|(unit_drop & (unit_send | ~unit_valid))));
+
+  collect_drop_output_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|unit_drop) |=> collect_sb_drop_valid);
+
+  // the free count tracks the collectors exactly
+  collect_free_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(collect_sched_free_count) == NumCollectors - $countones(
+      unit_valid
+  ));
+
+  // age order is total over held collectors
+  for (genvar row = 0; row < NumCollectors; row++) begin : g_row
+    for (genvar column = row + 1; column < NumCollectors; column++) begin : g_column
+      collect_age_order_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          unit_valid[row] && unit_valid[column] |->
+          older_q[row][column] != older_q[column][row]);
+    end
+  end
+
+  // no read to a bank written this cycle
+  collect_read_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(collect_rf_read_valid & wb_collect_bank_busy)));
+
+  // own ports hold the transfer until taken
+  collect_alu_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_dispatch_valid && !alu_dispatch_ready |=> alu_dispatch_valid && $stable(
+      alu_dispatch
+  ));
+
+  collect_fma_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fma_dispatch_valid && !fma_dispatch_ready |=> fma_dispatch_valid && $stable(
+      fma_dispatch
+  ));
+
+  collect_alu_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      alu_dispatch_valid
+  ) && (!alu_dispatch_valid || !$isunknown(
+      alu_dispatch.tag
+  )));
+
+  collect_fma_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      fma_dispatch_valid
+  ) && (!fma_dispatch_valid || !$isunknown(
+      fma_dispatch.tag
+  )));
+
+  // shared requests stay until granted
+  for (genvar port = 0; port < NumSharedPorts; port++) begin : g_shared
+    collect_request_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_grant[port] |=>
+        collect_arb_req_valid[port] && $stable(
+        collect_arb_req[port]
+    ));
+
+    collect_grant_request_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_collect_grant[port] |-> collect_arb_req_valid[port]);
+
+    collect_request_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_grant[port]);
+  end
+
+  // a high half directly follows the low half of the same instruction
+  if (HalfRate) begin : g_half
+    collect_alu_half_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alu_dispatch_valid && alu_dispatch.tag.half |->
+        $past(
+        alu_dispatch_valid
+    ) && $past(
+        alu_dispatch.tag.warp
+    ) == alu_dispatch.tag.warp && $past(
+        alu_dispatch.tag.entry
+    ) == alu_dispatch.tag.entry);
+
+    collect_fma_half_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fma_dispatch_valid && fma_dispatch.tag.half |->
+        $past(
+        fma_dispatch_valid
+    ) && $past(
+        fma_dispatch.tag.warp
+    ) == fma_dispatch.tag.warp && $past(
+        fma_dispatch.tag.entry
+    ) == fma_dispatch.tag.entry);
+  end else begin : g_full
+    collect_alu_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(alu_dispatch_valid && alu_dispatch.tag.half));
+
+    collect_fma_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(fma_dispatch_valid && fma_dispatch.tag.half));
+  end
+
+  // cases worth seeing
+  collect_all_busy_c :
+  cover property (@(posedge clk) disable iff (!rst_n) &unit_valid);
+
+  collect_squash_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(unit_valid & unit_squash));
+
+  collect_brx_c :
+  cover property (@(posedge clk) disable iff (!rst_n) collect_simt_brx_valid);
+
+  collect_busy_bank_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |wb_collect_bank_busy);
+
+endmodule
+
+bind orw_collect orw_collect_chk #(
+    .HalfRate(HalfRate)
+) u_orw_collect_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .issue_take              (issue_take),
+    .alloc                   (alloc),
+    .unit_valid              (unit_valid),
+    .unit_ready              (unit_ready),
+    .unit_send               (unit_send),
+    .unit_send_final         (unit_send_final),
+    .unit_drop               (unit_drop),
+    .unit_squash             (unit_squash),
+    .unit_half_sent          (unit_half_sent),
+    .older_q                 (older_q),
+    .collect_sched_free_count(collect_sched_free_count),
+    .collect_rf_read_valid   (collect_rf_read_valid),
+    .wb_collect_bank_busy    (wb_collect_bank_busy),
+    .alu_dispatch_valid      (alu_dispatch_valid),
+    .alu_dispatch_ready      (alu_dispatch_ready),
+    .alu_dispatch            (alu_dispatch),
+    .fma_dispatch_valid      (fma_dispatch_valid),
+    .fma_dispatch_ready      (fma_dispatch_ready),
+    .fma_dispatch            (fma_dispatch),
+    .collect_arb_req_valid   (collect_arb_req_valid),
+    .collect_arb_req         (collect_arb_req),
+    .arb_collect_grant       (arb_collect_grant),
+    .collect_simt_brx_valid  (collect_simt_brx_valid),
+    .collect_sb_drop_valid   (collect_sb_drop_valid)
+);
