@@ -1,0 +1,383 @@
+module tb_port_arb;
+  import orw_pkg::*;
+
+  parameter bit HalfRate = 1'b0;
+  parameter int Cycles = 40000;
+
+  localparam int CollectRequesters = NumPartitions * NumSharedPorts;
+  localparam int Requesters = CollectRequesters + NumPartitions;
+  localparam int Transfers = HalfRate ? 2 : 1;
+
+  logic                                              clk;
+  logic                                              rst_n;
+
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
+  dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
+  logic      [NumPartitions-1:0]                     simt_arb_req_valid;
+  dispatch_t [NumPartitions-1:0]                     simt_arb_req;
+  logic      [NumPartitions-1:0]                     arb_simt_grant;
+  logic                                              sfu_dispatch_valid;
+  logic                                              sfu_dispatch_ready;
+  dispatch_t                                         sfu_dispatch;
+  logic                                              lsu_dispatch_valid;
+  logic                                              lsu_dispatch_ready;
+  dispatch_t                                         lsu_dispatch;
+  logic                                              media_dispatch_valid;
+  logic                                              media_dispatch_ready;
+  dispatch_t                                         media_dispatch;
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return;
+  logic      [NumPartitions-1:0]                     sched_arb_sfu_issue;
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_sched_grant;
+  logic      [NumPartitions-1:0]                     arb_sched_sfu_credit_turn;
+  logic                                              arb_event_wait;
+  logic      [NumPartitions-1:0]                     want_sfu;
+
+  // a scheduler takes the shared credit in a cycle in which it is offered
+  assign sched_arb_sfu_issue = HalfRate ? want_sfu & arb_sched_sfu_credit_turn : '0;
+
+  orw_port_arb #(
+      .HalfRate(HalfRate)
+  ) u_port_arb (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .collect_arb_req_valid    (collect_arb_req_valid),
+      .collect_arb_req          (collect_arb_req),
+      .arb_collect_grant        (arb_collect_grant),
+      .simt_arb_req_valid       (simt_arb_req_valid),
+      .simt_arb_req             (simt_arb_req),
+      .arb_simt_grant           (arb_simt_grant),
+      .sfu_dispatch_valid       (sfu_dispatch_valid),
+      .sfu_dispatch_ready       (sfu_dispatch_ready),
+      .sfu_dispatch             (sfu_dispatch),
+      .lsu_dispatch_valid       (lsu_dispatch_valid),
+      .lsu_dispatch_ready       (lsu_dispatch_ready),
+      .lsu_dispatch             (lsu_dispatch),
+      .media_dispatch_valid     (media_dispatch_valid),
+      .media_dispatch_ready     (media_dispatch_ready),
+      .media_dispatch           (media_dispatch),
+      .collect_arb_credit_return(collect_arb_credit_return),
+      .sched_arb_sfu_issue      (sched_arb_sfu_issue),
+      .arb_sched_grant          (arb_sched_grant),
+      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
+      .arb_event_wait           (arb_event_wait)
+  );
+
+  // requester state, collectors first (partition-major), then the stack units
+  typedef enum int {
+    Idle,
+    Delay,
+    Requesting
+  } state_e;
+
+  state_e state                [    Requesters];
+  int     delay                [    Requesters];
+  int     transfer             [    Requesters];
+  int     wait_cycles          [    Requesters];
+  int     max_wait             [NumSharedPorts];
+  int     grants               [NumSharedPorts];
+  bit     sfu_credit_held;
+  int     turn_wait;
+  int     cycle;
+  int     seed;
+  int     errors;
+  int     serial;
+  int     drops;
+  int     request_rate;
+  int     ready_rate;
+  bit     running;
+  bit     first_after_reset;
+  int     expected_grant_count;
+  int     granted_count;
+
+  function automatic int port_of(int requester);
+    return (requester < CollectRequesters) ? requester % NumSharedPorts : SharedLsu;
+  endfunction
+
+  function automatic int partition_of(int requester);
+    return (requester < CollectRequesters) ? requester / NumSharedPorts :
+        requester - CollectRequesters;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("tb_port_arb: cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic dispatch_t new_request(int requester, int half);
+    dispatch_t request;
+    request = '0;
+    request.tag.simt = requester >= CollectRequesters;
+    request.tag.partition = partition_of(requester) != 0;
+    request.tag.warp = warp_id_t'($urandom_range(0, WarpsPerPartition - 1));
+    request.tag.entry = entry_id_t'($urandom);
+    request.tag.half = half != 0;
+    request.imm = ImmWidth'(serial);
+    request.mask = $urandom;
+    request.operand[0][31:0] = $urandom;
+    serial++;
+    return request;
+  endfunction
+
+  function automatic logic get_valid(int requester);
+    return (requester < CollectRequesters) ? collect_arb_req_valid[partition_of(requester)][
+        port_of(requester)] : simt_arb_req_valid[partition_of(requester)];
+  endfunction
+
+  function automatic dispatch_t get_request(int requester);
+    return (requester < CollectRequesters) ? collect_arb_req[partition_of(requester)][
+        port_of(requester)] : simt_arb_req[partition_of(requester)];
+  endfunction
+
+  function automatic logic get_grant(int requester);
+    return (requester < CollectRequesters) ? arb_collect_grant[partition_of(requester)][
+        port_of(requester)] : arb_simt_grant[partition_of(requester)];
+  endfunction
+
+  task automatic set_request(int requester, logic valid, dispatch_t request);
+    if (requester < CollectRequesters) begin
+      collect_arb_req_valid[partition_of(requester)][port_of(requester)] <= valid;
+      if (valid) collect_arb_req[partition_of(requester)][port_of(requester)] <= request;
+    end else begin
+      simt_arb_req_valid[partition_of(requester)] <= valid;
+      if (valid) simt_arb_req[partition_of(requester)] <= request;
+    end
+  endtask
+
+  // checks of one cycle
+  task automatic check_cycle();
+    logic      [NumSharedPorts-1:0] port_valid;
+    logic      [NumSharedPorts-1:0] port_ready;
+    dispatch_t [NumSharedPorts-1:0] port_payload;
+    int                             granted      [NumSharedPorts];
+    port_valid   = {media_dispatch_valid, lsu_dispatch_valid, sfu_dispatch_valid};
+    port_ready   = {media_dispatch_ready, lsu_dispatch_ready, sfu_dispatch_ready};
+    port_payload = {media_dispatch, lsu_dispatch, sfu_dispatch};
+    for (int port = 0; port < NumSharedPorts; port++) granted[port] = -1;
+
+    for (int requester = 0; requester < Requesters; requester++) begin
+      int port;
+      port = port_of(requester);
+      if (!get_grant(requester)) continue;
+      if (!get_valid(requester)) fail($sformatf("grant to idle requester %0d", requester));
+      if (granted[port] >= 0) begin
+        fail($sformatf("port %0d granted to %0d and %0d", port, granted[port], requester));
+      end
+      granted[port] = requester;
+    end
+
+    for (int port = 0; port < NumSharedPorts; port++) begin
+      if ((granted[port] >= 0) != (port_valid[port] && port_ready[port])) begin
+        fail($sformatf(
+             "port %0d valid %0d ready %0d without a matching grant",
+             port,
+             port_valid[port],
+             port_ready[port]
+             ));
+      end
+      if (granted[port] >= 0 && port_payload[port] != get_request(granted[port])) begin
+        fail($sformatf("port %0d payload is not requester %0d's", port, granted[port]));
+      end
+      if (port_valid[port]) begin
+        bit found;
+        found = 1'b0;
+        for (int requester = 0; requester < Requesters; requester++) begin
+          if (port_of(
+                  requester
+              ) == port && get_valid(
+                  requester
+              ) && get_request(
+                  requester
+              ) == port_payload[port])
+            found = 1'b1;
+        end
+        if (!found) fail($sformatf("port %0d presents no current request", port));
+      end
+      if (granted[port] >= 0) grants[port]++;
+    end
+
+    // waits, leaving out cycles with the port's ready low
+    for (int requester = 0; requester < Requesters; requester++) begin
+      int port;
+      port = port_of(requester);
+      if (!get_valid(requester)) continue;
+      if (get_grant(requester)) begin
+        if (wait_cycles[requester] > max_wait[port]) max_wait[port] = wait_cycles[requester];
+        if (wait_cycles[requester] > SharedPortBound) begin
+          fail(
+              $sformatf(
+              "requester %0d waited %0d cycles on port %0d", requester, wait_cycles[requester], port
+              ));
+        end
+        wait_cycles[requester] = 0;
+        granted_count++;
+      end else if (port_ready[port]) begin
+        wait_cycles[requester]++;
+      end
+    end
+
+    // credit returns follow the last transfer of an instruction or a drop
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      for (int port = 0; port < NumSharedPorts; port++) begin
+        logic expected;
+        expected = collect_arb_credit_return[partition][port] ||
+            (arb_collect_grant[partition][port] &&
+             (!HalfRate || collect_arb_req[partition][port].tag.half));
+        if (arb_sched_grant[partition][port] != expected) begin
+          fail($sformatf("credit return of partition %0d port %0d", partition, port));
+        end
+      end
+    end
+
+    // the shared sfu credit of the half-rate variant
+    if (HalfRate) begin
+      if (arb_sched_sfu_credit_turn == 2'b11) fail("sfu credit offered to both partitions");
+      if (sfu_credit_held && arb_sched_sfu_credit_turn != '0) fail("sfu credit offered while held");
+      if (!sfu_credit_held && arb_sched_sfu_credit_turn == '0) turn_wait++;
+      else turn_wait = 0;
+      if (turn_wait > 1) fail("free sfu credit offered to nobody");
+    end else if (arb_sched_sfu_credit_turn != '1) begin
+      fail("sfu credit turn low in the full-rate variant");
+    end
+  endtask
+
+  // next requests, grants retire transfers
+  task automatic plan_requests();
+    collect_arb_credit_return <= '0;
+    for (int requester = 0; requester < Requesters; requester++) begin
+      int port;
+      int partition;
+      bit shared_sfu;
+      port       = port_of(requester);
+      partition  = partition_of(requester);
+      shared_sfu = HalfRate && requester < CollectRequesters && port == SharedSfu;
+      case (state[requester])
+        Requesting: begin
+          if (get_grant(requester)) begin
+            transfer[requester]++;
+            if (requester < CollectRequesters && transfer[requester] < Transfers) begin
+              set_request(requester, 1'b1, new_request(requester, transfer[requester]));
+            end else begin
+              if (shared_sfu) sfu_credit_held = 1'b0;
+              state[requester] = Idle;
+              set_request(requester, 1'b0, '0);
+            end
+          end
+        end
+        Delay: begin
+          if (delay[requester] > 0) begin
+            delay[requester]--;
+          end else if (shared_sfu && $urandom_range(0, 19) == 0) begin
+            // the instruction is squashed in its collector and its credit comes back
+            collect_arb_credit_return[partition][port] <= 1'b1;
+            sfu_credit_held  = 1'b0;
+            state[requester] = Idle;
+            drops++;
+          end else begin
+            state[requester] = Requesting;
+            transfer[requester] = 0;
+            wait_cycles[requester] = 0;
+            set_request(requester, 1'b1, new_request(requester, 0));
+          end
+        end
+        default: begin
+          if (shared_sfu) begin
+            if (sched_arb_sfu_issue[partition]) begin
+              // the credit was taken, the request follows from a collector
+              sfu_credit_held  = 1'b1;
+              state[requester] = Delay;
+              delay[requester] = $urandom_range(0, 3);
+              want_sfu[partition] <= 1'b0;
+            end else begin
+              want_sfu[partition] <= running &&
+                  (first_after_reset || $urandom_range(0, 99) < request_rate);
+            end
+          end else if (running && (first_after_reset || $urandom_range(0, 99) < request_rate)) begin
+            state[requester] = Requesting;
+            transfer[requester] = 0;
+            wait_cycles[requester] = 0;
+            set_request(requester, 1'b1, new_request(requester, 0));
+          end
+        end
+      endcase
+    end
+    first_after_reset = 1'b0;
+    sfu_dispatch_ready   <= $urandom_range(0, 99) < ready_rate;
+    lsu_dispatch_ready   <= $urandom_range(0, 99) < ready_rate;
+    media_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
+  endtask
+
+  task automatic clear_requesters();
+    for (int requester = 0; requester < Requesters; requester++) begin
+      state[requester] = Idle;
+      wait_cycles[requester] = 0;
+    end
+    sfu_credit_held = 1'b0;
+    turn_wait = 0;
+    collect_arb_req_valid     <= '0;
+    simt_arb_req_valid        <= '0;
+    want_sfu                  <= '0;
+    collect_arb_credit_return <= '0;
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    running = 1'b0;
+    request_rate = 100;
+    ready_rate = 100;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    running = 1'b1;
+    first_after_reset = 1'b1;
+
+    // full contention with the ports always ready, then with random ready
+    repeat (Cycles / 4) @(negedge clk);
+    ready_rate = 60;
+    repeat (Cycles / 4) @(negedge clk);
+
+    // reset in mid-traffic
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    first_after_reset = 1'b1;
+    ready_rate = 80;
+    repeat (Cycles / 4) @(negedge clk);
+
+    // light random traffic
+    request_rate = 20;
+    ready_rate   = 70;
+    repeat (Cycles / 4) @(negedge clk);
+    running = 1'b0;
+    repeat (100) @(negedge clk);
+
+    $display(
+        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops",
+        HalfRate, seed, grants[SharedSfu], grants[SharedLsu], grants[SharedMedia],
+        max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops);
+    if (errors != 0 || grants[SharedSfu] == 0 || grants[SharedLsu] == 0 ||
+        grants[SharedMedia] == 0) begin
+      $display("tb_port_arb: FAIL with %0d errors", errors);
+      $fatal(1);
+    end
+    $display("tb_port_arb: PASS");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      clear_requesters();
+    end else begin
+      check_cycle();
+      plan_requests();
+    end
+  end
+
+endmodule

@@ -1,0 +1,149 @@
+module orw_port_arb_chk
+  import orw_pkg::*;
+#(
+    parameter bit HalfRate = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid,
+    input dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
+    input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [NumPartitions-1:0]                     simt_arb_req_valid,
+    input dispatch_t [NumPartitions-1:0]                     simt_arb_req,
+    input logic      [NumPartitions-1:0]                     arb_simt_grant,
+
+    input logic      sfu_dispatch_valid,
+    input logic      sfu_dispatch_ready,
+    input dispatch_t sfu_dispatch,
+    input logic      lsu_dispatch_valid,
+    input logic      lsu_dispatch_ready,
+    input dispatch_t lsu_dispatch,
+    input logic      media_dispatch_valid,
+    input logic      media_dispatch_ready,
+    input dispatch_t media_dispatch,
+
+    input logic [NumPartitions-1:0] sched_arb_sfu_issue,
+    input logic [NumPartitions-1:0] arb_sched_sfu_credit_turn
+);
+
+  localparam int WaitWidth = 8;
+
+  logic      [NumSharedPorts-1:0]                    port_valid;
+  logic      [NumSharedPorts-1:0]                    port_ready;
+  dispatch_t [NumSharedPorts-1:0]                    port_payload;
+  logic      [NumSharedPorts-1:0][NumPartitions-1:0] collect_grant;
+
+  assign port_valid   = {media_dispatch_valid, lsu_dispatch_valid, sfu_dispatch_valid};
+  assign port_ready   = {media_dispatch_ready, lsu_dispatch_ready, sfu_dispatch_ready};
+  assign port_payload = {media_dispatch, lsu_dispatch, sfu_dispatch};
+
+  for (genvar port = 0; port < NumSharedPorts; port++) begin : g_port
+    for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_partition
+      assign collect_grant[port][partition] = arb_collect_grant[partition][port];
+    end
+
+    // one grant per port and cycle, and only with the port taking it
+    if (port == SharedLsu) begin : g_lsu
+      arb_grant_onehot_a :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {collect_grant[port], arb_simt_grant}
+      ) && ((|{collect_grant[port], arb_simt_grant}) == (port_valid[port] && port_ready[port])));
+    end else begin : g_other
+      arb_grant_onehot_a :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          collect_grant[port]
+      ) && ((|collect_grant[port]) == (port_valid[port] && port_ready[port])));
+    end
+
+    arb_port_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[port] && !port_ready[port] |=>
+        port_valid[port] && $stable(
+        port_payload[port]
+    ));
+
+    arb_port_known_a :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(port_valid[port]));
+
+    arb_port_stall_c :
+    cover property (@(posedge clk) disable iff (!rst_n) port_valid[port] && !port_ready[port]);
+
+    // grant within the bound, not counting cycles the port holds ready low
+    for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_bound
+      logic [WaitWidth-1:0] wait_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_q <= '0;
+        end else if (!collect_arb_req_valid[partition][port] ||
+                     arb_collect_grant[partition][port]) begin
+          wait_q <= '0;
+        end else if (port_ready[port] && wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+
+      arb_bound_a :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= SharedPortBound);
+
+      arb_request_hold_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          collect_arb_req_valid[partition][port] && !arb_collect_grant[partition][port] |=>
+          collect_arb_req_valid[partition][port] &&
+          $stable(
+          collect_arb_req[partition][port]
+      ));
+    end
+  end
+
+  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_simt
+    arb_simt_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        simt_arb_req_valid[partition] && !arb_simt_grant[partition] |=>
+        simt_arb_req_valid[partition] && $stable(
+        simt_arb_req[partition]
+    ));
+  end
+
+  // the shared sfu credit is offered to one partition at a time and taken only when offered
+  if (HalfRate) begin : g_turn
+    arb_turn_onehot_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_sched_sfu_credit_turn));
+
+    arb_turn_take_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|(sched_arb_sfu_issue & ~arb_sched_sfu_credit_turn)));
+  end else begin : g_no_turn
+    logic unused_issue;
+    assign unused_issue = |sched_arb_sfu_issue;
+
+    arb_turn_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n) &arb_sched_sfu_credit_turn);
+  end
+
+endmodule
+
+bind orw_port_arb orw_port_arb_chk #(
+    .HalfRate(HalfRate)
+) u_orw_port_arb_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .collect_arb_req_valid    (collect_arb_req_valid),
+    .collect_arb_req          (collect_arb_req),
+    .arb_collect_grant        (arb_collect_grant),
+    .simt_arb_req_valid       (simt_arb_req_valid),
+    .simt_arb_req             (simt_arb_req),
+    .arb_simt_grant           (arb_simt_grant),
+    .sfu_dispatch_valid       (sfu_dispatch_valid),
+    .sfu_dispatch_ready       (sfu_dispatch_ready),
+    .sfu_dispatch             (sfu_dispatch),
+    .lsu_dispatch_valid       (lsu_dispatch_valid),
+    .lsu_dispatch_ready       (lsu_dispatch_ready),
+    .lsu_dispatch             (lsu_dispatch),
+    .media_dispatch_valid     (media_dispatch_valid),
+    .media_dispatch_ready     (media_dispatch_ready),
+    .media_dispatch           (media_dispatch),
+    .sched_arb_sfu_issue      (sched_arb_sfu_issue),
+    .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn)
+);
