@@ -1,0 +1,757 @@
+Architecture
+============
+
+Oruro-WS holds 48 resident warps of 32 threads in two partitions of 24 warps.
+Each partition (``orw_partition``) has its own fetch, decode, scoreboard,
+scheduler, SIMT stacks, register-file half, register-file cache (RFC), operand
+collectors and write-back. The partitions share the SFU, load-store (LSU) and
+media ports through ``orw_port_arb``, the warp controller ``orw_warpctl`` with
+its 16 CTA barriers, and the trap unit ``orw_trap`` with the APB register
+block. The block has one clock and one active-low asynchronous reset, and every
+control flop is reset.
+
+The instruction set is defined in the Instruction set specification and the
+ports and registers in the Interface specification. This manual describes how
+the RTL implements them. The RFC rules are given in full in the Register-file
+cache protocol and are only summarized here. Where the RTL departs from the
+architecture plan that went through the Design review, the section of the unit
+ends with a list of the differences.
+
+::
+
+                       AXI4 read (x2)            CTA dispatcher        APB4
+                            |                          |                 |
+   +------------------------v-----------------+  +-----v--------+  +-----v-------+
+   | orw_partition (x2)                       |  | orw_warpctl  |  | orw_trap    |
+   |  orw_fetch -> orw_decode (buffers)       |  +--------------+  +-------------+
+   |  orw_scoreboard   orw_sched   orw_simt   |
+   |  orw_collect <-> orw_rfc                 |    ALU, FMA
+   |      |  \-> orw_rf <- orw_wb <-----------|<----------------- results
+   +------|-----------------------------------+
+          +---- ALU, FMA -----------------------------------------> execution units
+          +---- SFU, LSU, media --> orw_port_arb -----------------> shared units
+
+Parameters
+----------
+
+Every constant and every struct that crosses a unit boundary is in
+``orw_pkg``. Constants that only one unit pair uses are in small packages next
+to it (``orw_front_pkg``, ``orw_sched_pkg``, ``orw_collect_pkg``,
+``orw_rfcwb_pkg``, ``orw_simt_pkg``). The variant is chosen by the
+``HalfRate`` parameter of ``orw_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Full rate
+     - Half rate
+   * - lanes per warp
+     - 32
+     - 32
+   * - lanes per execution port
+     - 32
+     - 16
+   * - port transfers per instruction
+     - 1
+     - 2
+   * - SFU occupancy per transfer (cycles)
+     - 4
+     - 8
+   * - LSU and media occupancy per transfer (cycles)
+     - 1
+     - 2
+   * - warps per partition, active slots
+     - 24, 8
+     - 24, 8
+   * - collectors per partition
+     - 8
+     - 8
+   * - RFC entries per active slot
+     - 6
+     - 6
+   * - pending-write entries per warp
+     - 8
+     - 8
+   * - on-chip stack entries per warp
+     - 8
+     - 8
+
+The stack unit, the RFC and the port arbiter take their sizes as module
+parameters, so that the formal proofs can build them at 4 lanes, 4 warps and a
+stack depth of 3.
+
+Pipeline overview
+-----------------
+
+An instruction of one warp passes the units below in order. Cycle numbers are
+counted from the issue cycle I, the cycle in which ``sched_issue_valid`` and
+the issue trace record are high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Step
+   * - I-2
+     - ``orw_sched``
+     - pick
+   * - I-1
+     - ``orw_sched``
+     - select, pop of the instruction buffer
+   * - I
+     - ``orw_sched``
+     - issue, scoreboard entry and collector allocated
+   * - I+1
+     - ``orw_collect``
+     - RFC lookup and capture
+   * - I+2
+     - ``orw_collect``
+     - bank read issued
+   * - I+3
+     - ``orw_collect``
+     - bank lanes merged
+   * - I+4
+     - ``orw_collect``
+     - port selection, dispatch register loaded
+   * - I+5
+     - port
+     - dispatch valid
+   * - R
+     - ``orw_wb``
+     - result accepted into the skid buffer
+   * - R+1
+     - ``orw_wb``
+     - stage 1
+   * - R+2
+     - ``orw_wb``
+     - stage 2, register or RFC write and scoreboard release
+
+An instruction whose operands all hit the RFC, or which has no register
+source, skips the bank read and the merge, so its dispatch is valid at I+3.
+
+Fetch
+-----
+
+``orw_fetch`` picks one warp per cycle, reads the L0 instruction cache and
+hands up to two instructions of that warp to decode. The cache is 4 KB, two-way
+set associative with 64-byte lines (32 sets). Tags, valid bits and one LRU bit
+per set are flops, and the data is one 256x128 single-port macro behind the RAM
+wrapper, addressed by way, set and 16-byte beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Select
+     - Round robin among warps that are running, eligible
+       (``sched_fetch_eligible``), not in the lookup or data stage, not waiting
+       on a miss and with instruction-buffer credit. Warps that waited on a
+       refilled line go first. Two instructions are fetched when the buffer is
+       empty and the PC is 16-byte aligned, one otherwise.
+     - ``lookup_*_l``
+   * - Lookup
+     - Code-window and alignment check, tag compare, macro read on a hit,
+       miss-register allocation or merge on a miss.
+     - ``data_*_d``, macro read data
+   * - Data
+     - Word selection, stop after BRA, BRX, SYNC, BAR, EXIT or a fault, PC
+       advance, return of the credit of undelivered slots.
+     - ``fetch_decode_packet``
+
+Each warp holds its fetch PC, a run bit and a credit count of two, the depth of
+its instruction buffer. A credit is taken at select and returned when decode
+pops the entry or when the data stage delivers fewer instructions than were
+reserved. After a redirecting opcode or a fault the run bit is cleared, and the
+warp fetches again only when ``orw_simt`` sends the next PC. A launch clears
+the run bit and the stack unit then sends the start PC as a redirect.
+
+A hit in a cycle in which a refill beat writes the macro is dropped and
+fetched again, because the refill owns the macro. A fault (PC outside the code
+window, misaligned PC, or a line that returned an error response) is delivered
+as a single fault packet.
+
+Misses
+~~~~~~
+
+``orw_fetch_miss`` has two miss registers, each with the line address, the
+chosen way, a beat count, an error bit and a bitmap of waiting warps. A miss to
+a line that a register is already fetching joins that register. A miss that
+finds neither a matching nor a free register is dropped and retried. The victim
+is an invalid way first, then the LRU way, and a way that is being refilled or
+still holds a line whose waiters have not looked it up is never chosen.
+
+The AR channel sends one 4-beat INCR burst of 16-byte beats per register with
+the register number as ARID. Read data is accepted every cycle and registered
+for one cycle before it is written into the macro. The line becomes valid after
+its last beat, unless a beat had an error response or an invalidate arrived
+during the refill. After the last beat the register holds its waiters, which
+have fetch priority, until each of them has looked the line up once or has left
+(redirect, flush or loss of eligibility). A waiter of a line with an error
+takes a fetch-error fault on its next lookup. ICACHE_INV clears every valid bit
+and marks refills in progress as stale, so their lines are not kept.
+
+Differences from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* BAR stops fetch like BRA, BRX, SYNC and EXIT.
+* Fetch eligibility comes from the scheduler (running, not killed, head not
+  in a long wait). A fill or barrier wait is not part of it, but such a warp is
+  demoted after eight cycles of SIMT wait and then loses eligibility.
+
+Decode and instruction buffer
+-----------------------------
+
+``orw_decode`` decodes the fetch packet combinationally into ``inst_t`` and
+writes it into the two-entry buffer of the warp in the same cycle
+(``buffer_entry_q``, 24 warps by 2 entries). Entry 0 is the head. Each of the
+two word decoders (``orw_decode_word``) checks the opcode, the reserved field,
+every unused field and hint, the compare codes of FSETP and the predicate
+destination, and compares every register index the format uses against the
+warp's register count. An illegal word or an out-of-range register makes a
+fault entry with its cause and PC, which takes the place of the instruction in
+program order. A fetch fault replaces the first slot.
+
+The head and its valid bit go to the scheduler and the scoreboard.
+``decode_sb_next_pc`` is the PC of the oldest unissued instruction (the head,
+else a packet arriving this cycle, else the fetch PC), used for watchdog
+records. A kill or a launch of the warp empties its buffer, and a pop of a
+buffer that is being emptied is ignored.
+
+Scoreboard
+----------
+
+``orw_scoreboard`` keeps, for each warp, eight pending entries in a circular
+table with head and tail pointers. Every issued instruction takes the tail
+entry, including control instructions, NOPs and fault entries. An entry holds
+valid, done, fault and cause bits, the destination (register or predicate),
+its next-use hint, the port, load and store flags, the PC, the lane mask and a
+squash bit. The entry number is the ``tag.entry`` of the dispatch, so
+write-back reads the destination by tag without a search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Issue (I)
+     - The issuing instruction is written into the tail entry. The hazard
+       check of every head runs against the eight entries plus the issuing
+       instruction as a ninth.
+     - entry table, ``sb_sched_ready``, ``sb_sched_wait_long``
+   * - Retire
+     - One warp per cycle, round robin, whose head entry is done retires it.
+     - ``sb_trace_retire``
+   * - Trap grant
+     - The lowest warp whose head is a fault (or whose watchdog fired) is
+       granted.
+     - ``trap_stage_*_q``
+   * - Trap record
+     - The PC, cause and lane mask of the head entry are read.
+     - ``sb_trap_event``
+
+A head is ready (``orw_scoreboard_hazard``) when a free entry exists and none of
+the following holds against an entry that is not done:
+
+* a register source, the guard predicate or the SEL predicate is the
+  destination of the entry (RAW),
+* the head writes the same register or predicate (WAW),
+* the head is a load and the entry is a store.
+
+In addition a register destination must not be an unread source of an older
+instruction. The sources come from every collector that has not yet read them,
+from the issuing instruction and from two shadow stages that hold the
+instructions issued in the last two cycles, which the collectors do not report
+yet. A store or a BAR is ready only when the warp has no valid entry at all. A
+fault entry needs only a free entry.
+
+``sb_sched_wait_long`` marks a head that is blocked by a pending load or SFU
+result. Entries complete through ``wb_sb_release_*`` (at half rate after both
+halves), through ``simt_sb_complete_*`` for control instructions, and through
+the collector drop of a squashed instruction. Fault entries are done at issue.
+
+A poisoned result or a faulting control instruction sets the fault bit of its
+entry and stops the warp. Every entry younger than the oldest fault is marked
+squashed. When the fault entry reaches the head, a trap event is sent, the warp
+is marked trapped, and from then on every entry retires as squashed. The
+watchdog pulse from ``orw_trap`` traps the warp at once, squashes every entry
+and names ``decode_sb_next_pc`` and the active mask in its record. Retire
+records leave in program order per warp and carry the sequence number.
+
+Scheduler
+---------
+
+``orw_sched`` keeps up to eight of the 24 warps active, each bound to one
+active slot, and issues at most one instruction per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Pick (I-2)
+     - A warp is a candidate when the scoreboard and the local state say ready,
+       it is running, it is not in the select or issue stage nor in the cycle
+       after issuing a control instruction, it is not being demoted, a collector is
+       free after the picks in flight, and the credit of its shared port is
+       free. A starved candidate wins first, then the greedy warp, then the
+       oldest by launch order.
+     - ``pick_*_q``, credit taken
+   * - Select (I-1)
+     - The head is read, the lane mask (active mask and guard) and the SEL
+       predicate lanes are formed, and the buffer is popped.
+     - ``sched_issue``, ``sched_trace_issue``
+   * - Issue (I)
+     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``.
+     - ``post_*_q``
+
+The local ready bits (head valid, no SIMT wait, not killed, not stopped) are
+registered like the scoreboard ready, so one warp issues at most once every
+three cycles. The greedy warp keeps priority while it stays a candidate or is
+in flight. A candidate that has waited 16 cycles without being picked is
+starved and goes ahead of the greedy warp.
+
+Each partition holds one credit per shared port. It is taken at pick and given
+back at the grant of the last transfer, at the drop of a squashed instruction
+in a collector, or when the select stage finds no head or the warp killed. At half rate
+the SFU credit is shared by both partitions and offered to them alternately by
+the port arbiter.
+
+Promotion and demotion
+~~~~~~~~~~~~~~~~~~~~~~
+
+A slot is Free, Run or Flush. A live warp that is not bound, not in a SIMT wait
+and not in a long scoreboard wait is promoted into a free slot whose RFC slot
+is clean, one per cycle, longest pending first. Promotion binds the RFC slot
+(``sched_rfc_bind_*``).
+
+A demotion is chosen in one cycle and committed in the next. Killed and ended
+warps, warps in a long scoreboard wait and warps whose SIMT wait has lasted
+eight cycles are demoted first. When a promotable warp exists and no slot is
+free or flushing, a quantum counter runs, and when it reaches QUANTUM the warp
+that has been bound longest is demoted. Demotion stops issue and fetch at once,
+starts the RFC flush (``sched_rfc_flush_*``) and puts the slot in Flush. The
+slot returns to Free once the RFC reports it clean, no earlier than three
+cycles after the demotion is committed, and the warp stays bound
+(``sched_warp_active``) until then. A demoted
+warp goes to the back of the pending order.
+
+Differences from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A warp is also demoted on a long wait for an SFU result and after eight
+  cycles of any SIMT wait (control instruction in progress, fill or barrier).
+* The quantum demotes the warp bound longest, not the one that issued least
+  recently.
+* A 16-cycle issue-starvation rule overrides greedy-then-oldest.
+* At half rate the scheduler still issues up to one instruction per cycle.
+  Throughput is bounded by collector and port occupancy instead.
+
+SIMT stack
+----------
+
+``orw_simt`` holds, for each warp, the active, exited and launch masks, the
+predicate registers P0 to P6 (``orw_simt_pred``), the top stack entry in flops
+with the entry count, the ring position of the bottom entry in the stack RAM,
+the backing-store address of the next block, and one pending control
+operation. The stack RAM is one 256x64 single-port macro per partition with
+eight levels per warp. Control instructions, including NOP and SSY, run
+through a short pipeline, and the warp issues nothing else until its operation
+completes (``simt_sched_wait``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Capture (I)
+     - The issued control instruction (or a launch) is stored as the warp's
+       pending operation with its step, target, lane mask and entry.
+     - ``slot_q``
+   * - Pick (I+1)
+     - Round robin among warps whose operation is not waiting for BRX
+       targets, a barrier, a spill or a fill, and not already in the pipeline.
+     - ``r_*_q``
+   * - Read (I+2)
+     - A push step writes the old top into its RAM level, a pop step reads the
+       entry below the top.
+     - ``x_*_q``, RAM read data
+   * - Execute (I+3)
+     - The step is applied to masks, top and count, and the outcome is
+       decided.
+     - redirect, completion, barrier arrival and exit outputs
+   * - Output (I+4)
+     - ``simt_fetch_redirect_*``, ``simt_sb_complete_*`` and the barrier and
+       exit events are valid.
+     -
+
+The steps follow the stack semantics of the Instruction set specification.
+SSY pushes a RECONV entry. A divergent BRA pushes a DIVERGE entry for the
+fall-through PC with the not-taken lanes. A DIVERGE push whose PC equals the
+DIVERGE entry on top merges into it. SYNC pops and checks the PC of a RECONV
+entry. EXIT clears its lanes and pops when no lane is left. A popped mask is
+cleared of exited lanes, an entry left empty is discarded and the pop repeated
+as a separate step, and an empty stack ends the warp.
+
+BRX waits for its targets, which a collector reads like any operand and sends
+whole through ``orw_simt_brx``. That unit takes the target of the lowest lane
+of the lane mask and the mask of lanes that share it. Guard-false lanes are
+pushed first as a DIVERGE entry for PC+8. The lanes whose target differs from
+that of the lowest lane are then pushed as a DIVERGE entry for the BRX itself,
+so each unique target runs in turn.
+
+BAR checks the lane mask against the live lanes, reports the arrival to the
+warp controller and waits for release or timeout. Faults of control
+instructions (stack underflow, mismatched reconvergence, spill limit, barrier
+partial mask, barrier timeout, and poison of a spill or fill) complete the
+entry with its cause. A killed warp's pending operation is completed without
+effect, even while it waits for targets or a barrier.
+
+Spill and fill
+~~~~~~~~~~~~~~
+
+``orw_simt_spill`` serves all warps of the partition with one request register
+to the LSU arbiter, a RAM sequencer and a two-block fill queue. A push onto a
+full stack (eight entries, no merge) asks for a spill and retries when it is
+done. If the next block would pass the backing-store limit, the push traps
+with spill limit instead. The sequencer reads the bottom four levels, the block
+is sent as an ST with ``tag.simt`` set, and the count drops to four. Up to
+three spill stores per warp may be outstanding. A pop that empties the on-chip
+stack while blocks are spilled asks for a fill. The fill is requested only when
+the warp has no spill store outstanding, its response is queued, and the
+sequencer writes three entries into the RAM and the fourth into the top, which
+sets the count to four. A fill takes the request register ahead of a spill, and
+a fill write takes the RAM ahead of a spill read. The sequencer holds the RAM
+against the control pipeline while it runs.
+
+Differences from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A fill waits for every outstanding spill store of the warp, not only the one
+  of its own block.
+* The top entry is in flops and the RAM holds the levels below it, in one
+  macro per partition.
+
+Operand collectors
+------------------
+
+``orw_collect`` has eight collector units (``orw_collect_unit``). Each holds
+one instruction, three 1024-bit operand rows, a pending and an in-flight bit
+per source, the RFC hit mask and the bank and row of each source. An 8x8 age
+matrix orders the units by allocation. Every issued instruction that is not a
+fault entry and not a control instruction other than BRX takes the lowest free
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Allocate (I)
+     - The unit is taken and the sources are marked pending.
+     - unit fields, ``lookup_*_q``
+   * - Lookup (I+1)
+     - The three sources are looked up in the warp's RFC slot. Hit lanes are
+       captured. A source whose lane mask is not fully covered stays pending
+       for a bank read, and its bank and row (base plus register) are stored.
+     - operand rows, pending bits
+   * - Bank read (I+2)
+     - Each bank grants the oldest unit with a pending source in it, lowest
+       source first, unless write-back writes that bank in this cycle.
+     - bank read address, in-flight bits
+   * - Merge (I+3)
+     - The bank row is merged into the operand under the inverse of the RFC
+       hit mask.
+     - operand rows
+   * - Dispatch (I+4)
+     - Per port, the oldest ready unit is loaded into the port's dispatch
+       register and the unit is freed.
+     - dispatch register
+   * - Port (I+5)
+     - The dispatch register drives the ALU or FMA port or requests the
+       shared port.
+     -
+
+Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
+It loads when it is empty or its transfer happens in the same cycle. At half
+rate a unit sends the low 16 lanes and then the high 16 lanes, and the second
+half goes ahead of older units. A ready BRX is sent whole to the stack unit,
+one per cycle, through a register.
+
+A unit whose instruction is squashed no longer requests banks or ports, except
+that a second half follows a first half that was already sent. Squashed units
+are dropped one per cycle, lowest first. The drop completes the scoreboard
+entry and returns the shared-port credit. The scoreboard sees every unread
+source through ``collect_sb_war_*``. The free count given to the scheduler is
+registered and counts the allocations and releases of the current cycle.
+
+Difference from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The RFC lookup and capture take place in the cycle after allocation, not in
+  the allocation cycle.
+
+Register file
+-------------
+
+``orw_rf`` has four banks of 256 rows of 1024 bits per partition (128 KB).
+Each bank is 32 macros of 256x32, one per lane, so that a write enables only
+its lanes. Register r of a warp with base b is in partition row b + r, bank
+(b + r) mod 4, bank row (b + r) div 4. A bank does one access per cycle. A
+write wins over a read, and write-back tells the collectors which banks it
+writes (``wb_collect_bank_busy``) so that no read is granted there. Read data
+appears in the cycle after the read.
+
+Register-file cache
+-------------------
+
+``orw_rfc`` is a flop array of 8 slots by 6 entries. An entry holds valid,
+lock and dirty bits, the register number and its row, a next-use distance, a
+32-bit lane-valid mask and 1024 data bits. A slot is bound to a warp by
+promotion, can be flushing, and keeps a precomputed victim way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Count
+     - User
+   * - operand read
+     - 3
+     - collector lookup stage, one issued instruction per cycle
+   * - eviction read
+     - 4, one per bank
+     - dirty victims and flushes
+   * - write
+     - 4, one per result bus
+     - write-back stage 2
+
+Next-use distances are kept per entry. Every issue of the slot's warp counts
+them down (0 and 7 stay), a source read of the register sets the distance to
+that source's hint, and a write sets it to the destination hint. The victim
+order is computed in the background from the state after the current cycle. A
+free entry ranks first, then an entry whose last use has passed, then the
+largest distance. A second choice without the current victim is kept for the
+cycle in which the current victim is locked.
+
+A slot flushes when its warp is demoted (which includes a kill) and when
+RFC_EN falls. Each bank takes the lowest dirty, unlocked entry of a flushing
+slot in that bank into its eviction register each cycle and clears its dirty
+bit. The flush ends in a cycle in which the slot has no dirty or locked entry,
+no stage-1 hit and no stage-2 write, and the entries are then dropped. A
+demotion flush also unbinds the slot. ``rfc_sched_slot_clean`` is low while the
+slot flushes or holds a dirty or locked entry.
+
+Write-back
+----------
+
+``orw_wb`` takes each result port through a two-entry skid buffer
+(``orw_skid``), whose ready is a register. The SFU and media buffers share one
+bus with SFU first, so a partition has four result buses: ALU, FMA, SFU and
+media, and LSU. Stage 2 keeps one register set per bus and one bank write
+register per bank, which is the eviction register of that bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Skid (R)
+     - The result is accepted.
+     - skid buffer
+   * - Stage 1 (R+1)
+     - Scoreboard lookup by tag, drop of a squashed result, slot match of the
+       result warp, RFC hit with forwarding of a stage-2 allocation, victim
+       check, eviction-port and bank claims, and the decision: predicate,
+       release only, hit, allocation, bank write or fill.
+     - stage-2 registers, bank write registers, RFC lock
+   * - Stage 2 (R+2)
+     - Bank write, RFC write or install, predicate write, fill delivery, and
+       scoreboard release in the same cycle.
+     -
+
+A register result that misses allocates only if the warp is bound and active
+in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
+not 0 and the new value's next use is not farther than the victim's. The
+victim must not be locked, hit or written in this cycle, and one allocation per
+slot is made per cycle. A dirty victim also needs its bank's eviction port and
+a bank claim. A result that neither hits nor allocates writes its bank. Bank
+claims are taken in a rotating bus order each cycle, after the flush evictions.
+A result that finds its bank claimed waits in stage 1, and its bus waits in the
+skid buffer. Predicates are written only from the ALU and FMA buses, through
+two channels into ``orw_simt_pred``. At half rate a half is placed in its half
+of the row and the entry is released with the second half, which also carries
+the poison of the first.
+
+Port arbitration
+----------------
+
+``orw_port_arb`` serves the SFU and media ports from the collectors of both
+partitions and the LSU port from the collectors and the stack units of both
+(four requesters). Each port is an ``orw_port_arb_port``. The arbiter is
+combinational on the requesters' registered requests, so a request is
+arbitrated in the cycle it becomes valid.
+
+A requester's age is the cycle its request arrived, ties broken by the lower
+index. A request that has waited four cycles is starved, and starved requests
+are chosen before the others. A busy table of the port's occupancy minus one
+cycles blocks grants after each transfer. A choice that finds the port not
+ready is locked until the port accepts it, so the payload stays stable. A grant
+is the cycle of the transfer. ``arb_event_wait`` counts cycles in which any
+ready request was not granted.
+
+Warp control
+------------
+
+``orw_warpctl`` keeps, for each of the 48 slots, resident, ended, arrived and
+exit-sent bits, a three-cycle drain confirmation and the warp's launch data,
+and for each of the 16 barriers its CTA, warp count, and counts of launched,
+arrived and ended warps with a 24-bit timer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Capture
+     - The launch is accepted.
+     - ``launch_c1_q``
+   * - Check
+     - The launch is checked and, if good, made resident and counted on its
+       barrier.
+     - ``warpctl_launch`` or ``warpctl_trap_error``
+
+A barrier releases when at least one warp has arrived and arrivals plus ended
+warps equal the CTA warp count. An ended warp that had arrived is moved from
+the arrived to the ended count. The timer runs while any warp has arrived,
+and the release wins over a timeout in the same cycle. A barrier id is free
+once every warp of its CTA has ended.
+
+A warp ends on its exit event or when the trap unit kills it. Its exit record
+is loaded, lowest slot first, once the partition has reported it drained for
+three consecutive cycles. Drained means no pending scoreboard entry, no
+control operation, spill or fill in the stack unit, not bound in the
+scheduler and no RFC slot bound to it or dirty. The slot is freed when the
+record is accepted.
+
+Traps and registers
+-------------------
+
+``orw_trap`` holds the APB registers, the 32-entry error queue, a kill bit and
+cause per warp, a 24-bit watchdog counter per warp and 14 event counters. Up to
+three records arrive per cycle, partition 0, partition 1 and a launch error in
+that order, and take consecutive queue slots while space remains. The others
+are counted as lost and set the overflow bit. A trap event sets the warp's kill
+bit (``warp_kill``), which stops fetch, decode, issue and the stack unit of
+that warp and demotes it, and which clears when the slot leaves residence. The
+watchdog counts cycles without issue while the warp is resident, not waiting at
+a barrier, not ended and not killed, and pulses ``trap_sb_watchdog`` once at the
+limit.
+
+Ordering rules
+--------------
+
+The six ordering rules of the plan are kept by the RTL as follows.
+
+1. Issue hazards. The scoreboard checks the head against every entry that is
+   not done, including the instruction issuing in the same cycle, for RAW and
+   WAW on registers and predicates. WAR is checked against every source not
+   yet read by a collector and against the sources of the two instructions
+   issued before, which the collectors do not yet report. A load waits for an
+   older store, and a store or BAR waits until the warp has no valid entry.
+2. RFC and banks. The lookup and capture happen in one cycle, the collector's
+   lookup stage. A victim is locked in stage 1 and stays valid and visible to
+   lookups, and in stage 2 its bank is written from the eviction register in
+   the cycle its entry is overwritten. A flushed entry is copied with its dirty
+   bit cleared and stays valid and clean until the flush ends. No bank read is
+   granted in a cycle in which that bank is written.
+3. Slot binding. A slot is bound to its warp from promotion until its flush
+   ends, and write-back finds a result's slot by matching the bound warp. The
+   scheduler reuses the slot only after the flush has ended and the slot has
+   returned to Free.
+4. Result order. Results are taken in any order. Results that need the same
+   bank in one cycle are serialized in stage 1, and the loser waits in its
+   skid buffer.
+5. Stack fills. A fill is requested only when the warp has no spill store
+   outstanding, and the warp runs no stack operation while its fill is
+   requested, outstanding or being written.
+6. Slot free. The exit record, and with it the free slot, waits for the drain
+   described under Warp control.
+
+Budgets
+-------
+
+Capacities per partition, taken from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Capacity
+     - Source in the RTL
+   * - issue
+     - 1 per cycle at both rates, one warp at most every 3 cycles
+     - pick, select and issue stages of ``orw_sched``
+   * - bank accesses
+     - 4 per cycle, one read or one write per bank
+     - ``orw_rf``, write wins
+   * - collectors
+     - 8, each held 2 cycles without bank reads and 4 cycles with them,
+       one more at half rate
+     - ``orw_collect_unit`` allocation to dispatch register
+   * - RFC ports
+     - 3 operand reads, 4 eviction reads, 4 writes per cycle
+     - ``orw_rfc``
+   * - result buses
+     - 4 (ALU, FMA, SFU and media, LSU)
+     - ``orw_wb`` stage 1 and 2
+
+Latencies
+---------
+
+The figures below were counted from the register stages of the RTL. They were
+not measured in simulation. L is the latency of the execution unit, counted
+from the dispatch transfer to the result transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - pick to issue
+     - 2
+   * - issue to dispatch valid, operands from the RFC or no register source
+     - 3
+   * - issue to dispatch valid, bank reads without conflict
+     - 5, plus one per cycle lost to a bank conflict
+   * - result transfer to release (write-back stage 2)
+     - 2
+   * - result transfer to issue of a dependent instruction
+     - 6
+   * - dependent issue after its producer's issue
+     - 11 + L with bank reads, 9 + L from the RFC
+   * - control instruction issue to fetch redirect
+     - 4
+   * - taken branch issue to issue of its target, L0 hit
+     - 12
+
+With L = 4 for the ALU and 6 for the FMA, a dependent ALU instruction issues 15
+cycles after its producer (13 with RFC operands) and an FMA dependent 17 (15).
+
+Differences from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Issue to dispatch takes 5 cycles when a bank is read, against 3 in the plan,
+  because the RFC lookup, the bank read and the merge each take a cycle.
+* A result reaches a dependent issue in 6 cycles, against 3 in the plan,
+  because the skid buffer, both write-back stages, the registered scoreboard
+  ready and the pick and select stages lie on the path.
