@@ -195,9 +195,10 @@ a result, so its ready does not depend on the tag.
 
 At full rate every instruction is one dispatch with ``tag.half`` = 0. At half
 rate a port carries 16 lanes in the low 512 bits of each operand and of the data.
-Each instruction is two dispatches on consecutive transfers of its port, lanes 0
-to 15 with ``tag.half`` = 0 and then lanes 16 to 31 with ``tag.half`` = 1, and
-``mask`` holds the half's lanes in its low 16 bits. Each half returns its own
+Each instruction is two dispatches on its port, lanes 0 to 15 with ``tag.half``
+= 0 and later lanes 16 to 31 with ``tag.half`` = 1, and ``mask`` holds the
+half's lanes in its low 16 bits. On a shared port, dispatches of other
+instructions may come between the two halves. Each half returns its own
 result.
 
 Stack spill and fill use the LSU port with ``tag.simt`` = 1, ``tag.entry`` = 0
@@ -279,7 +280,9 @@ is empty, and ERRQ_POP on an empty queue does nothing. Up to three records can
 arrive in one cycle, from the two partitions and from a failed launch, and they
 enter in that order. A record that finds the queue full is counted in
 ERRQ_LOST and sets the overflow bit, which stays set until it is cleared. When a
-record arrives in the cycle that the overflow bit is cleared, the bit stays set.
+record is lost in the cycle that the overflow bit is cleared, the bit stays set
+and ERRQ_LOST counts that record. A pop in the same cycle makes room for one
+arriving record.
 
 ``irq`` is high while IRQ_EN_NOT_EMPTY is set and the queue is not empty, or
 while IRQ_EN_OVERFLOW is set and the overflow bit is set.

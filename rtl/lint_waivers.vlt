@@ -6,3 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/orw*_pkg.sv"
 
 // Helper functions in packages take a whole packed struct and read only the fields they need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/orw*_pkg.sv" -match "Bits of function variable are not used*"
+
+// Checkers sample the asynchronous reset in disable iff, which is the intended use.
+lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"

@@ -1,7 +1,12 @@
-rtl/chk/orw_collect_chk.sv
-rtl/chk/orw_decode_chk.sv
-rtl/chk/orw_fetch_chk.sv
-rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_ram_sp_chk.sv
+rtl/chk/orw_fetch_chk.sv
+rtl/chk/orw_decode_chk.sv
+rtl/chk/orw_scoreboard_chk.sv
+rtl/chk/orw_sched_chk.sv
+rtl/chk/orw_simt_chk.sv
+rtl/chk/orw_collect_chk.sv
 rtl/chk/orw_rf_chk.sv
+rtl/chk/orw_rfc_chk.sv
+rtl/chk/orw_wb_chk.sv
+rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_binds.sv

@@ -30,6 +30,7 @@ module orw_partition
   input  launch_t                                   launch,
   input  warp_info_t [WarpsPerPartition-1:0]        warp_info,
   input  logic [WarpsPerPartition-1:0]              warp_kill,
+  input  logic [WarpsPerPartition-1:0]              warp_trapped,
 
   // own execution ports
   output logic                                      alu_dispatch_valid,
@@ -286,7 +287,7 @@ module orw_partition
     .rst_n                     (rst_n),
     .launch_valid              (launch_valid),
     .launch                    (launch),
-    .warp_kill                 (warp_kill),
+    .warp_kill                 (warp_trapped),
     .trap_sb_watchdog          (trap_sb_watchdog),
     .decode_sched_head_valid   (decode_sched_head_valid),
     .decode_sched_head         (decode_sched_head),
@@ -352,7 +353,7 @@ module orw_partition
     .simt_sched_pred          (simt_sched_pred),
     .simt_sched_wait          (simt_sched_wait),
     .collect_sched_free_count (collect_sched_free_count),
-    .collect_sched_credit_drop(collect_arb_credit_return),
+    .collect_sched_credit_drop('0),
     .arb_sched_grant          (arb_sched_grant),
     .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
     .sched_arb_sfu_take       (sched_arb_sfu_take),
@@ -626,15 +627,9 @@ module orw_partition
     part_events.icache_miss = fetch_event_miss;
   end
 
-  // trace records carry the global warp number
-  localparam global_warp_t WarpOffset = PartitionId ? GlobalWarpWidth'(WarpsPerPartition) : '0;
-
-  always_comb begin
-    trace_issue_valid = sched_trace_issue_valid;
-    trace_issue = sched_trace_issue;
-    trace_issue.warp = WarpOffset + GlobalWarpWidth'(sched_trace_issue.warp[WarpIdWidth-1:0]);
-    trace_retire_valid = sb_trace_retire_valid;
-    trace_retire = sb_trace_retire;
-    trace_retire.warp = WarpOffset + GlobalWarpWidth'(sb_trace_retire.warp[WarpIdWidth-1:0]);
-  end
+  // trace records already carry the global warp number
+  assign trace_issue_valid = sched_trace_issue_valid;
+  assign trace_issue = sched_trace_issue;
+  assign trace_retire_valid = sb_trace_retire_valid;
+  assign trace_retire = sb_trace_retire;
 endmodule

@@ -141,7 +141,7 @@ module orw_top
   assign lsu_result_ready = &lsu_result_part_ready;
   assign media_result_ready = &media_result_part_ready;
 
-  // an exited warp is stopped like a trapped one
+  // an exited warp is stopped like a trapped one, except in the scoreboard, whose older entries must complete
   assign warp_kill = trap_warp_kill | warpctl_part_ended;
 
   for (genvar p = 0; p < NumPartitions; p++) begin : g_partition
@@ -171,6 +171,7 @@ module orw_top
       .launch                       (warpctl_launch),
       .warp_info                    (warp_info[First+:WarpsPerPartition]),
       .warp_kill                    (warp_kill[First+:WarpsPerPartition]),
+      .warp_trapped                 (trap_warp_kill[First+:WarpsPerPartition]),
       .alu_dispatch_valid           (alu_dispatch_valid[p]),
       .alu_dispatch_ready           (alu_dispatch_ready[p]),
       .alu_dispatch                 (alu_dispatch[p]),

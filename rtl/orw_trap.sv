@@ -220,7 +220,7 @@ module orw_trap
 
   assign queue_pop = apb_write && apb_paddr == RegErrqPop && queue_count_q != '0;
   assign queue_clear_overflow = apb_write && apb_paddr == RegErrqStatus && apb_pwdata[8];
-  assign queue_space = (QueueWidth + 1)'(ErrorQueueDepth) - queue_count_q;
+  assign queue_space = (QueueWidth + 1)'(ErrorQueueDepth) - queue_count_q + (QueueWidth + 1)'(queue_pop);
 
   // records that fit take consecutive slots; the rest are lost
   always_comb begin

@@ -1,0 +1,88 @@
+DV_BUILD := $(BUILD)/dv
+DV_PYTHON ?= python3
+DV_ASM := $(DV_PYTHON) dv/asm/orw_asm.py
+DV_CHECK := $(DV_PYTHON) dv/scripts/check_kernels.py
+DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+
+DV_MODEL_SRC := $(wildcard dv/model/*.cpp)
+DV_MODEL_LIB := $(filter-out dv/model/orw_run.cpp,$(DV_MODEL_SRC))
+DV_HARNESS_SRC := $(wildcard dv/harness/*.cpp)
+DV_KERNELS := dct cordic angle
+DV_DIRECTED := $(filter-out $(DV_KERNELS),$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
+DV_IMAGES := $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_KERNELS) $(DV_DIRECTED)))
+DV_SEEDS := 1 2 3
+
+# COVERAGE=1 adds line and branch coverage to the simulation build
+COVERAGE ?= 0
+DV_VFLAGS := --cc --exe --build -j 2 --build-jobs 2 --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -O3 --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F)
+ifeq ($(COVERAGE),1)
+DV_VFLAGS += --coverage-line
+endif
+DV_COV_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov)
+DV_SIM_FULL := $(DV_BUILD)/full$(DV_COV_SUFFIX)/Vorw_top
+DV_SIM_HALF := $(DV_BUILD)/half$(DV_COV_SUFFIX)/Vorw_top
+DV_COV = $(if $(DV_COV_SUFFIX),--coverage $(DV_BUILD)/coverage_$@.dat)
+
+.PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
+  dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED))
+
+$(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
+	@mkdir -p $(DV_BUILD)
+	$(DV_ASM) $< -o $@
+
+$(DV_BUILD)/orw_run: $(DV_MODEL_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(DV_BUILD)
+	$(CXX) $(DV_CXXFLAGS) -Idv/model -o $@ $(DV_MODEL_SRC)
+
+$(DV_BUILD)/%/Vorw_top: $(DV_HARNESS_SRC) $(wildcard dv/harness/*.h) $(DV_MODEL_LIB) $(wildcard dv/model/*.h) \
+  $(shell cat $(RTL_F) $(SIM_F) $(CHK_F) 2>/dev/null | grep -v '^-')
+	@mkdir -p $(DV_BUILD)/$*
+	$(VERILATOR) $(DV_VFLAGS) -GHalfRate=$(if $(filter half%,$*),1,0) --Mdir $(DV_BUILD)/$* \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness -DORW_HALF_RATE=$(if $(filter half%,$*),1,0)" \
+	  $(addprefix $(CURDIR)/,$(DV_HARNESS_SRC) $(DV_MODEL_LIB))
+
+# model alone: kernels against SciPy and NumPy, directed programs against their own expectations
+dv-model: dv-model-mix dv-model-directed
+
+dv-model-mix: $(DV_BUILD)/orw_run $(DV_IMAGES)
+	@for seed in $(DV_SEEDS); do \
+	  $(DV_BUILD)/orw_run --mix $(DV_BUILD) --seed $$seed --dump $(DV_BUILD)/model_mix_$$seed.dump && \
+	  $(DV_CHECK) $(DV_BUILD)/model_mix_$$seed.dump || exit 1; \
+	done
+
+dv-model-directed: $(DV_BUILD)/orw_run $(DV_IMAGES)
+	@for name in $(DV_DIRECTED); do \
+	  echo "== $$name"; $(DV_BUILD)/orw_run --image $(DV_BUILD)/$$name.img || exit 1; \
+	done
+
+# the top level in simulation
+dv-top-mix: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 $(DV_COV) --dump $(DV_BUILD)/top_mix.dump
+	$(DV_CHECK) $(DV_BUILD)/top_mix.dump
+
+dv-top-mix-rfc-off: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 $(DV_COV) --dump $(DV_BUILD)/top_mix_rfc_off.dump
+	$(DV_CHECK) $(DV_BUILD)/top_mix_rfc_off.dump
+
+dv-top-mix-half: $(DV_SIM_HALF) $(DV_IMAGES)
+	$(DV_SIM_HALF) --mix $(DV_BUILD) --seed 2 $(DV_COV) --dump $(DV_BUILD)/top_mix_half.dump
+	$(DV_CHECK) $(DV_BUILD)/top_mix_half.dump
+
+dv-top-reset: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 3 --reset-at 3000 $(DV_COV) --dump $(DV_BUILD)/top_reset.dump
+	$(DV_CHECK) $(DV_BUILD)/top_reset.dump
+
+dv-top-rand-init: $(DV_SIM_FULL) $(DV_IMAGES)
+	@for seed in 11 12; do \
+	  $(DV_SIM_FULL) --mix $(DV_BUILD) --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(DV_COV) \
+	    --dump $(DV_BUILD)/top_rand_$$seed.dump && $(DV_CHECK) $(DV_BUILD)/top_rand_$$seed.dump || exit 1; \
+	done
+
+$(addprefix dv-top-,$(DV_DIRECTED)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
+	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+
+dv-top-directed: $(addprefix dv-top-,$(DV_DIRECTED))
+
+TESTS += dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-reset dv-top-rand-init \
+  $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-mix-half
