@@ -1,0 +1,115 @@
+module orw_scoreboard_chk
+  import orw_pkg::*;
+  import orw_sched_pkg::*;
+(
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  sched_issue_valid,
+    input warp_id_t                                              issue_warp,
+    input entry_id_t                                             issue_entry,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] valid_q,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] done_q,
+    input entry_id_t [WarpsPerPartition-1:0]                     tail_q,
+    input logic      [WarpsPerPartition-1:0]                     launch_hit,
+    input logic      [WarpsPerPartition-1:0]                     trap_grant,
+    input logic      [WarpsPerPartition-1:0]                     retire_grant,
+    input logic      [      ResultBuses-1:0]                     wb_sb_release_valid,
+    input tag_t      [      ResultBuses-1:0]                     wb_sb_release_tag,
+    input logic                                                  simt_sb_complete_valid,
+    input warp_id_t                                              simt_sb_complete_warp,
+    input entry_id_t                                             simt_sb_complete_entry,
+    input logic      [    NumCollectors-1:0]                     collect_sb_drop_valid,
+    input warp_id_t  [    NumCollectors-1:0]                     collect_sb_drop_warp,
+    input entry_id_t [    NumCollectors-1:0]                     collect_sb_drop_entry,
+    input logic                                                  sb_trace_retire_valid,
+    input logic                                                  sb_trap_event_valid
+);
+
+  localparam int W = WarpsPerPartition;
+
+  // allocation at the tail of a table with room
+  issue_entry_is_tail_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_issue_valid |-> issue_entry == tail_q[issue_warp]);
+
+  issue_table_not_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_issue_valid |-> !(&valid_q[issue_warp]));
+
+  issue_warp_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_issue_valid |-> 32'(issue_warp) < W);
+
+  // every completion lands on an entry that waits for it
+  for (genvar b = 0; b < ResultBuses; b++) begin : g_release
+    release_pending_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt
+      |-> valid_q[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry]
+          && !done_q[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry]);
+  end
+
+  complete_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    simt_sb_complete_valid
+    |-> valid_q[simt_sb_complete_warp][simt_sb_complete_entry]
+        && !done_q[simt_sb_complete_warp][simt_sb_complete_entry]);
+
+  for (genvar c = 0; c < NumCollectors; c++) begin : g_drop
+    drop_pending_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      collect_sb_drop_valid[c]
+      |-> valid_q[collect_sb_drop_warp[c]][collect_sb_drop_entry[c]]
+          && !done_q[collect_sb_drop_warp[c]][collect_sb_drop_entry[c]]);
+  end
+
+  // one retire and one trap per cycle, one trap per warp per launch
+  retire_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire_grant));
+
+  trap_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trap_grant));
+
+  logic [W-1:0] trapped_once_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trapped_once_q <= '0;
+    end else begin
+      trapped_once_q <= (trapped_once_q | trap_grant) & ~launch_hit;
+    end
+  end
+
+  trap_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(trap_grant & trapped_once_q)));
+
+  retire_seen_c :
+  cover property (@(posedge clk) disable iff (!rst_n) sb_trace_retire_valid);
+
+  trap_seen_c :
+  cover property (@(posedge clk) disable iff (!rst_n) sb_trap_event_valid);
+
+endmodule
+
+bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sched_issue_valid     (sched_issue_valid),
+    .issue_warp            (sched_issue.warp),
+    .issue_entry           (sched_issue.entry),
+    .valid_q               (valid_q),
+    .done_q                (done_q),
+    .tail_q                (tail_q),
+    .launch_hit            (launch_hit),
+    .trap_grant            (trap_grant),
+    .retire_grant          (retire_grant),
+    .wb_sb_release_valid   (wb_sb_release_valid),
+    .wb_sb_release_tag     (wb_sb_release_tag),
+    .simt_sb_complete_valid(simt_sb_complete_valid),
+    .simt_sb_complete_warp (simt_sb_complete_warp),
+    .simt_sb_complete_entry(simt_sb_complete_entry),
+    .collect_sb_drop_valid (collect_sb_drop_valid),
+    .collect_sb_drop_warp  (collect_sb_drop_warp),
+    .collect_sb_drop_entry (collect_sb_drop_entry),
+    .sb_trace_retire_valid (sb_trace_retire_valid),
+    .sb_trap_event_valid   (sb_trap_event_valid)
+);
