@@ -1,0 +1,1065 @@
+module orw_sched_tb;
+
+  import orw_pkg::*;
+  import orw_sched_pkg::*;
+
+  localparam int W = WarpsPerPartition;
+  localparam int E = PendingEntries;
+  localparam int C = NumCollectors;
+  localparam int MaxProgram = 96;
+  localparam int RecordDepth = 1024;
+  localparam int MaxResults = 256;
+  localparam int TestCycleLimit = 400000;
+  localparam int Quantum = 64;
+  localparam int ActiveIssueGap = 96;
+  localparam int PromotionBound = (W - ActiveSlots) * (Quantum + 32);
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // dut inputs
+  ctrl_t                                                 ctrl;
+  logic                                                  launch_valid;
+  launch_t                                               launch;
+  logic          [             W-1:0]                    warp_kill;
+  logic          [             W-1:0]                    trap_sb_watchdog;
+  logic          [             W-1:0]                    decode_sched_head_valid;
+  inst_t         [             W-1:0]                    decode_sched_head;
+  pc_t           [             W-1:0]                    decode_sb_next_pc;
+  logic          [             C-1:0]                    collect_sb_war_valid;
+  warp_id_t      [             C-1:0]                    collect_sb_war_warp;
+  reg_idx_t      [             C-1:0][   NumSources-1:0] collect_sb_war_reg;
+  logic          [             C-1:0][   NumSources-1:0] collect_sb_war_pending;
+  logic          [             C-1:0]                    collect_sb_drop_valid;
+  warp_id_t      [             C-1:0]                    collect_sb_drop_warp;
+  entry_id_t     [             C-1:0]                    collect_sb_drop_entry;
+  logic          [FreeCountWidth-1:0]                    collect_sched_free_count;
+  logic          [NumSharedPorts-1:0]                    collect_sched_credit_drop;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_lookup_tag;
+  logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_release_tag;
+  logic          [   ResultBuses-1:0]                    wb_sb_release_poison;
+  logic                                                  simt_sb_complete_valid;
+  warp_id_t                                              simt_sb_complete_warp;
+  entry_id_t                                             simt_sb_complete_entry;
+  logic                                                  simt_sb_complete_fault;
+  cause_e                                                simt_sb_complete_cause;
+  lane_mask_t    [             W-1:0]                    simt_sched_active;
+  lane_mask_t    [             W-1:0][NumPredicates-2:0] simt_sched_pred;
+  logic          [             W-1:0]                    simt_sched_wait;
+  logic          [NumSharedPorts-1:0]                    arb_sched_grant;
+  logic                                                  arb_sched_sfu_credit_turn;
+  logic          [   ActiveSlots-1:0]                    rfc_sched_slot_clean;
+
+  // dut outputs
+  logic          [   ResultBuses-1:0]                    sb_wb_lookup_dst_valid;
+  logic          [   ResultBuses-1:0]                    sb_wb_lookup_dst_predicate;
+  reg_idx_t      [   ResultBuses-1:0]                    sb_wb_lookup_dst;
+  hint_t         [   ResultBuses-1:0]                    sb_wb_lookup_hint;
+  logic          [   ResultBuses-1:0]                    sb_wb_lookup_squashed;
+  logic          [             W-1:0]                    sb_sched_ready;
+  logic          [             W-1:0]                    sb_sched_wait_long;
+  entry_id_t     [             W-1:0]                    sb_sched_entry;
+  seq_t          [             W-1:0]                    sb_sched_seq;
+  logic          [             W-1:0]                    sb_sched_stopped;
+  logic          [             W-1:0][            E-1:0] sb_squash;
+  logic          [             W-1:0]                    sb_part_drained;
+  logic                                                  sb_trace_retire_valid;
+  trace_retire_t                                         sb_trace_retire;
+  logic                                                  sb_trap_event_valid;
+  trap_event_t                                           sb_trap_event;
+  logic                                                  sched_issue_valid;
+  issue_t                                                sched_issue;
+  logic                                                  sched_decode_pop_valid;
+  warp_id_t                                              sched_decode_pop_warp;
+  logic          [             W-1:0]                    sched_fetch_eligible;
+  logic                                                  sched_arb_sfu_take;
+  logic          [   ActiveSlots-1:0]                    sched_slot_valid;
+  warp_id_t      [   ActiveSlots-1:0]                    sched_slot_warp;
+  logic          [             W-1:0]                    sched_warp_active;
+  slot_id_t      [             W-1:0]                    sched_warp_slot;
+  logic                                                  sched_rfc_bind_valid;
+  slot_id_t                                              sched_rfc_bind_slot;
+  warp_id_t                                              sched_rfc_bind_warp;
+  logic                                                  sched_rfc_flush_valid;
+  slot_id_t                                              sched_rfc_flush_slot;
+  logic                                                  sched_trace_issue_valid;
+  trace_issue_t                                          sched_trace_issue;
+  logic                                                  sched_event_issued;
+
+  orw_scoreboard #(
+      .PartitionId(1'b0)
+  ) u_scoreboard (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .launch_valid              (launch_valid),
+      .launch                    (launch),
+      .warp_kill                 (warp_kill),
+      .trap_sb_watchdog          (trap_sb_watchdog),
+      .decode_sched_head_valid   (decode_sched_head_valid),
+      .decode_sched_head         (decode_sched_head),
+      .decode_sb_next_pc         (decode_sb_next_pc),
+      .sched_issue_valid         (sched_issue_valid),
+      .sched_issue               (sched_issue),
+      .collect_sb_war_valid      (collect_sb_war_valid),
+      .collect_sb_war_warp       (collect_sb_war_warp),
+      .collect_sb_war_reg        (collect_sb_war_reg),
+      .collect_sb_war_pending    (collect_sb_war_pending),
+      .collect_sb_drop_valid     (collect_sb_drop_valid),
+      .collect_sb_drop_warp      (collect_sb_drop_warp),
+      .collect_sb_drop_entry     (collect_sb_drop_entry),
+      .wb_sb_lookup_tag          (wb_sb_lookup_tag),
+      .sb_wb_lookup_dst_valid    (sb_wb_lookup_dst_valid),
+      .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
+      .sb_wb_lookup_dst          (sb_wb_lookup_dst),
+      .sb_wb_lookup_hint         (sb_wb_lookup_hint),
+      .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
+      .wb_sb_release_valid       (wb_sb_release_valid),
+      .wb_sb_release_tag         (wb_sb_release_tag),
+      .wb_sb_release_poison      (wb_sb_release_poison),
+      .simt_sb_complete_valid    (simt_sb_complete_valid),
+      .simt_sb_complete_warp     (simt_sb_complete_warp),
+      .simt_sb_complete_entry    (simt_sb_complete_entry),
+      .simt_sb_complete_fault    (simt_sb_complete_fault),
+      .simt_sb_complete_cause    (simt_sb_complete_cause),
+      .simt_sched_active         (simt_sched_active),
+      .sb_sched_ready            (sb_sched_ready),
+      .sb_sched_wait_long        (sb_sched_wait_long),
+      .sb_sched_entry            (sb_sched_entry),
+      .sb_sched_seq              (sb_sched_seq),
+      .sb_sched_stopped          (sb_sched_stopped),
+      .sb_squash                 (sb_squash),
+      .sb_part_drained           (sb_part_drained),
+      .sb_trace_retire_valid     (sb_trace_retire_valid),
+      .sb_trace_retire           (sb_trace_retire),
+      .sb_trap_event_valid       (sb_trap_event_valid),
+      .sb_trap_event             (sb_trap_event)
+  );
+
+  orw_sched #(
+      .HalfRate   (1'b0),
+      .PartitionId(1'b0)
+  ) u_sched (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl                     (ctrl),
+      .launch_valid             (launch_valid),
+      .launch                   (launch),
+      .warp_kill                (warp_kill),
+      .decode_sched_head_valid  (decode_sched_head_valid),
+      .decode_sched_head        (decode_sched_head),
+      .sched_decode_pop_valid   (sched_decode_pop_valid),
+      .sched_decode_pop_warp    (sched_decode_pop_warp),
+      .sched_fetch_eligible     (sched_fetch_eligible),
+      .sb_sched_ready           (sb_sched_ready),
+      .sb_sched_wait_long       (sb_sched_wait_long),
+      .sb_sched_entry           (sb_sched_entry),
+      .sb_sched_seq             (sb_sched_seq),
+      .sb_sched_stopped         (sb_sched_stopped),
+      .simt_sched_active        (simt_sched_active),
+      .simt_sched_pred          (simt_sched_pred),
+      .simt_sched_wait          (simt_sched_wait),
+      .collect_sched_free_count (collect_sched_free_count),
+      .collect_sched_credit_drop(collect_sched_credit_drop),
+      .arb_sched_grant          (arb_sched_grant),
+      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
+      .sched_arb_sfu_take       (sched_arb_sfu_take),
+      .rfc_sched_slot_clean     (rfc_sched_slot_clean),
+      .sched_slot_valid         (sched_slot_valid),
+      .sched_slot_warp          (sched_slot_warp),
+      .sched_warp_active        (sched_warp_active),
+      .sched_warp_slot          (sched_warp_slot),
+      .sched_rfc_bind_valid     (sched_rfc_bind_valid),
+      .sched_rfc_bind_slot      (sched_rfc_bind_slot),
+      .sched_rfc_bind_warp      (sched_rfc_bind_warp),
+      .sched_rfc_flush_valid    (sched_rfc_flush_valid),
+      .sched_rfc_flush_slot     (sched_rfc_flush_slot),
+      .sched_issue_valid        (sched_issue_valid),
+      .sched_issue              (sched_issue),
+      .sched_trace_issue_valid  (sched_trace_issue_valid),
+      .sched_trace_issue        (sched_trace_issue),
+      .sched_event_issued       (sched_event_issued)
+  );
+
+  // random numbers from a fixed seed
+  logic [63:0] rnd_state;
+
+  function automatic int unsigned rnd(int unsigned range);
+    rnd_state = rnd_state ^ (rnd_state << 13);
+    rnd_state = rnd_state ^ (rnd_state >> 7);
+    rnd_state = rnd_state ^ (rnd_state << 17);
+    return 32'(rnd_state[47:16] % 64'(range));
+  endfunction
+
+  // programs
+  typedef enum int {
+    KindRandom,
+    KindLoop,
+    KindChain,
+    KindPoison,
+    KindPoisonBehind
+  } program_kind_e;
+
+  inst_t         program_inst   [W] [MaxProgram];
+  int            program_latency[W] [MaxProgram];
+  bit            program_poison [W] [MaxProgram];
+  int            program_length [W];
+  bit            program_loops  [W];
+  program_kind_e program_kind   [W];
+
+  function automatic inst_t make_inst(pc_t pc, opcode_e opcode);
+    inst_t inst;
+    inst = '0;
+    inst.cause = CauseNone;
+    inst.pc = pc;
+    inst.opcode = opcode;
+    inst.port = opcode_port(opcode);
+    inst.guard = PredTrue;
+    inst.dst_hint = HintFar;
+    inst.is_control = inst.port == PortCtrl;
+    return inst;
+  endfunction
+
+  function automatic inst_t with_dst(inst_t inst, int dst);
+    inst_t result;
+    result = inst;
+    result.dst_valid = 1'b1;
+    result.dst = reg_idx_t'(dst);
+    return result;
+  endfunction
+
+  function automatic inst_t with_src(inst_t inst, int index, int src);
+    inst_t result;
+    result = inst;
+    result.src_valid[index] = 1'b1;
+    result.src[index] = reg_idx_t'(src);
+    return result;
+  endfunction
+
+  function automatic inst_t random_inst(pc_t pc, int registers);
+    inst_t inst;
+    int    pick;
+    pick = int'(rnd(100));
+    if (pick < 30) begin
+      inst = make_inst(pc, OpIadd);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+    end else if (pick < 42) begin
+      inst = make_inst(pc, OpFfma);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+      inst = with_src(inst, 2, int'(rnd(registers)));
+    end else if (pick < 48) begin
+      inst = make_inst(pc, OpRcp);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+    end else if (pick < 54) begin
+      inst = make_inst(pc, OpVadd8);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+    end else if (pick < 64) begin
+      inst = make_inst(pc, OpLd);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst.imm_valid = 1'b1;
+      inst.is_load = 1'b1;
+    end else if (pick < 70) begin
+      inst = make_inst(pc, OpSt);
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+      inst.imm_valid = 1'b1;
+      inst.is_store = 1'b1;
+    end else if (pick < 76) begin
+      inst = make_inst(pc, OpIsetp);
+      inst = with_dst(inst, int'(rnd(NumPredicates - 1)));
+      inst.dst_predicate = 1'b1;
+      inst.dst_hint = '0;
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+    end else if (pick < 81) begin
+      inst = make_inst(pc, OpSel);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst = with_src(inst, 0, int'(rnd(registers)));
+      inst = with_src(inst, 1, int'(rnd(registers)));
+      inst.pred_src_valid = 1'b1;
+      inst.pred_src = PredWidth'(rnd(NumPredicates));
+    end else if (pick < 85) begin
+      inst = make_inst(pc, OpNop);
+    end else if (pick < 87) begin
+      inst = make_inst(pc, OpBar);
+    end else begin
+      inst = make_inst(pc, OpMovi);
+      inst = with_dst(inst, int'(rnd(registers)));
+      inst.imm_valid = 1'b1;
+    end
+    if (rnd(5) == 0) begin
+      inst.guard = PredWidth'(rnd(NumPredicates - 1));
+      inst.guard_negate = rnd(2) == 1;
+    end
+    return inst;
+  endfunction
+
+  function automatic pc_t program_pc(int warp, int index);
+    return 32'h0001_0000 + 32'(warp) * 32'h400 + 32'(index) * 8;
+  endfunction
+
+  function automatic void make_program(int warp, program_kind_e kind);
+    int length;
+    program_kind[warp]  = kind;
+    program_loops[warp] = kind == KindLoop;
+    for (int i = 0; i < MaxProgram; i++) begin
+      program_latency[warp][i] = 0;
+      program_poison[warp][i]  = 1'b0;
+    end
+    case (kind)
+      KindRandom: begin
+        length = 40 + int'(rnd(40));
+        for (int i = 0; i < length - 1; i++) begin
+          program_inst[warp][i] = random_inst(program_pc(warp, i), 12);
+        end
+      end
+      KindLoop: begin
+        // independent alu work, always ready
+        length = 16;
+        for (int i = 0; i < length; i++) begin
+          program_inst[warp][i] = with_dst(make_inst(program_pc(warp, i), OpMovi), i);
+          program_inst[warp][i].imm_valid = 1'b1;
+        end
+      end
+      KindChain: begin
+        length = 24;
+        for (int i = 0; i < length - 1; i++) begin
+          program_inst[warp][i] = make_inst(program_pc(warp, i), OpIadd);
+          program_inst[warp][i] = with_dst(program_inst[warp][i], (i + 1) % 4);
+          program_inst[warp][i] = with_src(program_inst[warp][i], 0, i % 4);
+          program_inst[warp][i] = with_src(program_inst[warp][i], 1, 5);
+        end
+      end
+      KindPoisonBehind: begin
+        // the oldest fault is not at the head when it is seen
+        length = 7;
+        program_inst[warp][0] = with_src(with_dst(make_inst(program_pc(warp, 0), OpLd), 20), 0, 2);
+        program_latency[warp][0] = 320;
+        program_inst[warp][1] = with_src(with_dst(make_inst(program_pc(warp, 1), OpLd), 21), 0, 2);
+        program_latency[warp][1] = 200;
+        program_poison[warp][1] = 1'b1;
+        program_inst[warp][2] = with_src(with_dst(make_inst(program_pc(warp, 2), OpLd), 22), 0, 2);
+        program_latency[warp][2] = 260;
+        program_inst[warp][3] =
+            with_src(with_dst(make_inst(program_pc(warp, 3), OpFfma), 23), 0, 2);
+        program_latency[warp][3] = 6;
+        program_poison[warp][3] = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          program_inst[warp][i].is_load   = 1'b1;
+          program_inst[warp][i].imm_valid = 1'b1;
+        end
+        for (int i = 4; i < length - 1; i++) begin
+          program_inst[warp][i] =
+              with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 24 + i), 0, 2);
+        end
+      end
+      default: begin
+        // poisoned load at 0x100, independent fma poisoned first, then younger work
+        length = 8;
+        program_inst[warp][0] = with_src(with_dst(make_inst(32'h100, OpLd), 1), 0, 2);
+        program_inst[warp][0].is_load = 1'b1;
+        program_inst[warp][0].imm_valid = 1'b1;
+        program_latency[warp][0] = 200;
+        program_poison[warp][0] = 1'b1;
+        program_inst[warp][1] =
+            with_src(with_src(with_dst(make_inst(32'h108, OpFfma), 3), 0, 4), 1, 5);
+        program_latency[warp][1] = 6;
+        program_poison[warp][1] = 1'b1;
+        for (int i = 2; i < length - 1; i++) begin
+          program_inst[warp][i] =
+              with_src(with_dst(make_inst(32'h100 + 32'(i) * 8, OpIadd), 6 + i), 0, 4);
+        end
+      end
+    endcase
+    if (kind != KindLoop) begin
+      program_inst[warp][length-1] = make_inst(program_pc(warp, length - 1), OpExit);
+      if (kind == KindPoison) begin
+        program_inst[warp][length-1].pc = 32'h100 + 32'(length - 1) * 8;
+      end
+    end
+    program_length[warp] = length;
+  endfunction
+
+  // per-warp model state
+  int          issued         [          W];
+  int          retired        [          W];
+  int          popped         [          W];
+  bit          launched       [          W];
+  bit          exited         [          W];
+  bit          stalled        [          W];
+  int          refill_wait    [          W];
+  int          launch_cycle   [          W];
+  int          first_issue    [          W];
+  int          idle_active    [          W];
+  int          trap_events    [          W];
+  int          fault_seq      [          W];
+  int          fault_cycle    [          W];
+  trap_event_t trap_seen      [          W];
+  bit          record_done    [          W] [RecordDepth];
+  bit          record_poison  [          W] [RecordDepth];
+  inst_t       record_inst    [          W] [RecordDepth];
+  lane_mask_t  record_mask    [          W] [RecordDepth];
+  int          errors;
+  int          cycle;
+
+  // collectors
+  bit          coll_valid     [          C];
+  bit          coll_request   [          C];
+  int          coll_warp      [          C];
+  int          coll_seq       [          C];
+  inst_t       coll_inst      [          C];
+  bit          coll_pending   [          C] [ NumSources];
+  int          coll_grant_at  [          C];
+
+  // execution results
+  bit          result_valid   [ MaxResults];
+  int          result_warp    [ MaxResults];
+  int          result_seq     [ MaxResults];
+  int          result_due     [ MaxResults];
+  int          result_bus     [ MaxResults];
+  bit          result_poison  [ MaxResults];
+  bit          stage_valid    [ResultBuses];
+  int          stage_warp     [ResultBuses];
+  int          stage_seq      [ResultBuses];
+  bit          stage_poison   [ResultBuses];
+  int          release_seq    [ResultBuses];
+  int          complete_seq;
+
+  // control instructions at the stack unit
+  int          control_done_at[          W];
+  int          control_seq    [          W];
+  bit          control_busy   [          W];
+
+  function automatic int bus_of(inst_t inst);
+    case (inst.port)
+      PortAlu: return 0;
+      PortFma: return 1;
+      PortSfu, PortMedia: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int latency_of(inst_t inst);
+    case (inst.port)
+      PortAlu:   return 4;
+      PortFma:   return 6;
+      PortSfu:   return 12;
+      PortMedia: return 4;
+      default:   return 24 + int'(rnd(177));
+    endcase
+  endfunction
+
+  function automatic int shared_of(inst_t inst);
+    case (inst.port)
+      PortSfu:   return int'(SharedSfu);
+      PortLsu:   return int'(SharedLsu);
+      PortMedia: return int'(SharedMedia);
+      default:   return -1;
+    endcase
+  endfunction
+
+  function automatic lane_mask_t guard_lanes(int warp, inst_t inst);
+    lane_mask_t lanes;
+    lanes = inst.guard == PredTrue ? '1 : simt_sched_pred[warp][inst.guard];
+    return inst.guard_negate ? ~lanes : lanes;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // hazard rules of the architecture, checked on every issue
+  task automatic check_hazards(int warp, inst_t inst);
+    for (int s = retired[warp]; s < issued[warp]; s++) begin
+      inst_t older;
+      older = record_inst[warp][s%RecordDepth];
+      if (record_done[warp][s%RecordDepth]) continue;
+      if (older.dst_valid && !older.dst_predicate) begin
+        for (int i = 0; i < NumSources; i++) begin
+          if (inst.src_valid[i] && inst.src[i] == older.dst)
+            fail($sformatf("raw on r%0d warp %0d", older.dst, warp));
+        end
+        if (inst.dst_valid && !inst.dst_predicate && inst.dst == older.dst)
+          fail($sformatf("waw on r%0d warp %0d", older.dst, warp));
+      end
+      if (older.dst_valid && older.dst_predicate) begin
+        if (inst.guard != PredTrue && inst.guard == older.dst[PredWidth-1:0])
+          fail($sformatf("guard raw warp %0d", warp));
+        if (inst.pred_src_valid && inst.pred_src == older.dst[PredWidth-1:0])
+          fail($sformatf("sel raw warp %0d", warp));
+        if (inst.dst_valid && inst.dst_predicate
+            && inst.dst[PredWidth-1:0] == older.dst[PredWidth-1:0])
+          fail($sformatf("predicate waw warp %0d", warp));
+      end
+      if (inst.is_store || inst.opcode == OpBar)
+        fail($sformatf("store or bar over a pending entry warp %0d", warp));
+      if (inst.is_load && older.is_store)
+        fail($sformatf("load over a pending store warp %0d", warp));
+    end
+    if (inst.dst_valid && !inst.dst_predicate) begin
+      for (int c = 0; c < C; c++) begin
+        if (coll_valid[c] && coll_warp[c] == warp) begin
+          for (int i = 0; i < NumSources; i++) begin
+            if (coll_pending[c][i] && coll_inst[c].src[i] == inst.dst)
+              fail($sformatf("war on r%0d warp %0d", inst.dst, warp));
+          end
+        end
+      end
+    end
+  endtask
+
+  // launch one warp of this partition
+  function automatic launch_t launch_of(int warp);
+    launch_t record;
+    record = '0;
+    record.warp = global_warp_t'(warp);
+    record.mask = '1;
+    record.cta_warps = 1;
+    record.reg_count = 16;
+    return record;
+  endfunction
+
+  task automatic launch_warp(int warp);
+    issued[warp] = 0;
+    retired[warp] = 0;
+    popped[warp] = 0;
+    launched[warp] = 1'b1;
+    exited[warp] = 1'b0;
+    stalled[warp] = 1'b0;
+    refill_wait[warp] = 2;
+    launch_cycle[warp] = cycle;
+    first_issue[warp] = -1;
+    idle_active[warp] = 0;
+    trap_events[warp] = 0;
+    fault_seq[warp] = -1;
+    control_busy[warp] = 1'b0;
+    for (int s = 0; s < RecordDepth; s++) begin
+      record_done[warp][s]   = 1'b0;
+      record_poison[warp][s] = 1'b0;
+    end
+  endtask
+
+  // model state cleared by reset
+  task automatic clear_models();
+    for (int w = 0; w < W; w++) begin
+      launched[w] = 1'b0;
+      exited[w] = 1'b0;
+      control_busy[w] = 1'b0;
+      trap_events[w] = 0;
+    end
+    for (int c = 0; c < C; c++) begin
+      coll_valid[c]   = 1'b0;
+      coll_request[c] = 1'b0;
+    end
+    for (int r = 0; r < MaxResults; r++) result_valid[r] = 1'b0;
+    for (int b = 0; b < ResultBuses; b++) stage_valid[b] = 1'b0;
+  endtask
+
+  task automatic drive_idle();
+    launch_valid <= 1'b0;
+    launch <= '0;
+    warp_kill <= '0;
+    trap_sb_watchdog <= '0;
+    decode_sched_head_valid <= '0;
+    decode_sched_head <= '0;
+    decode_sb_next_pc <= '0;
+    collect_sb_war_valid <= '0;
+    collect_sb_war_warp <= '0;
+    collect_sb_war_reg <= '0;
+    collect_sb_war_pending <= '0;
+    collect_sb_drop_valid <= '0;
+    collect_sb_drop_warp <= '0;
+    collect_sb_drop_entry <= '0;
+    collect_sched_free_count <= FreeCountWidth'(C);
+    collect_sched_credit_drop <= '0;
+    wb_sb_lookup_tag <= '0;
+    wb_sb_release_valid <= '0;
+    wb_sb_release_tag <= '0;
+    wb_sb_release_poison <= '0;
+    simt_sb_complete_valid <= 1'b0;
+    simt_sb_complete_warp <= '0;
+    simt_sb_complete_entry <= '0;
+    simt_sb_complete_fault <= 1'b0;
+    simt_sb_complete_cause <= CauseNone;
+    simt_sched_active <= '0;
+    simt_sched_pred <= '0;
+    simt_sched_wait <= '0;
+    arb_sched_grant <= '0;
+    arb_sched_sfu_credit_turn <= 1'b1;
+    rfc_sched_slot_clean <= '1;
+  endtask
+
+  // one cycle of every model, sampled at the clock edge
+  bit [W-1:0] kill_level;
+  bit [W-1:0] watchdog_request;
+  int         launch_queue     [$];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      // the first queued launch is presented in the last reset cycle
+      drive_idle();
+      if (launch_queue.size() > 0) begin
+        launch_valid <= 1'b1;
+        launch <= launch_of(launch_queue[0]);
+      end
+    end else begin
+      logic [             C-1:0] drop_valid;
+      logic [NumSharedPorts-1:0] credit_drop;
+      logic [NumSharedPorts-1:0] grant;
+      int                        free;
+      logic [   ResultBuses-1:0] release_valid;
+
+      // launches, one per cycle
+      if (launch_valid) begin
+        int w;
+        w = int'(launch.warp);
+        void'(launch_queue.pop_front());
+        launch_warp(w);
+        simt_sched_active[w] <= '1;
+        for (int p = 0; p < NumPredicates - 1; p++) simt_sched_pred[w][p] <= rnd(32'hffff_ffff);
+      end
+      launch_valid <= launch_queue.size() > 0;
+      if (launch_queue.size() > 0) launch <= launch_of(launch_queue[0]);
+      trap_sb_watchdog <= watchdog_request;
+      watchdog_request = '0;
+
+      // completions seen by the scoreboard in the cycle that ends now
+      for (int b = 0; b < ResultBuses; b++) begin
+        if (wb_sb_release_valid[b]) begin
+          int w;
+          w = int'(wb_sb_release_tag[b].warp);
+          record_done[w][release_seq[b]%RecordDepth] = 1'b1;
+          if (wb_sb_release_poison[b] && (fault_seq[w] < 0 || release_seq[b] < fault_seq[w])) begin
+            fault_seq[w]   = release_seq[b];
+            fault_cycle[w] = cycle;
+          end
+        end
+      end
+
+      // entries younger than the oldest fault seen are squashed within two cycles
+      for (int w = 0; w < W; w++) begin
+        if (launched[w] && fault_seq[w] >= 0 && cycle - fault_cycle[w] >= 3) begin
+          for (int q = retired[w]; q < issued[w]; q++) begin
+            if (q > fault_seq[w] && !sb_squash[w][q%E])
+              fail($sformatf("warp %0d seq %0d not squashed", w, q));
+          end
+        end
+      end
+      if (simt_sb_complete_valid) begin
+        record_done[simt_sb_complete_warp][complete_seq%RecordDepth] = 1'b1;
+      end
+      for (int c = 0; c < C; c++) begin
+        if (collect_sb_drop_valid[c])
+          record_done[collect_sb_drop_warp[c]][coll_seq[c]%RecordDepth] = 1'b1;
+      end
+
+      // issue checks
+      if (sched_issue_valid) begin
+        int    w;
+        inst_t expected;
+        w = int'(sched_issue.warp);
+        expected = program_inst[w][issued[w]%program_length[w]];
+        if (sched_issue.inst !== expected)
+          fail($sformatf("warp %0d issued pc %h, expected %h", w, sched_issue.inst.pc, expected.pc
+               ));
+        if (sched_issue.seq != seq_t'(issued[w]))
+          fail($sformatf("warp %0d seq %0d, expected %0d", w, sched_issue.seq, issued[w]));
+        if (sched_issue.entry != entry_id_t'(issued[w]))
+          fail($sformatf("warp %0d entry %0d", w, sched_issue.entry));
+        if (sched_issue.mask != (simt_sched_active[w] & guard_lanes(w, expected)))
+          fail($sformatf("warp %0d lane mask %h", w, sched_issue.mask));
+        if (!sched_trace_issue_valid || sched_trace_issue.pc != expected.pc
+            || sched_trace_issue.seq != sched_issue.seq)
+          fail("issue trace record");
+        if (exited[w] || kill_level[w]) fail($sformatf("warp %0d issued after it ended", w));
+        check_hazards(w, expected);
+        record_inst[w][issued[w]%RecordDepth]   = expected;
+        record_mask[w][issued[w]%RecordDepth]   = sched_issue.mask;
+        record_poison[w][issued[w]%RecordDepth] = program_poison[w][issued[w]%program_length[w]];
+        record_done[w][issued[w]%RecordDepth]   = 1'b0;
+        if (first_issue[w] < 0) first_issue[w] = cycle;
+        idle_active[w] = 0;
+
+        if (inst_needs_collector(expected)) begin
+          int slot;
+          slot = -1;
+          for (int c = C - 1; c >= 0; c--) if (!coll_valid[c]) slot = c;
+          if (slot < 0) begin
+            fail("issue with no free collector");
+          end else begin
+            coll_valid[slot] = 1'b1;
+            coll_request[slot] = 1'b0;
+            coll_warp[slot] = w;
+            coll_seq[slot] = issued[w];
+            coll_inst[slot] = expected;
+            for (int i = 0; i < NumSources; i++) coll_pending[slot][i] = expected.src_valid[i];
+          end
+        end else if (expected.port == PortCtrl) begin
+          if (control_busy[w])
+            fail($sformatf("warp %0d control issued while one is in progress", w));
+          control_busy[w] = 1'b1;
+          control_seq[w] = issued[w];
+          control_done_at[w] = cycle +
+              (expected.opcode == OpBar ? 10 + int'(rnd(30)) : 1 + int'(rnd(4)));
+        end
+        issued[w]++;
+      end
+
+      // retire records in program order
+      if (sb_trace_retire_valid) begin
+        int w;
+        int s;
+        bit expect_squash;
+        w = int'(sb_trace_retire.warp);
+        s = retired[w];
+        if (sb_trace_retire.seq != seq_t'(s))
+          fail($sformatf("warp %0d retired seq %0d, expected %0d", w, sb_trace_retire.seq, s));
+        if (s >= issued[w]) fail($sformatf("warp %0d retired an unissued instruction", w));
+        if (!record_done[w][s%RecordDepth])
+          fail($sformatf("warp %0d retired seq %0d before completion", w, s));
+        expect_squash = 1'b0;
+        for (int o = 0; o <= s; o++) if (record_poison[w][o%RecordDepth]) expect_squash = 1'b1;
+        if (program_kind[w] != KindLoop && sb_trace_retire.squashed != expect_squash)
+          fail($sformatf("warp %0d seq %0d squashed %0b", w, s, sb_trace_retire.squashed));
+        retired[w]++;
+      end
+
+      // trap events
+      if (sb_trap_event_valid) begin
+        int w;
+        w = int'(sb_trap_event.warp);
+        trap_events[w]++;
+        trap_seen[w]  = sb_trap_event;
+        kill_level[w] = 1'b1;
+      end
+
+      // decode: pop and refill of the instruction buffer heads
+      if (sched_decode_pop_valid) begin
+        int w;
+        w = int'(sched_decode_pop_warp);
+        if (decode_sched_head_valid[w]) begin
+          inst_t head;
+          head = program_inst[w][popped[w]%program_length[w]];
+          popped[w]++;
+          decode_sched_head_valid[w] <= 1'b0;
+          refill_wait[w] = int'(rnd(3));
+          if (head.opcode inside {OpBar, OpExit}) stalled[w] = 1'b1;
+        end
+      end
+      for (int w = 0; w < W; w++) begin
+        bit more;
+        more = launched[w] && !kill_level[w] && (program_loops[w] || popped[w] < program_length[w]);
+        if (!(sched_decode_pop_valid && int'(sched_decode_pop_warp) == w)) begin
+          if (kill_level[w]) begin
+            decode_sched_head_valid[w] <= 1'b0;
+          end else if (!decode_sched_head_valid[w] && more && !stalled[w]
+                       && sched_fetch_eligible[w]) begin
+            if (refill_wait[w] > 0) begin
+              refill_wait[w]--;
+            end else begin
+              decode_sched_head_valid[w] <= 1'b1;
+              decode_sched_head[w] <= program_inst[w][popped[w]%program_length[w]];
+            end
+          end
+        end
+        decode_sb_next_pc[w] <= program_pc(w, popped[w] % program_length[w]);
+        warp_kill[w] <= kill_level[w];
+      end
+
+      // stack unit: control completions, one per cycle
+      simt_sb_complete_valid <= 1'b0;
+      begin
+        bit done;
+        done = 1'b0;
+        for (int w = 0; w < W; w++) begin
+          if (!done && control_busy[w] && cycle >= control_done_at[w]) begin
+            inst_t inst;
+            done = 1'b1;
+            inst = record_inst[w][control_seq[w]%RecordDepth];
+            control_busy[w] = 1'b0;
+            simt_sb_complete_valid <= 1'b1;
+            simt_sb_complete_warp  <= warp_id_t'(w);
+            simt_sb_complete_entry <= entry_id_t'(control_seq[w]);
+            simt_sb_complete_fault <= 1'b0;
+            complete_seq = control_seq[w];
+            stalled[w]   = 1'b0;
+            if (inst.opcode == OpExit) begin
+              exited[w] = 1'b1;
+              simt_sched_active[w] <= '0;
+            end
+          end
+        end
+      end
+      for (int w = 0; w < W; w++) begin
+        simt_sched_wait[w] <= control_busy[w] || (sched_issue_valid && int'(sched_issue.warp) == w
+                                                  && sched_issue.inst.port == PortCtrl);
+      end
+
+      // collectors: source reads, squash drops, dispatch and grants
+      drop_valid = '0;
+      credit_drop = '0;
+      grant = '0;
+      for (int c = 0; c < C; c++) begin
+        if (coll_valid[c]) begin
+          int port;
+          port = shared_of(coll_inst[c]);
+          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && rnd(2) == 0) begin
+            drop_valid[c] = 1'b1;
+            collect_sb_drop_warp[c]  <= warp_id_t'(coll_warp[c]);
+            collect_sb_drop_entry[c] <= entry_id_t'(coll_seq[c]);
+            if (port >= 0) credit_drop[port] = 1'b1;
+          end else begin
+            bit all_read;
+            all_read = 1'b1;
+            for (int i = 0; i < NumSources; i++) begin
+              if (coll_pending[c][i] && rnd(2) == 0) coll_pending[c][i] = 1'b0;
+              all_read &= !coll_pending[c][i];
+            end
+            if (all_read && !coll_request[c]) begin
+              coll_request[c]  = 1'b1;
+              coll_grant_at[c] = cycle + (port >= 0 ? int'(rnd(8)) : (rnd(4) == 0 ? 1 : 0));
+              // bursts of port backpressure fill the collectors
+              if (port < 0 && cycle % 512 < 64) coll_grant_at[c] = cycle + 64 - cycle % 512;
+            end
+            if (coll_request[c] && cycle >= coll_grant_at[c]) begin
+              int slot;
+              int s;
+              slot = -1;
+              for (int r = MaxResults - 1; r >= 0; r--) if (!result_valid[r]) slot = r;
+              s = coll_seq[c];
+              if (slot >= 0) begin
+                result_valid[slot] = 1'b1;
+                result_warp[slot] = coll_warp[c];
+                result_seq[slot] = s;
+                result_bus[slot] = bus_of(coll_inst[c]);
+                result_poison[slot] = record_poison[coll_warp[c]][s%RecordDepth];
+                if (program_kind[coll_warp[c]] inside {KindPoison, KindPoisonBehind})
+                  result_due[slot] = cycle
+                    + program_latency[coll_warp[c]][s % program_length[coll_warp[c]]];
+                else result_due[slot] = cycle + latency_of(coll_inst[c]);
+                if (port >= 0) grant[port] = 1'b1;
+                coll_valid[c] = 1'b0;
+              end
+            end
+          end
+        end
+      end
+      for (int p = 0; p < NumSharedPorts; p++) begin
+        int waiting;
+        waiting = 0;
+        for (int c = 0; c < C; c++) if (coll_valid[c] && shared_of(coll_inst[c]) == p) waiting++;
+        if (waiting > 1) fail($sformatf("two ungranted requests on shared port %0d", p));
+      end
+      collect_sb_drop_valid <= drop_valid;
+      collect_sched_credit_drop <= credit_drop;
+      arb_sched_grant <= grant;
+      free = 0;
+      for (int c = 0; c < C; c++) begin
+        collect_sb_war_valid[c] <= coll_valid[c] && !drop_valid[c];
+        collect_sb_war_warp[c]  <= warp_id_t'(coll_warp[c]);
+        for (int i = 0; i < NumSources; i++) begin
+          collect_sb_war_reg[c][i] <= coll_inst[c].src[i];
+          collect_sb_war_pending[c][i] <= coll_valid[c] && coll_pending[c][i];
+        end
+        if (!coll_valid[c] || drop_valid[c]) free++;
+      end
+      collect_sched_free_count <= FreeCountWidth'(free);
+      for (int c = 0; c < C; c++) if (drop_valid[c]) coll_valid[c] = 1'b0;
+
+      // write-back: lookup stage, then release
+      release_valid = '0;
+      for (int b = 0; b < ResultBuses; b++) begin
+        if (stage_valid[b]) begin
+          inst_t inst;
+          inst = record_inst[stage_warp[b]][stage_seq[b]%RecordDepth];
+          if (sb_wb_lookup_dst_valid[b] != (inst.dst_valid && !inst.fault)
+              || (inst.dst_valid && sb_wb_lookup_dst[b] != inst.dst)
+              || sb_wb_lookup_dst_predicate[b] != inst.dst_predicate)
+            fail($sformatf("lookup of warp %0d seq %0d", stage_warp[b], stage_seq[b]));
+          release_valid[b] = 1'b1;
+          release_seq[b]   = stage_seq[b];
+          wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];
+          wb_sb_release_poison[b] <= stage_poison[b] && !sb_wb_lookup_squashed[b];
+          stage_valid[b] = 1'b0;
+        end
+        if (rnd(8) != 0) begin
+          int pick;
+          pick = -1;
+          for (int r = 0; r < MaxResults; r++) begin
+            if (result_valid[r] && result_bus[r] == b && cycle >= result_due[r]
+                && (pick < 0 || result_due[r] < result_due[pick]))
+              pick = r;
+          end
+          if (pick >= 0) begin
+            tag_t tag;
+            tag = '0;
+            tag.warp = warp_id_t'(result_warp[pick]);
+            tag.entry = entry_id_t'(result_seq[pick]);
+            wb_sb_lookup_tag[b] <= tag;
+            stage_valid[b] = 1'b1;
+            stage_warp[b] = result_warp[pick];
+            stage_seq[b] = result_seq[pick];
+            stage_poison[b] = result_poison[pick];
+            result_valid[pick] = 1'b0;
+          end
+        end
+      end
+      wb_sb_release_valid <= release_valid;
+
+      // every chain warp issues within the promotion bound of its launch
+      for (int w = 0; w < W; w++) begin
+        if (program_kind[w] == KindChain && launched[w] && first_issue[w] < 0
+            && cycle - launch_cycle[w] == PromotionBound + 1)
+          fail($sformatf("warp %0d not issued %0d cycles after launch", w, PromotionBound));
+      end
+
+      // warps that stay active but wait too long for an issue
+      for (int w = 0; w < W; w++) begin
+        if (program_kind[w] == KindChain && launched[w] && !exited[w] && sched_fetch_eligible[w]
+            && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)) begin
+          idle_active[w]++;
+          if (idle_active[w] == ActiveIssueGap)
+            fail($sformatf("active warp %0d waited %0d cycles for issue", w, ActiveIssueGap));
+        end else begin
+          idle_active[w] = 0;
+        end
+      end
+    end
+  end
+
+  // test sequences
+  // launches queued during reset start in the first cycle after it
+  task automatic reset_and_start(int cycles, program_kind_e kinds[W], int count);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    kill_level = '0;
+    clear_models();
+    launch_queue.delete();
+    for (int w = 0; w < count; w++) begin
+      make_program(w, kinds[w]);
+      launch_queue.push_back(w);
+    end
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic bit all_finished(int count);
+    for (int w = 0; w < count; w++) begin
+      if (program_kind[w] == KindLoop) continue;
+      if (!exited[w] && !kill_level[w]) return 1'b0;
+      if (retired[w] != issued[w]) return 1'b0;
+      if (!sb_part_drained[w]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_finished(string name, int count);
+    int start;
+    start = cycle;
+    while (!all_finished(
+        count
+    )) begin
+      @(posedge clk);
+      if (cycle - start > TestCycleLimit) begin
+        fail($sformatf("%s: cycle limit reached", name));
+        for (int w = 0; w < count; w++)
+        $display(
+            "  warp %0d kind %0d issued %0d retired %0d exited %0b",
+            w,
+            program_kind[w],
+            issued[w],
+            retired[w],
+            exited[w]
+        );
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+    $display("%s: done in %0d cycles", name, cycle - start);
+  endtask
+
+  program_kind_e kinds[W];
+
+  initial begin
+    rnd_state = 64'h0123_4567_89ab_cdef;
+    errors = 0;
+    cycle = 0;
+    watchdog_request = '0;
+    ctrl = '0;
+    ctrl.rfc_enable = 1'b1;
+    ctrl.quantum = 16'(Quantum);
+    ctrl.watchdog_limit = '1;
+    rst_n = 1'b0;
+
+    // random traffic on every warp, hazards checked on every issue
+    for (int w = 0; w < W; w++) kinds[w] = KindRandom;
+    reset_and_start(3, kinds, W);
+    wait_finished("random", W);
+
+    // reset in mid-traffic, then traffic again from the first cycle after reset
+    reset_and_start(2, kinds, W);
+    repeat (400) @(posedge clk);
+    reset_and_start(2, kinds, W);
+    wait_finished("reset in traffic", W);
+
+    // poisoned fma returns before the poisoned older load
+    kinds[0] = KindPoison;
+    kinds[1] = KindPoisonBehind;
+    for (int w = 2; w < W; w++) kinds[w] = KindRandom;
+    reset_and_start(2, kinds, 4);
+    wait_finished("poison", 4);
+    if (trap_events[0] != 1) fail($sformatf("poison: %0d trap events", trap_events[0]));
+    if (trap_seen[0].pc != 32'h100 || trap_seen[0].cause != CausePoison
+        || trap_seen[0].mask != record_mask[0][0])
+      fail($sformatf("poison: record pc %h cause %0d", trap_seen[0].pc, trap_seen[0].cause));
+    if (trap_events[1] != 1 || trap_seen[1].pc != program_pc(1, 1))
+      fail("poison: record of the fault behind the head");
+    for (int w = 2; w < 4; w++) if (trap_events[w] != 0) fail("poison: trap on a healthy warp");
+
+    // eight endless loops ahead of sixteen chains
+    for (int w = 0; w < W; w++) kinds[w] = w < ActiveSlots ? KindLoop : KindChain;
+    reset_and_start(2, kinds, W);
+    wait_finished("endless loops", W);
+    for (int w = ActiveSlots; w < W; w++) begin
+      if (first_issue[w] < 0 || first_issue[w] - launch_cycle[w] > PromotionBound)
+        fail($sformatf(
+             "loops: warp %0d first issue after %0d cycles", w, first_issue[w] - launch_cycle[w]));
+      if (trap_events[w] != 0) fail("loops: trap on a healthy warp");
+    end
+
+    // the watchdog ends the loops with one record each
+    for (int w = 0; w < ActiveSlots; w++) begin
+      watchdog_request[w] = 1'b1;
+      repeat (2) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    for (int w = 0; w < ActiveSlots; w++) begin
+      if (trap_events[w] != 1 || trap_seen[w].cause != CauseWatchdog)
+        fail($sformatf("watchdog: warp %0d events %0d", w, trap_events[w]));
+      if (retired[w] != issued[w] || !sb_part_drained[w])
+        fail($sformatf("watchdog: warp %0d not drained", w));
+    end
+
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+  end
+
+endmodule

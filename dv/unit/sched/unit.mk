@@ -1,0 +1,14 @@
+SCHED_BUILD := $(BUILD)/sched
+SCHED_SOURCES := rtl/orw_pkg.sv rtl/orw_sched_pkg.sv rtl/orw_scoreboard_hazard.sv \
+  rtl/orw_scoreboard.sv rtl/orw_sched.sv rtl/chk/orw_scoreboard_chk.sv rtl/chk/orw_sched_chk.sv \
+  dv/unit/sched/orw_sched_tb.sv
+
+.PHONY: test-sched
+
+test-sched:
+	mkdir -p $(SCHED_BUILD)
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Irtl --top-module orw_sched_tb \
+	  -Mdir $(SCHED_BUILD) -o orw_sched_tb $(SCHED_SOURCES)
+	$(SCHED_BUILD)/orw_sched_tb
+
+TESTS += test-sched

@@ -1,0 +1,627 @@
+module orw_sched
+  import orw_pkg::*;
+  import orw_sched_pkg::*;
+#(
+    parameter bit HalfRate = 1'b0,
+    parameter bit PartitionId = 1'b0
+) (
+    input logic  clk,
+    input logic  rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // the quantum and the warp number of a launch are the only fields read
+    input ctrl_t ctrl,
+
+    // warps
+    input logic                            launch_valid,
+    input launch_t                         launch,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic    [WarpsPerPartition-1:0] warp_kill,
+
+    // instruction buffer heads
+    input  logic     [WarpsPerPartition-1:0] decode_sched_head_valid,
+    input  inst_t    [WarpsPerPartition-1:0] decode_sched_head,
+    output logic                             sched_decode_pop_valid,
+    output warp_id_t                         sched_decode_pop_warp,
+    output logic     [WarpsPerPartition-1:0] sched_fetch_eligible,
+
+    // scoreboard
+    input logic      [WarpsPerPartition-1:0] sb_sched_ready,
+    input logic      [WarpsPerPartition-1:0] sb_sched_wait_long,
+    input entry_id_t [WarpsPerPartition-1:0] sb_sched_entry,
+    input seq_t      [WarpsPerPartition-1:0] sb_sched_seq,
+    input logic      [WarpsPerPartition-1:0] sb_sched_stopped,
+
+    // stack unit
+    input lane_mask_t [WarpsPerPartition-1:0]                    simt_sched_active,
+    input lane_mask_t [WarpsPerPartition-1:0][NumPredicates-2:0] simt_sched_pred,
+    input logic       [WarpsPerPartition-1:0]                    simt_sched_wait,
+
+    // collectors and shared ports
+    input  logic [FreeCountWidth-1:0] collect_sched_free_count,
+    input  logic [NumSharedPorts-1:0] collect_sched_credit_drop,
+    input  logic [NumSharedPorts-1:0] arb_sched_grant,
+    input  logic                      arb_sched_sfu_credit_turn,
+    output logic                      sched_arb_sfu_take,
+
+    // register-file cache slots
+    input  logic     [      ActiveSlots-1:0] rfc_sched_slot_clean,
+    output logic     [      ActiveSlots-1:0] sched_slot_valid,
+    output warp_id_t [      ActiveSlots-1:0] sched_slot_warp,
+    output logic     [WarpsPerPartition-1:0] sched_warp_active,
+    output slot_id_t [WarpsPerPartition-1:0] sched_warp_slot,
+    output logic                             sched_rfc_bind_valid,
+    output slot_id_t                         sched_rfc_bind_slot,
+    output warp_id_t                         sched_rfc_bind_warp,
+    output logic                             sched_rfc_flush_valid,
+    output slot_id_t                         sched_rfc_flush_slot,
+
+    // issue
+    output logic         sched_issue_valid,
+    output issue_t       sched_issue,
+    output logic         sched_trace_issue_valid,
+    output trace_issue_t sched_trace_issue,
+    output logic         sched_event_issued
+);
+
+  localparam int W = WarpsPerPartition;
+  localparam int S = ActiveSlots;
+
+  // warp residency
+  logic [W-1:0] resident_q;
+  logic [W-1:0] seen_live_q;
+  logic [W-1:0] launch_hit;
+  logic [W-1:0] ended;
+  logic [W-1:0] live;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      launch_hit[w] = launch_valid && warp_in_partition(launch.warp, PartitionId) &&
+          local_warp(launch.warp, PartitionId) == warp_id_t'(w);
+      ended[w] = seen_live_q[w] && simt_sched_active[w] == '0;
+    end
+  end
+
+  assign live = resident_q & ~warp_kill & ~ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resident_q  <= '0;
+      seen_live_q <= '0;
+    end else begin
+      for (int w = 0; w < W; w++) begin
+        if (launch_hit[w]) begin
+          resident_q[w]  <= 1'b1;
+          seen_live_q[w] <= 1'b0;
+        end else if (resident_q[w] && simt_sched_active[w] != '0) begin
+          seen_live_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // launch order, oldest first at issue
+  logic [W-1:0][W-1:0] launch_older_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_older_q <= '0;
+    end else begin
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < W; j++) begin
+          if (launch_hit[i]) begin
+            launch_older_q[i][j] <= 1'b0;
+          end else if (launch_hit[j]) begin
+            launch_older_q[i][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // slots
+  slot_state_e [             S-1:0]                  slot_state_q;
+  warp_id_t    [             S-1:0]                  slot_warp_q;
+  logic        [             S-1:0][SettleWidth-1:0] slot_settle_q;
+  logic        [             S-1:0][          S-1:0] slot_older_q;
+  logic        [             W-1:0]                  warp_bound_q;
+  logic        [             W-1:0]                  warp_run_q;
+  slot_id_t    [             W-1:0]                  warp_slot_q;
+
+  // issue pipeline
+  logic                                              pick_valid_q;
+  warp_id_t                                          pick_warp_q;
+  logic                                              pick_collector_q;
+  logic        [NumSharedPorts-1:0]                  pick_port_q;
+  logic                                              issue_collector_q;
+  logic                                              post_valid_q;
+  warp_id_t                                          post_warp_q;
+  logic                                              post_control_q;
+  logic        [             W-1:0]                  barred;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      barred[w] = (pick_valid_q && pick_warp_q == warp_id_t'(w))
+                | (sched_issue_valid && sched_issue.warp == warp_id_t'(w))
+                | (post_valid_q && post_control_q && post_warp_q == warp_id_t'(w));
+    end
+  end
+
+  // readiness seen by the pick, registered with the scoreboard's
+  logic [W-1:0]                     local_ready_q;
+  logic [W-1:0]                     need_collector_q;
+  logic [W-1:0][NumSharedPorts-1:0] need_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_ready_q <= '0;
+      need_collector_q <= '0;
+      need_port_q <= '0;
+    end else begin
+      for (int w = 0; w < W; w++) begin
+        local_ready_q[w] <= decode_sched_head_valid[w] & ~simt_sched_wait[w] & ~warp_kill[w]
+                          & ~sb_sched_stopped[w] & ~launch_hit[w];
+        need_collector_q[w] <= inst_needs_collector(decode_sched_head[w]);
+        need_port_q[w] <= inst_shared_port(decode_sched_head[w]);
+      end
+    end
+  end
+
+  // shared-port credits and collectors
+  logic [NumSharedPorts-1:0] credit_q;
+  logic [NumSharedPorts-1:0] credit_free;
+  logic [FreeCountWidth-1:0] collectors_reserved;
+  logic                      collector_free;
+
+  always_comb begin
+    credit_free = credit_q;
+    if (HalfRate) begin
+      credit_free[SharedSfu] = credit_q[SharedSfu] & arb_sched_sfu_credit_turn;
+    end
+  end
+
+  assign collectors_reserved = FreeCountWidth'(pick_valid_q & pick_collector_q)
+                             + FreeCountWidth'(sched_issue_valid & issue_collector_q);
+  assign collector_free = collect_sched_free_count > collectors_reserved;
+
+  // demotion request, committed one cycle later
+  logic             demote_req_q;
+  warp_id_t         demote_warp_q;
+  logic             demote_quantum_q;
+  logic     [W-1:0] demote_block;
+
+  always_comb begin
+    demote_block = '0;
+    demote_block[demote_warp_q] = demote_req_q;
+  end
+
+  // pick: starved first, then greedy, then oldest
+  logic     [W-1:0]                     candidate;
+  logic     [W-1:0]                     starved;
+  logic     [W-1:0][IssueWaitWidth-1:0] issue_wait_q;
+  logic                                 greedy_valid_q;
+  warp_id_t                             greedy_q;
+  logic     [W-1:0]                     oldest_all;
+  logic     [W-1:0]                     oldest_starved;
+  logic     [W-1:0]                     pick;
+  logic                                 pick_any;
+  warp_id_t                             pick_warp;
+  logic     [W-1:0]                     eligible;
+
+  assign eligible = sb_sched_ready & local_ready_q & warp_run_q & ~barred & ~demote_block;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      candidate[w] = eligible[w] && (!need_collector_q[w] || collector_free)
+                   && !(|(need_port_q[w] & ~credit_free));
+      starved[w] = candidate[w] && issue_wait_q[w] >= IssueWaitWidth'(IssueBound);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      logic older_all;
+      logic older_starved;
+      older_all = 1'b0;
+      older_starved = 1'b0;
+      for (int j = 0; j < W; j++) begin
+        older_all |= candidate[j] & launch_older_q[j][i];
+        older_starved |= starved[j] & launch_older_q[j][i];
+      end
+      oldest_all[i] = candidate[i] & ~older_all;
+      oldest_starved[i] = starved[i] & ~older_starved;
+    end
+  end
+
+  always_comb begin
+    if (|starved) begin
+      pick = oldest_starved;
+    end else if (greedy_valid_q && candidate[greedy_q]) begin
+      pick = '0;
+      pick[greedy_q] = 1'b1;
+    end else begin
+      pick = oldest_all;
+    end
+    pick_any  = |pick;
+    pick_warp = '0;
+    for (int w = 0; w < W; w++) begin
+      if (pick[w]) begin
+        pick_warp = warp_id_t'(w);
+      end
+    end
+  end
+
+  // greedy warp and ready-wait counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      greedy_valid_q <= 1'b0;
+      greedy_q <= '0;
+      issue_wait_q <= '0;
+    end else begin
+      if (pick_any) begin
+        if (!(greedy_valid_q && warp_run_q[greedy_q]
+              && (barred[greedy_q] || candidate[greedy_q]))) begin
+          greedy_valid_q <= 1'b1;
+          greedy_q <= pick_warp;
+        end
+      end else if (greedy_valid_q && !warp_run_q[greedy_q]) begin
+        greedy_valid_q <= 1'b0;
+      end
+
+      for (int w = 0; w < W; w++) begin
+        if (pick[w] || !eligible[w]) begin
+          issue_wait_q[w] <= '0;
+        end else if (issue_wait_q[w] < IssueWaitWidth'(IssueBound)) begin
+          issue_wait_q[w] <= issue_wait_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // pick stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_warp_q <= '0;
+      pick_collector_q <= 1'b0;
+      pick_port_q <= '0;
+      sched_arb_sfu_take <= 1'b0;
+    end else begin
+      pick_valid_q <= pick_any;
+      sched_arb_sfu_take <= pick_any & need_port_q[pick_warp][SharedSfu];
+      if (pick_any) begin
+        pick_warp_q <= pick_warp;
+        pick_collector_q <= need_collector_q[pick_warp];
+        pick_port_q <= need_port_q[pick_warp];
+      end
+    end
+  end
+
+  // select stage: the head of the picked warp and its lane mask
+  inst_t      select_head;
+  logic       select_ok;
+  lane_mask_t select_guard;
+  lane_mask_t select_mask;
+  lane_mask_t select_pred;
+  issue_t     select_issue;
+
+  always_comb begin
+    select_head = decode_sched_head[pick_warp_q];
+    select_ok   = pick_valid_q & decode_sched_head_valid[pick_warp_q] & ~warp_kill[pick_warp_q];
+
+    if (select_head.guard == PredTrue) begin
+      select_guard = '1;
+    end else begin
+      select_guard = simt_sched_pred[pick_warp_q][select_head.guard];
+    end
+    if (select_head.fault) begin
+      select_mask = simt_sched_active[pick_warp_q];
+    end else begin
+      select_mask = simt_sched_active[pick_warp_q]
+                  & (select_head.guard_negate ? ~select_guard : select_guard);
+    end
+
+    if (!select_head.pred_src_valid) begin
+      select_pred = '0;
+    end else if (select_head.pred_src == PredTrue) begin
+      select_pred = '1;
+    end else begin
+      select_pred = simt_sched_pred[pick_warp_q][select_head.pred_src];
+    end
+
+    select_issue.warp = pick_warp_q;
+    select_issue.slot = warp_slot_q[pick_warp_q];
+    select_issue.slot_valid = warp_bound_q[pick_warp_q];
+    select_issue.entry = sb_sched_entry[pick_warp_q];
+    select_issue.seq = sb_sched_seq[pick_warp_q];
+    select_issue.mask = select_mask;
+    select_issue.pred_value = select_pred;
+    select_issue.inst = select_head;
+  end
+
+  // the pop is registered, so decode must ignore a pop of a buffer it has just flushed
+  assign sched_decode_pop_valid = pick_valid_q;
+  assign sched_decode_pop_warp  = pick_warp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_issue_valid <= 1'b0;
+      sched_issue <= '0;
+      issue_collector_q <= 1'b0;
+      sched_trace_issue_valid <= 1'b0;
+      sched_trace_issue <= '0;
+      sched_event_issued <= 1'b0;
+      post_valid_q <= 1'b0;
+      post_warp_q <= '0;
+      post_control_q <= 1'b0;
+    end else begin
+      sched_issue_valid <= select_ok;
+      sched_trace_issue_valid <= select_ok;
+      sched_event_issued <= select_ok;
+      issue_collector_q <= select_ok & pick_collector_q;
+      if (select_ok) begin
+        sched_issue <= select_issue;
+        sched_trace_issue.warp <= global_warp(pick_warp_q, PartitionId);
+        sched_trace_issue.entry <= select_issue.entry;
+        sched_trace_issue.seq <= select_issue.seq;
+        sched_trace_issue.pc <= select_head.pc;
+        sched_trace_issue.mask <= select_mask;
+        sched_trace_issue.opcode <= select_head.opcode;
+      end
+
+      post_valid_q <= sched_issue_valid;
+      post_warp_q <= sched_issue.warp;
+      post_control_q <= sched_issue.inst.port == PortCtrl;
+    end
+  end
+
+  // credits are taken at the pick and given back at grant, drop or a cancelled select
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '1;
+    end else begin
+      for (int p = 0; p < NumSharedPorts; p++) begin
+        if (pick_any && need_port_q[pick_warp][p]) begin
+          credit_q[p] <= 1'b0;
+        end else if (arb_sched_grant[p] || collect_sched_credit_drop[p]
+                     || (pick_valid_q && !select_ok && pick_port_q[p])) begin
+          credit_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // simt wait time of each warp
+  logic [W-1:0][WaitCountWidth-1:0] wait_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+    end else begin
+      for (int w = 0; w < W; w++) begin
+        if (!simt_sched_wait[w]) begin
+          wait_count_q[w] <= '0;
+        end else if (wait_count_q[w] < WaitCountWidth'(WaitDemoteCycles)) begin
+          wait_count_q[w] <= wait_count_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // promotion candidates, longest pending first
+  logic     [W-1:0][W-1:0] pending_older_q;
+  logic     [W-1:0]        promotable;
+  logic     [W-1:0]        promote_oldest;
+  logic     [S-1:0]        slot_open;
+  logic     [S-1:0]        slot_flushing;
+  logic     [S-1:0]        slot_vacant;
+  logic                    promote_any;
+  warp_id_t                promote_warp;
+  slot_id_t                promote_slot;
+
+  assign promotable = live & ~warp_bound_q & ~simt_sched_wait & ~sb_sched_wait_long & ~launch_hit;
+
+  always_comb begin
+    for (int s = 0; s < S; s++) begin
+      slot_open[s] = slot_state_q[s] == SlotFree && slot_settle_q[s] == '0
+                   && rfc_sched_slot_clean[s];
+      slot_flushing[s] = slot_state_q[s] == SlotFlush;
+      slot_vacant[s] = slot_state_q[s] == SlotFree;
+    end
+
+    for (int i = 0; i < W; i++) begin
+      logic older;
+      older = 1'b0;
+      for (int j = 0; j < W; j++) begin
+        older |= promotable[j] & pending_older_q[j][i];
+      end
+      promote_oldest[i] = promotable[i] & ~older;
+    end
+
+    promote_any  = |promotable && |slot_open;
+    promote_warp = '0;
+    for (int w = W - 1; w >= 0; w--) begin
+      if (promote_oldest[w]) begin
+        promote_warp = warp_id_t'(w);
+      end
+    end
+    promote_slot = '0;
+    for (int s = S - 1; s >= 0; s--) begin
+      if (slot_open[s]) begin
+        promote_slot = slot_id_t'(s);
+      end
+    end
+  end
+
+  // quantum, counted while a promotable warp finds every slot busy
+  logic [QuantumWidth-1:0] quantum_count_q;
+  logic                    quantum_wait;
+  logic                    quantum_over;
+
+  assign quantum_wait = |promotable && !(|slot_vacant) && !(|slot_flushing);
+  assign quantum_over = quantum_wait && quantum_count_q >= ctrl.quantum;
+
+  // demotion choice, urgent before quantum
+  logic     [W-1:0] demotable;
+  logic     [W-1:0] demote_urgent;
+  logic     [S-1:0] slot_demotable;
+  logic     [S-1:0] slot_longest;
+  logic             demote_any;
+  warp_id_t         demote_warp;
+  logic             demote_quantum;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      demotable[w] = warp_run_q[w] & ~barred[w];
+      demote_urgent[w] = demotable[w] & (warp_kill[w] | ended[w] | sb_sched_wait_long[w]
+                       | wait_count_q[w] >= WaitCountWidth'(WaitDemoteCycles));
+    end
+
+    for (int s = 0; s < S; s++) begin
+      slot_demotable[s] = slot_state_q[s] == SlotRun && demotable[slot_warp_q[s]];
+    end
+    for (int i = 0; i < S; i++) begin
+      logic older;
+      older = 1'b0;
+      for (int j = 0; j < S; j++) begin
+        older |= slot_demotable[j] & slot_older_q[j][i];
+      end
+      slot_longest[i] = slot_demotable[i] & ~older;
+    end
+
+    demote_any = 1'b0;
+    demote_quantum = 1'b0;
+    demote_warp = '0;
+    for (int w = W - 1; w >= 0; w--) begin
+      if (demote_urgent[w]) begin
+        demote_any  = 1'b1;
+        demote_warp = warp_id_t'(w);
+      end
+    end
+    if (!demote_any && quantum_over) begin
+      for (int s = S - 1; s >= 0; s--) begin
+        if (slot_longest[s]) begin
+          demote_any = 1'b1;
+          demote_quantum = 1'b1;
+          demote_warp = slot_warp_q[s];
+        end
+      end
+    end
+  end
+
+  logic demote_commit;
+  assign demote_commit = demote_req_q & warp_run_q[demote_warp_q] & ~barred[demote_warp_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demote_req_q <= 1'b0;
+      demote_warp_q <= '0;
+      demote_quantum_q <= 1'b0;
+      quantum_count_q <= '0;
+    end else begin
+      demote_req_q <= demote_any & ~(demote_commit & demote_warp == demote_warp_q);
+      demote_warp_q <= demote_warp;
+      demote_quantum_q <= demote_quantum;
+
+      if (!quantum_wait || (demote_commit && demote_quantum_q)) begin
+        quantum_count_q <= '0;
+      end else if (quantum_count_q != '1) begin
+        quantum_count_q <= quantum_count_q + 1'b1;
+      end
+    end
+  end
+
+  // slot and warp binding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_state_q <= '{default: SlotFree};
+      slot_warp_q <= '0;
+      slot_settle_q <= '0;
+      slot_older_q <= '0;
+      warp_bound_q <= '0;
+      warp_run_q <= '0;
+      warp_slot_q <= '0;
+      sched_rfc_bind_valid <= 1'b0;
+      sched_rfc_bind_slot <= '0;
+      sched_rfc_bind_warp <= '0;
+      sched_rfc_flush_valid <= 1'b0;
+      sched_rfc_flush_slot <= '0;
+    end else begin
+      sched_rfc_bind_valid  <= promote_any;
+      sched_rfc_flush_valid <= demote_commit;
+
+      for (int s = 0; s < S; s++) begin
+        if (slot_settle_q[s] != '0) begin
+          slot_settle_q[s] <= slot_settle_q[s] - 1'b1;
+        end
+        if (slot_state_q[s] == SlotFlush && slot_settle_q[s] == '0 && rfc_sched_slot_clean[s]) begin
+          slot_state_q[s] <= SlotFree;
+          warp_bound_q[slot_warp_q[s]] <= 1'b0;
+        end
+      end
+
+      if (demote_commit) begin
+        slot_state_q[warp_slot_q[demote_warp_q]] <= SlotFlush;
+        slot_settle_q[warp_slot_q[demote_warp_q]] <= SettleWidth'(FlushSettle);
+        warp_run_q[demote_warp_q] <= 1'b0;
+        sched_rfc_flush_slot <= warp_slot_q[demote_warp_q];
+      end
+
+      if (promote_any) begin
+        slot_state_q[promote_slot] <= SlotRun;
+        slot_warp_q[promote_slot] <= promote_warp;
+        warp_bound_q[promote_warp] <= 1'b1;
+        warp_run_q[promote_warp] <= 1'b1;
+        warp_slot_q[promote_warp] <= promote_slot;
+        sched_rfc_bind_slot <= promote_slot;
+        sched_rfc_bind_warp <= promote_warp;
+        for (int j = 0; j < S; j++) begin
+          slot_older_q[promote_slot][j] <= 1'b0;
+          if (slot_id_t'(j) != promote_slot) begin
+            slot_older_q[j][promote_slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // pending order: a launched or demoted warp goes to the back
+  logic [W-1:0] demoted;
+
+  always_comb begin
+    demoted = '0;
+    demoted[demote_warp_q] = demote_commit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_older_q <= '0;
+    end else begin
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < W; j++) begin
+          if (launch_hit[i]) begin
+            pending_older_q[i][j] <= 1'b0;
+          end else if (launch_hit[j]) begin
+            pending_older_q[i][j] <= 1'b1;
+          end else if (demoted[i]) begin
+            pending_older_q[i][j] <= 1'b0;
+          end else if (demoted[j]) begin
+            pending_older_q[i][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // outputs
+  always_comb begin
+    for (int s = 0; s < S; s++) begin
+      sched_slot_valid[s] = slot_state_q[s] != SlotFree;
+    end
+  end
+
+  assign sched_slot_warp = slot_warp_q;
+  assign sched_warp_active = warp_bound_q;
+  assign sched_warp_slot = warp_slot_q;
+  assign sched_fetch_eligible = warp_run_q & ~sb_sched_wait_long & ~warp_kill;
+
+endmodule
