@@ -1,0 +1,461 @@
+module orw_rfc
+  import orw_pkg::*;
+  import orw_rfcwb_pkg::*;
+(
+    input logic  clk,
+    input logic  rst_n,
+    // only rfc_enable of the control registers and the sources of an issue are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_t ctrl,
+
+    // operand lookups
+    input  logic       [NumSources-1:0] collect_rfc_lookup_valid,
+    input  slot_id_t   [NumSources-1:0] collect_rfc_lookup_slot,
+    input  reg_idx_t   [NumSources-1:0] collect_rfc_lookup_reg,
+    output lane_mask_t [NumSources-1:0] rfc_collect_hit_mask,
+    output row_data_t  [NumSources-1:0] rfc_collect_data,
+
+    // slot binding
+    input  logic                       sched_rfc_bind_valid,
+    input  slot_id_t                   sched_rfc_bind_slot,
+    input  warp_id_t                   sched_rfc_bind_warp,
+    input  logic                       sched_rfc_flush_valid,
+    input  slot_id_t                   sched_rfc_flush_slot,
+    input  logic     [ActiveSlots-1:0] sched_slot_valid,
+    input  warp_id_t [ActiveSlots-1:0] sched_slot_warp,
+    input  logic                       sched_issue_valid,
+    input  issue_t                     sched_issue,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [ActiveSlots-1:0] rfc_sched_slot_clean,
+    output logic     [ActiveSlots-1:0] rfc_sched_slot_flushing,
+
+    // state seen by write-back stage 1
+    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_bound,
+    output warp_id_t         [ActiveSlots-1:0]                 rfc_wb_slot_warp,
+    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_alloc_ok,
+    output rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry,
+    output way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
+
+    // eviction read ports, one per bank
+    input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
+    output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
+    output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s1,
+    output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s1,
+    output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s1,
+
+    // stage-1 marks and stage-2 writes from write-back
+    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
+    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
+    input rfc_write_t [ResultBuses-1:0]                 wb_rfc_write_s2,
+    input row_data_t  [ResultBuses-1:0]                 wb_rfc_write_data_s2,
+
+    // events
+    output logic [2:0] rfc_event_allocation,
+    output logic [2:0] rfc_event_evictions
+);
+
+  localparam int Slots = ActiveSlots;
+  localparam int Ways = RfcEntries;
+  localparam int Entries = Slots * Ways;
+
+  // entry state
+  logic       [   Slots-1:0][     Ways-1:0]                                 entry_valid_q;
+  logic       [   Slots-1:0][     Ways-1:0]                                 entry_lock_q;
+  logic       [   Slots-1:0][     Ways-1:0]                                 entry_dirty_q;
+  reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 entry_reg_q;
+  row_addr_t  [   Slots-1:0][     Ways-1:0]                                 entry_row_q;
+  hint_t      [   Slots-1:0][     Ways-1:0]                                 entry_distance_q;
+  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
+  logic       [   Slots-1:0][     Ways-1:0][   NumLanes-1:0][DataWidth-1:0] entry_data_q;
+
+  // slot state
+  logic       [   Slots-1:0]                                                slot_bound_q;
+  warp_id_t   [   Slots-1:0]                                                slot_warp_q;
+  logic       [   Slots-1:0]                                                slot_flush_q;
+  logic       [   Slots-1:0]                                                slot_unbind_q;
+  way_t       [   Slots-1:0]                                                slot_victim_q;
+  way_t       [   Slots-1:0]                                                victim_all;
+  way_t       [   Slots-1:0]                                                victim_other;
+  logic                                                                     enable_q;
+
+  // per-entry views of this cycle
+  logic       [   Slots-1:0][     Ways-1:0]                                 write_hit;
+  logic       [   Slots-1:0][     Ways-1:0]                                 write_alloc;
+  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 write_mask;
+  hint_t      [   Slots-1:0][     Ways-1:0]                                 write_hint;
+  reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 write_reg;
+  row_addr_t  [   Slots-1:0][     Ways-1:0]                                 write_row;
+  logic       [   Slots-1:0][     Ways-1:0][ResultBuses-1:0]                write_bus;
+  logic       [   Slots-1:0][     Ways-1:0]                                 flush_clear;
+  logic       [   Slots-1:0]                                                flush_end;
+  logic       [   Slots-1:0]                                                issue_slot;
+  hint_t      [   Slots-1:0][     Ways-1:0]                                 issue_distance;
+  logic                                                                     enable_fall;
+
+  // flush and eviction ports
+  logic       [NumBanks-1:0][  Entries-1:0]                                 flush_request;
+  logic       [NumBanks-1:0][  Entries-1:0]                                 flush_select;
+  logic       [NumBanks-1:0][  Entries-1:0]                                 evict_select;
+
+  // flat views for the one-hot read muxes
+  logic       [ Entries-1:0]                                                flat_valid;
+  logic       [ Entries-1:0]                                                flat_dirty;
+  logic       [ Entries-1:0]                                                flat_lock;
+  logic       [ Entries-1:0]                                                flat_flush;
+  logic       [ Entries-1:0][SlotWidth-1:0]                                 flat_slot;
+  reg_idx_t   [ Entries-1:0]                                                flat_reg;
+  row_addr_t  [ Entries-1:0]                                                flat_row;
+  lane_mask_t [ Entries-1:0]                                                flat_lanes;
+  row_data_t  [ Entries-1:0]                                                flat_data;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        flat_valid[slot*Ways+way] = entry_valid_q[slot][way];
+        flat_dirty[slot*Ways+way] = entry_dirty_q[slot][way];
+        flat_lock[slot*Ways+way]  = entry_lock_q[slot][way];
+        flat_flush[slot*Ways+way] = slot_flush_q[slot];
+        flat_slot[slot*Ways+way]  = SlotWidth'(slot);
+        flat_reg[slot*Ways+way]   = entry_reg_q[slot][way];
+        flat_row[slot*Ways+way]   = entry_row_q[slot][way];
+        flat_lanes[slot*Ways+way] = entry_lanes_q[slot][way];
+        flat_data[slot*Ways+way]  = entry_data_q[slot][way];
+      end
+    end
+  end
+
+  // operand lookups
+  always_comb begin
+    for (int port = 0; port < NumSources; port++) begin
+      rfc_collect_hit_mask[port] = '0;
+      rfc_collect_data[port] = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (collect_rfc_lookup_valid[port] && flat_valid[entry] &&
+            flat_slot[entry] == collect_rfc_lookup_slot[port] &&
+            flat_reg[entry] == collect_rfc_lookup_reg[port]) begin
+          rfc_collect_hit_mask[port] = rfc_collect_hit_mask[port] | flat_lanes[entry];
+          rfc_collect_data[port] = rfc_collect_data[port] | flat_data[entry];
+        end
+      end
+    end
+  end
+
+  // flush picks the lowest dirty entry of a flushing slot in each bank
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        flush_request[bank][entry] = flat_flush[entry] && flat_valid[entry] &&
+            flat_dirty[entry] && !flat_lock[entry] &&
+            row_bank(flat_row[entry]) == BankWidth'(bank);
+      end
+      flush_select[bank] = flush_request[bank] & (~flush_request[bank] + 1'b1);
+      rfc_wb_flush_valid_s1[bank] = |flush_request[bank];
+    end
+  end
+
+  // eviction reads
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        evict_select[bank][entry] = rfc_wb_flush_valid_s1[bank] ? flush_select[bank][entry] :
+            (wb_rfc_evict_index_s1[bank].slot == SlotWidth'(entry / Ways) &&
+             wb_rfc_evict_index_s1[bank].way == WayWidth'(entry % Ways));
+      end
+      rfc_wb_evict_row_s1[bank]  = '0;
+      rfc_wb_evict_mask_s1[bank] = '0;
+      rfc_wb_evict_data_s1[bank] = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (evict_select[bank][entry]) begin
+          rfc_wb_evict_row_s1[bank]  = rfc_wb_evict_row_s1[bank] | flat_row[entry];
+          rfc_wb_evict_mask_s1[bank] = rfc_wb_evict_mask_s1[bank] | flat_lanes[entry];
+          rfc_wb_evict_data_s1[bank] = rfc_wb_evict_data_s1[bank] | flat_data[entry];
+        end
+      end
+    end
+  end
+
+  // stage-2 writes by entry
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        write_hit[slot][way]   = 1'b0;
+        write_alloc[slot][way] = 1'b0;
+        write_mask[slot][way]  = '0;
+        write_hint[slot][way]  = '0;
+        write_reg[slot][way]   = '0;
+        write_row[slot][way]   = '0;
+        write_bus[slot][way]   = '0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].target.slot == SlotWidth'(slot) &&
+              wb_rfc_write_s2[bus].target.way == WayWidth'(way)) begin
+            write_bus[slot][way][bus] = 1'b1;
+            write_hit[slot][way]      = write_hit[slot][way] | !wb_rfc_write_s2[bus].alloc;
+            write_alloc[slot][way]    = write_alloc[slot][way] | wb_rfc_write_s2[bus].alloc;
+            write_mask[slot][way]     = write_mask[slot][way] | wb_rfc_write_s2[bus].mask;
+            write_hint[slot][way]     = write_hint[slot][way] | wb_rfc_write_s2[bus].hint;
+            write_reg[slot][way]      = write_reg[slot][way] | wb_rfc_write_s2[bus].register_index;
+            write_row[slot][way]      = write_row[slot][way] | wb_rfc_write_s2[bus].row;
+          end
+        end
+        flush_clear[slot][way] = 1'b0;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          flush_clear[slot][way] = flush_clear[slot][way] | flush_select[bank][slot*Ways+way];
+        end
+      end
+    end
+  end
+
+  // flush end waits for dirty entries, replacements and in-place writes of the slot
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      flush_end[slot] = slot_flush_q[slot];
+      for (int way = 0; way < Ways; way++) begin
+        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way]) || entry_lock_q[slot][way] ||
+            wb_rfc_hit_s1[slot][way] || write_hit[slot][way] || write_alloc[slot][way]) begin
+          flush_end[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // next-use distances advance with every issue of the slot warp
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      issue_slot[slot] = sched_issue_valid && sched_issue.slot_valid &&
+          sched_issue.slot == SlotWidth'(slot) && slot_bound_q[slot] &&
+          sched_issue.warp == slot_warp_q[slot];
+      for (int way = 0; way < Ways; way++) begin
+        if (entry_distance_q[slot][way] == DistanceDead || entry_distance_q[slot][way] == DistanceFar) begin
+          issue_distance[slot][way] = entry_distance_q[slot][way];
+        end else begin
+          issue_distance[slot][way] = entry_distance_q[slot][way] - 1'b1;
+        end
+        for (int source = NumSources - 1; source >= 0; source--) begin
+          if (sched_issue.inst.src_valid[source] &&
+              sched_issue.inst.src[source] == entry_reg_q[slot][way]) begin
+            issue_distance[slot][way] = sched_issue.inst.src_hint[source];
+          end
+        end
+      end
+    end
+  end
+
+  assign enable_fall = enable_q && !ctrl.rfc_enable;
+
+  // entry control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q    <= '0;
+      entry_lock_q     <= '0;
+      entry_dirty_q    <= '0;
+      entry_reg_q      <= '0;
+      entry_row_q      <= '0;
+      entry_distance_q <= '0;
+      entry_lanes_q    <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (flush_end[slot]) begin
+            entry_valid_q[slot][way] <= 1'b0;
+            entry_lock_q[slot][way]  <= 1'b0;
+            entry_dirty_q[slot][way] <= 1'b0;
+          end else if (write_alloc[slot][way]) begin
+            entry_valid_q[slot][way]    <= 1'b1;
+            entry_lock_q[slot][way]     <= 1'b0;
+            entry_dirty_q[slot][way]    <= 1'b1;
+            entry_reg_q[slot][way]      <= write_reg[slot][way];
+            entry_row_q[slot][way]      <= write_row[slot][way];
+            entry_distance_q[slot][way] <= write_hint[slot][way];
+            entry_lanes_q[slot][way]    <= write_mask[slot][way];
+          end else if (write_hit[slot][way]) begin
+            entry_dirty_q[slot][way]    <= 1'b1;
+            entry_distance_q[slot][way] <= write_hint[slot][way];
+            entry_lanes_q[slot][way]    <= entry_lanes_q[slot][way] | write_mask[slot][way];
+          end else begin
+            if (wb_rfc_lock_s1[slot][way]) begin
+              entry_lock_q[slot][way]  <= 1'b1;
+              entry_dirty_q[slot][way] <= 1'b0;
+            end else if (flush_clear[slot][way]) begin
+              entry_dirty_q[slot][way] <= 1'b0;
+            end
+            if (issue_slot[slot]) begin
+              entry_distance_q[slot][way] <= issue_distance[slot][way];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // entry data, merged lane by lane under the write mask
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    for (genvar way = 0; way < Ways; way++) begin : g_way
+      row_data_t write_data;
+      row_data_t write_bits;
+
+      always_comb begin
+        write_data = '0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (write_bus[slot][way][bus]) begin
+            write_data = write_data | wb_rfc_write_data_s2[bus];
+          end
+        end
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          write_bits[lane*DataWidth+:DataWidth] = {DataWidth{write_mask[slot][way][lane]}};
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (|write_mask[slot][way]) begin
+          entry_data_q[slot][way] <= (entry_data_q[slot][way] & ~write_bits) | (write_data & write_bits);
+        end
+      end
+    end
+  end
+
+  // slot binding and flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bound_q  <= '0;
+      slot_warp_q   <= '0;
+      slot_flush_q  <= '0;
+      slot_unbind_q <= '0;
+      enable_q      <= 1'b0;
+    end else begin
+      enable_q <= ctrl.rfc_enable;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (flush_end[slot]) begin
+          slot_flush_q[slot]  <= 1'b0;
+          slot_unbind_q[slot] <= 1'b0;
+          if (slot_unbind_q[slot]) begin
+            slot_bound_q[slot] <= 1'b0;
+          end
+        end
+        if (enable_fall && slot_bound_q[slot]) begin
+          slot_flush_q[slot] <= 1'b1;
+        end
+        if (sched_rfc_flush_valid && sched_rfc_flush_slot == SlotWidth'(slot) && slot_bound_q[slot]) begin
+          slot_flush_q[slot]  <= 1'b1;
+          slot_unbind_q[slot] <= 1'b1;
+        end
+        if (sched_rfc_bind_valid && sched_rfc_bind_slot == SlotWidth'(slot)) begin
+          slot_bound_q[slot]  <= 1'b1;
+          slot_warp_q[slot]   <= sched_rfc_bind_warp;
+          slot_flush_q[slot]  <= 1'b0;
+          slot_unbind_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // replacement order from the state after this cycle, the farthest next use first and free
+  // entries before all. The current victim is locked late in the cycle by an allocation, so a
+  // second choice without it is kept ready.
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      logic [3:0] best_rank;
+      logic [3:0] other_rank;
+      best_rank = '0;
+      other_rank = '0;
+      victim_all[slot] = '0;
+      victim_other[slot] = '0;
+      for (int way = 0; way < Ways; way++) begin
+        logic [3:0] rank;
+        hint_t distance;
+        if (write_alloc[slot][way] || write_hit[slot][way]) begin
+          distance = write_hint[slot][way];
+        end else if (issue_slot[slot]) begin
+          distance = issue_distance[slot][way];
+        end else begin
+          distance = entry_distance_q[slot][way];
+        end
+        if (!entry_valid_q[slot][way] && !write_alloc[slot][way]) begin
+          rank = 4'd9;
+        end else if (distance == DistanceDead) begin
+          rank = 4'd8;
+        end else begin
+          rank = {1'b0, distance};
+        end
+        if (rank > best_rank) begin
+          best_rank = rank;
+          victim_all[slot] = WayWidth'(way);
+        end
+        if (rank > other_rank && WayWidth'(way) != slot_victim_q[slot]) begin
+          other_rank = rank;
+          victim_other[slot] = WayWidth'(way);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_victim_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (wb_rfc_lock_s1[slot][slot_victim_q[slot]]) begin
+          slot_victim_q[slot] <= victim_other[slot];
+        end else begin
+          slot_victim_q[slot] <= victim_all[slot];
+        end
+      end
+    end
+  end
+
+  // events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfc_event_allocation <= '0;
+      rfc_event_evictions  <= '0;
+    end else begin
+      logic [2:0] allocations;
+      logic [2:0] evictions;
+      allocations = '0;
+      evictions   = '0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
+          allocations = allocations + 1'b1;
+        end
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (rfc_wb_flush_valid_s1[bank]) begin
+          evictions = evictions + 1'b1;
+        end
+      end
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (wb_rfc_lock_s1[slot][way] && entry_valid_q[slot][way] && entry_dirty_q[slot][way]) begin
+            evictions = evictions + 1'b1;
+          end
+        end
+      end
+      rfc_event_allocation <= allocations;
+      rfc_event_evictions  <= evictions;
+    end
+  end
+
+  // exported state
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      rfc_wb_slot_bound[slot] = slot_bound_q[slot];
+      rfc_wb_slot_warp[slot] = slot_warp_q[slot];
+      rfc_wb_slot_alloc_ok[slot] = slot_bound_q[slot] && !slot_flush_q[slot] && ctrl.rfc_enable &&
+          sched_slot_valid[slot] && sched_slot_warp[slot] == slot_warp_q[slot];
+      rfc_wb_victim[slot] = slot_victim_q[slot];
+      rfc_sched_slot_clean[slot] = !slot_flush_q[slot];
+      rfc_sched_slot_flushing[slot] = slot_flush_q[slot];
+      for (int way = 0; way < Ways; way++) begin
+        rfc_wb_entry[slot][way].valid = entry_valid_q[slot][way];
+        rfc_wb_entry[slot][way].lock = entry_lock_q[slot][way];
+        rfc_wb_entry[slot][way].dirty = entry_dirty_q[slot][way];
+        rfc_wb_entry[slot][way].register_index = entry_reg_q[slot][way];
+        rfc_wb_entry[slot][way].row = entry_row_q[slot][way];
+        rfc_wb_entry[slot][way].distance = entry_distance_q[slot][way];
+        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way]) || entry_lock_q[slot][way]) begin
+          rfc_sched_slot_clean[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

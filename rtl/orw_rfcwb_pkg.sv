@@ -1,0 +1,65 @@
+package orw_rfcwb_pkg;
+
+  import orw_pkg::*;
+
+  localparam int WayWidth = $clog2(RfcEntries);
+  localparam int BusWidth = $clog2(ResultBuses);
+  localparam int PredPorts = 2;
+
+  // result buses in priority order of the merge
+  localparam int BusAlu = 0;
+  localparam int BusFma = 1;
+  localparam int BusSfuMedia = 2;
+  localparam int BusLsu = 3;
+
+  // next-use distance of an entry, 0 once its last use has passed
+  localparam logic [HintWidth-1:0] DistanceDead = 3'd0;
+  localparam logic [HintWidth-1:0] DistanceFar = 3'd7;
+
+  typedef logic [WayWidth-1:0] way_t;
+
+  // one entry of the cache
+  typedef struct packed {
+    slot_id_t slot;
+    way_t     way;
+  } rfc_index_t;
+
+  // what write-back stage 2 does with a result
+  typedef enum logic [2:0] {
+    ActionRelease = 3'd0,
+    ActionPred    = 3'd1,
+    ActionHit     = 3'd2,
+    ActionAlloc   = 3'd3,
+    ActionBank    = 3'd4,
+    ActionFill    = 3'd5
+  } wb_action_e;
+
+  // control state of one entry, exported to write-back
+  typedef struct packed {
+    logic valid;
+    logic lock;
+    logic dirty;
+    reg_idx_t register_index;
+    row_addr_t row;
+    logic [HintWidth-1:0] distance;
+  } rfc_entry_state_t;
+
+  // stage-2 write into the cache
+  typedef struct packed {
+    logic valid;
+    logic alloc;
+    rfc_index_t target;
+    reg_idx_t register_index;
+    row_addr_t row;
+    hint_t hint;
+    lane_mask_t mask;
+  } rfc_write_t;
+
+  // bank write loaded in stage 1 and performed in stage 2
+  typedef struct packed {
+    logic valid;
+    bank_row_t row;
+    lane_mask_t mask;
+  } bank_write_t;
+
+endpackage
