@@ -1,0 +1,202 @@
+module orw_wb_chk
+  import orw_pkg::*;
+  import orw_rfcwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic    alu_result_valid,
+    input logic    alu_result_ready,
+    input result_t alu_result,
+    input logic    fma_result_valid,
+    input logic    fma_result_ready,
+    input result_t fma_result,
+    input logic    sfu_result_valid,
+    input logic    sfu_result_ready,
+    input result_t sfu_result,
+    input logic    media_result_valid,
+    input logic    media_result_ready,
+    input result_t media_result,
+    input logic    lsu_result_valid,
+    input logic    lsu_result_ready,
+    input result_t lsu_result,
+
+    input logic       [ResultBuses-1:0]                 head_valid_s1,
+    input logic       [ResultBuses-1:0]                 go_s1,
+    input wb_action_e [ResultBuses-1:0]                 action_s1,
+    input rfc_index_t [ResultBuses-1:0]                 target_s1,
+    input logic       [ResultBuses-1:0]                 predicate_s1,
+    input logic       [ResultBuses-1:0]                 fill_s1,
+    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
+    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
+
+    input logic [ResultBuses-1:0] wb_sb_release_valid,
+    input tag_t [ResultBuses-1:0] wb_sb_release_tag,
+    input logic [NumBanks-1:0]    wb_rf_write_valid,
+    input logic [NumBanks-1:0]    wb_collect_bank_busy,
+
+    input result_t [ResultBuses-1:0] head_s1,
+    input logic    [ResultBuses-1:0] sb_wb_lookup_dst_valid,
+    input logic    [ResultBuses-1:0] sb_wb_lookup_dst_predicate,
+    input logic    [ResultBuses-1:0] sb_wb_lookup_squashed
+);
+
+  logic [ResultBuses-1:0] result_valid;
+  logic [  ResultBuses:0] result_ready;
+  logic                   release_twice;
+  logic [ActiveSlots-1:0] alloc_twice;
+  logic [ResultBuses-1:0] misrouted;
+
+  assign result_valid = {lsu_result_valid, sfu_result_valid, fma_result_valid, alu_result_valid};
+  assign result_ready = {
+    lsu_result_ready, media_result_ready, sfu_result_ready, fma_result_ready, alu_result_ready
+  };
+
+  // result ports hold their payload until accepted
+  wb_alu_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alu_result_valid && !alu_result_ready |=> alu_result_valid && $stable(
+      alu_result
+  ));
+
+  wb_fma_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fma_result_valid && !fma_result_ready |=> fma_result_valid && $stable(
+      fma_result
+  ));
+
+  wb_sfu_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sfu_result_valid && !sfu_result_ready |=> sfu_result_valid && $stable(
+      sfu_result
+  ));
+
+  wb_media_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   media_result_valid && !media_result_ready |=>
+                   media_result_valid && $stable(
+      media_result
+  ));
+
+  wb_lsu_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lsu_result_valid && !lsu_result_ready |=> lsu_result_valid && $stable(
+      lsu_result
+  ));
+
+  // no port accepts while in reset
+  wb_ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> result_ready == '0);
+
+  // collectors see every bank write
+  wb_bank_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_collect_bank_busy == wb_rf_write_valid);
+
+  // predicates come from the alu and fma buses, stack fills from the lsu bus
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      misrouted[bus] = head_valid_s1[bus] && bus != BusLsu && head_s1[bus].tag.simt;
+      if (head_valid_s1[bus] && bus != BusAlu && bus != BusFma && !head_s1[bus].tag.simt &&
+          !sb_wb_lookup_squashed[bus] && sb_wb_lookup_dst_valid[bus] && sb_wb_lookup_dst_predicate[bus]) begin
+        misrouted[bus] = 1'b1;
+      end
+    end
+  end
+
+  wb_result_bus_a :
+  assert property (@(posedge clk) disable iff (!rst_n) misrouted == '0);
+
+  // one allocation per slot, never into an entry hit this cycle
+  always_comb begin
+    alloc_twice = '0;
+    for (int slot = 0; slot < ActiveSlots; slot++) begin
+      int count;
+      count = 0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (go_s1[bus] && action_s1[bus] == ActionAlloc && target_s1[bus].slot == SlotWidth'(slot)) begin
+          count++;
+        end
+      end
+      alloc_twice[slot] = count > 1;
+    end
+  end
+
+  wb_one_alloc_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_twice == '0);
+
+  wb_victim_not_hit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_rfc_lock_s1 & wb_rfc_hit_s1) == '0);
+
+  // a tag is released by one bus at a time
+  always_comb begin
+    release_twice = 1'b0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int other = bus + 1; other < ResultBuses; other++) begin
+        if (wb_sb_release_valid[bus] && wb_sb_release_valid[other] &&
+            wb_sb_release_tag[bus] == wb_sb_release_tag[other]) begin
+          release_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  wb_release_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_twice);
+
+  wb_fill_not_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wb_sb_release_valid[BusLsu] |-> !wb_sb_release_tag[BusLsu].simt);
+
+  // traffic seen
+  wb_four_bank_writes_c :
+  cover property (@(posedge clk) disable iff (!rst_n) &wb_rf_write_valid);
+
+  wb_stall_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(head_valid_s1 & ~go_s1));
+
+  wb_predicate_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(go_s1 & predicate_s1));
+
+  wb_fill_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(go_s1 & fill_s1));
+
+  wb_all_valid_c :
+  cover property (@(posedge clk) disable iff (!rst_n) &result_valid);
+
+endmodule
+
+bind orw_wb orw_wb_chk u_orw_wb_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .alu_result_valid          (alu_result_valid),
+    .alu_result_ready          (alu_result_ready),
+    .alu_result                (alu_result),
+    .fma_result_valid          (fma_result_valid),
+    .fma_result_ready          (fma_result_ready),
+    .fma_result                (fma_result),
+    .sfu_result_valid          (sfu_result_valid),
+    .sfu_result_ready          (sfu_result_ready),
+    .sfu_result                (sfu_result),
+    .media_result_valid        (media_result_valid),
+    .media_result_ready        (media_result_ready),
+    .media_result              (media_result),
+    .lsu_result_valid          (lsu_result_valid),
+    .lsu_result_ready          (lsu_result_ready),
+    .lsu_result                (lsu_result),
+    .head_valid_s1             (head_valid_s1),
+    .go_s1                     (go_s1),
+    .action_s1                 (action_s1),
+    .target_s1                 (target_s1),
+    .predicate_s1              (predicate_s1),
+    .fill_s1                   (fill_s1),
+    .wb_rfc_hit_s1             (wb_rfc_hit_s1),
+    .wb_rfc_lock_s1            (wb_rfc_lock_s1),
+    .wb_sb_release_valid       (wb_sb_release_valid),
+    .wb_sb_release_tag         (wb_sb_release_tag),
+    .wb_rf_write_valid         (wb_rf_write_valid),
+    .wb_collect_bank_busy      (wb_collect_bank_busy),
+    .head_s1                   (head_s1),
+    .sb_wb_lookup_dst_valid    (sb_wb_lookup_dst_valid),
+    .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
+    .sb_wb_lookup_squashed     (sb_wb_lookup_squashed)
+);

@@ -1,0 +1,591 @@
+module orw_wb
+  import orw_pkg::*;
+  import orw_rfcwb_pkg::*;
+#(
+    parameter bit HalfRate = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // result ports
+    input  logic    alu_result_valid,
+    output logic    alu_result_ready,
+    input  result_t alu_result,
+    input  logic    fma_result_valid,
+    output logic    fma_result_ready,
+    input  result_t fma_result,
+    input  logic    sfu_result_valid,
+    output logic    sfu_result_ready,
+    input  result_t sfu_result,
+    input  logic    media_result_valid,
+    output logic    media_result_ready,
+    input  result_t media_result,
+    input  logic    lsu_result_valid,
+    output logic    lsu_result_ready,
+    input  result_t lsu_result,
+
+    // scoreboard
+    output tag_t     [      ResultBuses-1:0]                     wb_sb_lookup_tag,
+    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_dst_valid,
+    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_dst_predicate,
+    input  reg_idx_t [      ResultBuses-1:0]                     sb_wb_lookup_dst,
+    input  hint_t    [      ResultBuses-1:0]                     sb_wb_lookup_hint,
+    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_squashed,
+    input  logic     [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
+    output logic     [      ResultBuses-1:0]                     wb_sb_release_valid,
+    output tag_t     [      ResultBuses-1:0]                     wb_sb_release_tag,
+    output logic     [      ResultBuses-1:0]                     wb_sb_release_poison,
+
+    // warps
+    input logic       [WarpsPerPartition-1:0] sched_warp_active,
+    input slot_id_t   [WarpsPerPartition-1:0] sched_warp_slot,
+    input warp_info_t [WarpsPerPartition-1:0] warp_info,
+
+    // register-file cache
+    input  logic             [ActiveSlots-1:0]                 rfc_wb_slot_bound,
+    input  warp_id_t         [ActiveSlots-1:0]                 rfc_wb_slot_warp,
+    input  logic             [ActiveSlots-1:0]                 rfc_wb_slot_alloc_ok,
+    input  rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry,
+    input  way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
+    output rfc_index_t       [   NumBanks-1:0]                 wb_rfc_evict_index_s1,
+    input  logic             [   NumBanks-1:0]                 rfc_wb_flush_valid_s1,
+    input  row_addr_t        [   NumBanks-1:0]                 rfc_wb_evict_row_s1,
+    input  lane_mask_t       [   NumBanks-1:0]                 rfc_wb_evict_mask_s1,
+    input  row_data_t        [   NumBanks-1:0]                 rfc_wb_evict_data_s1,
+    output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
+    output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
+    output rfc_write_t       [ResultBuses-1:0]                 wb_rfc_write_s2,
+    output row_data_t        [ResultBuses-1:0]                 wb_rfc_write_data_s2,
+
+    // register banks
+    output logic       [NumBanks-1:0] wb_rf_write_valid,
+    output bank_row_t  [NumBanks-1:0] wb_rf_write_row,
+    output lane_mask_t [NumBanks-1:0] wb_rf_write_mask,
+    output row_data_t  [NumBanks-1:0] wb_rf_write_data,
+    output logic       [NumBanks-1:0] wb_collect_bank_busy,
+
+    // predicates and stack fills
+    output logic       [PredPorts-1:0]                wb_simt_pred_valid,
+    output warp_id_t   [PredPorts-1:0]                wb_simt_pred_warp,
+    output logic       [PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index,
+    output lane_mask_t [PredPorts-1:0]                wb_simt_pred_mask,
+    output lane_mask_t [PredPorts-1:0]                wb_simt_pred_value,
+    output logic                                      wb_simt_fill_valid,
+    output result_t                                   wb_simt_fill,
+
+    output logic [2:0] wb_event_bank_writes
+);
+
+  localparam int W = WarpsPerPartition;
+  localparam int Slots = ActiveSlots;
+  localparam int Ways = RfcEntries;
+  localparam int HalfLanes = NumLanes / 2;
+  localparam int HalfBits = HalfLanes * DataWidth;
+
+  // input queues, the sfu and media queues share one bus
+  localparam int Queues = 5;
+  localparam int QueueAlu = 0;
+  localparam int QueueFma = 1;
+  localparam int QueueSfu = 2;
+  localparam int QueueMedia = 3;
+  localparam int QueueLsu = 4;
+
+  logic             [     Queues-1:0]                  queue_in_valid;
+  logic             [     Queues-1:0]                  queue_in_ready;
+  result_t          [     Queues-1:0]                  queue_in;
+  logic             [     Queues-1:0]                  queue_out_valid;
+  logic             [     Queues-1:0]                  queue_pop;
+  result_t          [     Queues-1:0]                  queue_out;
+
+  // stage 1
+  logic             [ResultBuses-1:0]                  head_valid_s1;
+  result_t          [ResultBuses-1:0]                  head_s1;
+  lane_mask_t       [ResultBuses-1:0]                  mask_s1;
+  lane_mask_t       [ResultBuses-1:0]                  pred_s1;
+  row_data_t        [ResultBuses-1:0]                  data_s1;
+  logic             [ResultBuses-1:0]                  fill_s1;
+  logic             [ResultBuses-1:0]                  drop_s1;
+  logic             [ResultBuses-1:0]                  predicate_s1;
+  logic             [ResultBuses-1:0]                  register_s1;
+  logic             [ResultBuses-1:0][      Slots-1:0] slot_match_s1;
+  logic             [ResultBuses-1:0]                  slot_found_s1;
+  slot_id_t         [ResultBuses-1:0]                  slot_s1;
+  rfc_entry_state_t [ResultBuses-1:0][       Ways-1:0] view_s1;
+  row_addr_t        [ResultBuses-1:0]                  row_s1;
+  logic             [ResultBuses-1:0][       Ways-1:0] hit_way_s1;
+  logic             [ResultBuses-1:0]                  hit_s1;
+  way_t             [ResultBuses-1:0]                  hit_index_s1;
+  way_t             [ResultBuses-1:0]                  victim_s1;
+  rfc_entry_state_t [ResultBuses-1:0]                  victim_state_s1;
+  logic             [ResultBuses-1:0]                  victim_dirty_s1;
+  logic             [ResultBuses-1:0][  BankWidth-1:0] victim_bank_s1;
+  logic             [ResultBuses-1:0]                  alloc_ready_s1;
+  logic             [      Slots-1:0][       Ways-1:0] hit_entries_s1;
+  logic             [      Slots-1:0][       Ways-1:0] target_entries_s2;
+  logic             [   NumBanks-1:0]                  owner_valid_s1;
+  logic             [   NumBanks-1:0][   BusWidth-1:0] owner_bus_s1;
+  logic             [ResultBuses-1:0]                  go_s1;
+  wb_action_e       [ResultBuses-1:0]                  action_s1;
+  rfc_index_t       [ResultBuses-1:0]                  target_s1;
+  logic             [   NumBanks-1:0]                  evict_load_s1;
+  logic             [   NumBanks-1:0][ResultBuses-1:0] bank_bus_s1;
+  logic             [ResultBuses-1:0]                  release_s1;
+  logic             [ResultBuses-1:0]                  poison_s1;
+  logic             [   BusWidth-1:0]                  rotate_q;
+
+  // stage 2
+  logic             [ResultBuses-1:0]                  valid_s2_q;
+  wb_action_e       [ResultBuses-1:0]                  action_s2_q;
+  logic             [ResultBuses-1:0]                  release_s2_q;
+  logic             [ResultBuses-1:0]                  poison_s2_q;
+  tag_t             [ResultBuses-1:0]                  tag_s2_q;
+  rfc_index_t       [ResultBuses-1:0]                  target_s2_q;
+  reg_idx_t         [ResultBuses-1:0]                  dst_s2_q;
+  row_addr_t        [ResultBuses-1:0]                  row_s2_q;
+  hint_t            [ResultBuses-1:0]                  hint_s2_q;
+  lane_mask_t       [ResultBuses-1:0]                  mask_s2_q;
+  lane_mask_t       [ResultBuses-1:0]                  pred_s2_q;
+  result_t          [ResultBuses-1:0]                  result_s2_q;
+  bank_write_t      [   NumBanks-1:0]                  bank_write_q;
+  row_data_t        [   NumBanks-1:0]                  bank_data_q;
+
+  // skid buffers
+  assign queue_in_valid = {
+    lsu_result_valid, media_result_valid, sfu_result_valid, fma_result_valid, alu_result_valid
+  };
+  assign queue_in = {lsu_result, media_result, sfu_result, fma_result, alu_result};
+
+  for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
+    orw_skid #(
+        .payload_t(result_t)
+    ) u_skid (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (queue_in_valid[queue]),
+        .in_ready   (queue_in_ready[queue]),
+        .in_payload (queue_in[queue]),
+        .out_valid  (queue_out_valid[queue]),
+        .out_ready  (queue_pop[queue]),
+        .out_payload(queue_out[queue])
+    );
+  end
+
+  assign alu_result_ready   = queue_in_ready[QueueAlu];
+  assign fma_result_ready   = queue_in_ready[QueueFma];
+  assign sfu_result_ready   = queue_in_ready[QueueSfu];
+  assign media_result_ready = queue_in_ready[QueueMedia];
+  assign lsu_result_ready   = queue_in_ready[QueueLsu];
+
+  // bus heads
+  always_comb begin
+    head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
+    head_s1[BusAlu] = queue_out[QueueAlu];
+    head_valid_s1[BusFma] = queue_out_valid[QueueFma];
+    head_s1[BusFma] = queue_out[QueueFma];
+    head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
+    head_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_out[QueueSfu] : queue_out[QueueMedia];
+    head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
+    head_s1[BusLsu] = queue_out[QueueLsu];
+
+    queue_pop[QueueAlu] = go_s1[BusAlu];
+    queue_pop[QueueFma] = go_s1[BusFma];
+    queue_pop[QueueSfu] = go_s1[BusSfuMedia] && queue_out_valid[QueueSfu];
+    queue_pop[QueueMedia] = go_s1[BusSfuMedia] && !queue_out_valid[QueueSfu];
+    queue_pop[QueueLsu] = go_s1[BusLsu];
+  end
+
+  for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_lookup
+    assign wb_sb_lookup_tag[bus] = head_s1[bus].tag;
+  end
+
+  // lanes of a half-rate result move to their half of the row
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (HalfRate) begin
+        data_s1[bus] = {2{head_s1[bus].data[HalfBits-1:0]}};
+        if (head_s1[bus].tag.half) begin
+          mask_s1[bus] = {head_s1[bus].mask[HalfLanes-1:0], {HalfLanes{1'b0}}};
+          pred_s1[bus] = {head_s1[bus].pred_value[HalfLanes-1:0], {HalfLanes{1'b0}}};
+        end else begin
+          mask_s1[bus] = {{HalfLanes{1'b0}}, head_s1[bus].mask[HalfLanes-1:0]};
+          pred_s1[bus] = {{HalfLanes{1'b0}}, head_s1[bus].pred_value[HalfLanes-1:0]};
+        end
+      end else begin
+        data_s1[bus] = head_s1[bus].data;
+        mask_s1[bus] = head_s1[bus].mask;
+        pred_s1[bus] = head_s1[bus].pred_value;
+      end
+    end
+  end
+
+  // result class
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      warp_id_t  warp;
+      entry_id_t entry;
+      warp = head_s1[bus].tag.warp;
+      entry = head_s1[bus].tag.entry;
+      fill_s1[bus] = bus == BusLsu && head_s1[bus].tag.simt;
+      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || sb_squash[warp][entry]);
+      predicate_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
+          sb_wb_lookup_dst_valid[bus] && sb_wb_lookup_dst_predicate[bus] &&
+          (bus == BusAlu || bus == BusFma);
+      register_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
+          sb_wb_lookup_dst_valid[bus] && !sb_wb_lookup_dst_predicate[bus] && |mask_s1[bus];
+      row_s1[bus] = warp_info[warp].reg_base + RowAddrWidth'(sb_wb_lookup_dst[bus]);
+    end
+  end
+
+  // slot of the result warp, bound from promotion to the end of its flush
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      slot_found_s1[bus] = 1'b0;
+      slot_s1[bus] = '0;
+      view_s1[bus] = '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] &&
+            rfc_wb_slot_warp[slot] == head_s1[bus].tag.warp;
+        if (slot_match_s1[bus][slot]) begin
+          slot_found_s1[bus] = 1'b1;
+          slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
+          view_s1[bus] = view_s1[bus] | rfc_wb_entry[slot];
+        end
+      end
+    end
+  end
+
+  // entries that stage 2 writes this cycle
+  always_comb begin
+    target_entries_s2 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc)) begin
+        target_entries_s2[target_s2_q[bus].slot][target_s2_q[bus].way] = 1'b1;
+      end
+    end
+  end
+
+  // hits, including an allocation of the same register still in stage 2
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int way = 0; way < Ways; way++) begin
+        hit_way_s1[bus][way] = view_s1[bus][way].valid && !view_s1[bus][way].lock &&
+            view_s1[bus][way].register_index == sb_wb_lookup_dst[bus];
+        for (int other = 0; other < ResultBuses; other++) begin
+          if (valid_s2_q[other] && action_s2_q[other] == ActionAlloc &&
+              target_s2_q[other].slot == slot_s1[bus] && target_s2_q[other].way == WayWidth'(way) &&
+              dst_s2_q[other] == sb_wb_lookup_dst[bus]) begin
+            hit_way_s1[bus][way] = 1'b1;
+          end
+        end
+        hit_way_s1[bus][way] = hit_way_s1[bus][way] && head_valid_s1[bus] && register_s1[bus] &&
+            slot_found_s1[bus];
+      end
+      hit_s1[bus] = |hit_way_s1[bus];
+      hit_index_s1[bus] = '0;
+      for (int way = 0; way < Ways; way++) begin
+        if (hit_way_s1[bus][way]) begin
+          hit_index_s1[bus] = hit_index_s1[bus] | WayWidth'(way);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hit_entries_s1 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slot_match_s1[bus][slot]) begin
+          hit_entries_s1[slot] = hit_entries_s1[slot] | hit_way_s1[bus];
+        end
+      end
+    end
+  end
+
+  assign wb_rfc_hit_s1 = hit_entries_s1;
+
+  // victim from the background order, refused if hit, written or locked this cycle
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      logic [HintWidth:0] victim_distance;
+      warp_id_t warp;
+      warp = head_s1[bus].tag.warp;
+      victim_s1[bus] = rfc_wb_victim[slot_s1[bus]];
+      victim_state_s1[bus] = view_s1[bus][victim_s1[bus]];
+      victim_dirty_s1[bus] = victim_state_s1[bus].valid && victim_state_s1[bus].dirty;
+      victim_bank_s1[bus] = row_bank(victim_state_s1[bus].row);
+      if (victim_state_s1[bus].distance == DistanceDead) begin
+        victim_distance = {1'b1, {HintWidth{1'b0}}};
+      end else begin
+        victim_distance = {1'b0, victim_state_s1[bus].distance};
+      end
+      alloc_ready_s1[bus] = head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
+          slot_found_s1[bus] && rfc_wb_slot_alloc_ok[slot_s1[bus]] && sched_warp_active[warp] &&
+          sched_warp_slot[warp] == slot_s1[bus] && sb_wb_lookup_hint[bus] != HintDead &&
+          !victim_state_s1[bus].lock && !hit_entries_s1[slot_s1[bus]][victim_s1[bus]] &&
+          !target_entries_s2[slot_s1[bus]][victim_s1[bus]] &&
+          (!victim_state_s1[bus].valid || {1'b0, sb_wb_lookup_hint[bus]} <= victim_distance);
+    end
+  end
+
+  // each eviction port reads the dirty victim of the first bus in turn that has one in its bank
+  always_comb begin
+    owner_valid_s1 = '0;
+    owner_bus_s1   = '0;
+    for (int position = ResultBuses - 1; position >= 0; position--) begin
+      logic [BusWidth-1:0] bus;
+      bus = rotate_q + BusWidth'(position);
+      if (head_valid_s1[bus] && !fill_s1[bus] && slot_found_s1[bus] && victim_dirty_s1[bus]) begin
+        owner_valid_s1[victim_bank_s1[bus]] = 1'b1;
+        owner_bus_s1[victim_bank_s1[bus]]   = bus;
+      end
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      wb_rfc_evict_index_s1[bank].slot = slot_s1[owner_bus_s1[bank]];
+      wb_rfc_evict_index_s1[bank].way  = victim_s1[owner_bus_s1[bank]];
+    end
+  end
+
+  // bank claims in turn after the flush writes, one allocation per slot
+  always_comb begin
+    logic [NumBanks-1:0] claimed;
+    logic [Slots-1:0] alloc_taken;
+    claimed = rfc_wb_flush_valid_s1;
+    alloc_taken = '0;
+    go_s1 = '0;
+    evict_load_s1 = '0;
+    bank_bus_s1 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      action_s1[bus] = ActionRelease;
+      target_s1[bus] = '0;
+    end
+    for (int position = 0; position < ResultBuses; position++) begin
+      logic [ BusWidth-1:0] bus;
+      logic [BankWidth-1:0] bank;
+      bus  = rotate_q + BusWidth'(position);
+      bank = row_bank(row_s1[bus]);
+      if (head_valid_s1[bus]) begin
+        if (fill_s1[bus]) begin
+          go_s1[bus] = 1'b1;
+          action_s1[bus] = ActionFill;
+        end else if (predicate_s1[bus]) begin
+          go_s1[bus] = 1'b1;
+          action_s1[bus] = ActionPred;
+        end else if (!register_s1[bus]) begin
+          go_s1[bus] = 1'b1;
+        end else if (hit_s1[bus]) begin
+          go_s1[bus] = 1'b1;
+          action_s1[bus] = ActionHit;
+          target_s1[bus].slot = slot_s1[bus];
+          target_s1[bus].way = hit_index_s1[bus];
+        end else if (alloc_ready_s1[bus] && !alloc_taken[slot_s1[bus]] &&
+                     (!victim_dirty_s1[bus] ||
+                      (!claimed[victim_bank_s1[bus]] && owner_valid_s1[victim_bank_s1[bus]] &&
+                       owner_bus_s1[victim_bank_s1[bus]] == bus))) begin
+          go_s1[bus] = 1'b1;
+          action_s1[bus] = ActionAlloc;
+          target_s1[bus].slot = slot_s1[bus];
+          target_s1[bus].way = victim_s1[bus];
+          alloc_taken[slot_s1[bus]] = 1'b1;
+          if (victim_dirty_s1[bus]) begin
+            claimed[victim_bank_s1[bus]] = 1'b1;
+            evict_load_s1[victim_bank_s1[bus]] = 1'b1;
+          end
+        end else if (!claimed[bank]) begin
+          go_s1[bus] = 1'b1;
+          action_s1[bus] = ActionBank;
+          claimed[bank] = 1'b1;
+          bank_bus_s1[bank][bus] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wb_rfc_lock_s1 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (go_s1[bus] && action_s1[bus] == ActionAlloc) begin
+        wb_rfc_lock_s1[target_s1[bus].slot][target_s1[bus].way] = 1'b1;
+      end
+    end
+  end
+
+  // release after both halves in half rate
+  if (HalfRate) begin : g_half
+    logic [W-1:0][PendingEntries-1:0] half_seen_q;
+    logic [W-1:0][PendingEntries-1:0] half_poison_q;
+
+    always_comb begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        warp_id_t  warp;
+        entry_id_t entry;
+        warp = head_s1[bus].tag.warp;
+        entry = head_s1[bus].tag.entry;
+        release_s1[bus] = !fill_s1[bus] && half_seen_q[warp][entry];
+        poison_s1[bus] = !drop_s1[bus] && (head_s1[bus].poison || half_poison_q[warp][entry]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_seen_q   <= '0;
+        half_poison_q <= '0;
+      end else begin
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (go_s1[bus] && !fill_s1[bus]) begin
+            half_seen_q[head_s1[bus].tag.warp][head_s1[bus].tag.entry] <= !release_s1[bus];
+            half_poison_q[head_s1[bus].tag.warp][head_s1[bus].tag.entry] <=
+                !release_s1[bus] && !drop_s1[bus] && head_s1[bus].poison;
+          end
+        end
+      end
+    end
+  end else begin : g_full
+    always_comb begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        release_s1[bus] = !fill_s1[bus];
+        poison_s1[bus]  = !drop_s1[bus] && head_s1[bus].poison;
+      end
+    end
+  end
+
+  // stage 2 control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q     <= '0;
+      valid_s2_q   <= '0;
+      action_s2_q  <= '{default: ActionRelease};
+      release_s2_q <= '0;
+      poison_s2_q  <= '0;
+      tag_s2_q     <= '0;
+      target_s2_q  <= '0;
+      dst_s2_q     <= '0;
+      row_s2_q     <= '0;
+      hint_s2_q    <= '0;
+      mask_s2_q    <= '0;
+      pred_s2_q    <= '0;
+    end else begin
+      rotate_q   <= rotate_q + 1'b1;
+      valid_s2_q <= go_s1;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (go_s1[bus]) begin
+          action_s2_q[bus]  <= action_s1[bus];
+          release_s2_q[bus] <= release_s1[bus];
+          poison_s2_q[bus]  <= poison_s1[bus];
+          tag_s2_q[bus]     <= head_s1[bus].tag;
+          target_s2_q[bus]  <= target_s1[bus];
+          dst_s2_q[bus]     <= sb_wb_lookup_dst[bus];
+          row_s2_q[bus]     <= row_s1[bus];
+          hint_s2_q[bus]    <= sb_wb_lookup_hint[bus];
+          mask_s2_q[bus]    <= mask_s1[bus];
+          pred_s2_q[bus]    <= pred_s1[bus];
+        end
+      end
+    end
+  end
+
+  // stage 2 data, kept for cache writes and fills only
+  always_ff @(posedge clk) begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (go_s1[bus] && (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc ||
+                         action_s1[bus] == ActionFill)) begin
+        result_s2_q[bus] <= head_s1[bus];
+      end
+    end
+  end
+
+  // bank writes, loaded in stage 1 from an eviction port or a result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        bank_write_q[bank] <= '0;
+        if (rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank]) begin
+          bank_write_q[bank].valid <= 1'b1;
+          bank_write_q[bank].row   <= row_in_bank(rfc_wb_evict_row_s1[bank]);
+          bank_write_q[bank].mask  <= rfc_wb_evict_mask_s1[bank];
+        end else begin
+          for (int bus = 0; bus < ResultBuses; bus++) begin
+            if (bank_bus_s1[bank][bus]) begin
+              bank_write_q[bank].valid <= 1'b1;
+              bank_write_q[bank].row   <= row_in_bank(row_s1[bus]);
+              bank_write_q[bank].mask  <= mask_s1[bus];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank]) begin
+        bank_data_q[bank] <= rfc_wb_evict_data_s1[bank];
+      end else if (|bank_bus_s1[bank]) begin
+        row_data_t data;
+        data = '0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (bank_bus_s1[bank][bus]) begin
+            data = data | data_s1[bus];
+          end
+        end
+        bank_data_q[bank] <= data;
+      end
+    end
+  end
+
+  always_comb begin
+    wb_event_bank_writes = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      wb_rf_write_valid[bank] = bank_write_q[bank].valid;
+      wb_rf_write_row[bank] = bank_write_q[bank].row;
+      wb_rf_write_mask[bank] = bank_write_q[bank].mask;
+      wb_rf_write_data[bank] = bank_data_q[bank];
+      wb_collect_bank_busy[bank] = bank_write_q[bank].valid;
+      wb_event_bank_writes = wb_event_bank_writes + 3'(bank_write_q[bank].valid);
+    end
+  end
+
+  // cache writes
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      wb_rfc_write_s2[bus].valid = valid_s2_q[bus] &&
+          (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc);
+      wb_rfc_write_s2[bus].alloc = action_s2_q[bus] == ActionAlloc;
+      wb_rfc_write_s2[bus].target = target_s2_q[bus];
+      wb_rfc_write_s2[bus].register_index = dst_s2_q[bus];
+      wb_rfc_write_s2[bus].row = row_s2_q[bus];
+      wb_rfc_write_s2[bus].hint = hint_s2_q[bus];
+      wb_rfc_write_s2[bus].mask = mask_s2_q[bus];
+      if (HalfRate) begin
+        wb_rfc_write_data_s2[bus] = {2{result_s2_q[bus].data[HalfBits-1:0]}};
+      end else begin
+        wb_rfc_write_data_s2[bus] = result_s2_q[bus].data;
+      end
+    end
+  end
+
+  // scoreboard release in the cycle of the write
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      wb_sb_release_valid[bus]  = valid_s2_q[bus] && release_s2_q[bus];
+      wb_sb_release_tag[bus]    = tag_s2_q[bus];
+      wb_sb_release_poison[bus] = poison_s2_q[bus];
+    end
+  end
+
+  // predicate writes of the alu and fma buses
+  always_comb begin
+    for (int port = 0; port < PredPorts; port++) begin
+      wb_simt_pred_valid[port] = valid_s2_q[port] && action_s2_q[port] == ActionPred;
+      wb_simt_pred_warp[port]  = tag_s2_q[port].warp;
+      wb_simt_pred_index[port] = dst_s2_q[port][PredWidth-1:0];
+      wb_simt_pred_mask[port]  = mask_s2_q[port];
+      wb_simt_pred_value[port] = pred_s2_q[port];
+    end
+  end
+
+  assign wb_simt_fill_valid = valid_s2_q[BusLsu] && action_s2_q[BusLsu] == ActionFill;
+  assign wb_simt_fill = result_s2_q[BusLsu];
+
+endmodule
