@@ -187,6 +187,7 @@ module orw_partition
   lane_mask_t [NumSources-1:0] rfc_collect_hit_mask;
   row_data_t [NumSources-1:0] rfc_collect_data;
   logic [ActiveSlots-1:0] rfc_sched_slot_clean;
+  logic [ActiveSlots-1:0] rfc_sched_slot_flushing;
   logic [2:0] rfc_event_allocation;
   logic [2:0] rfc_event_evictions;
 
@@ -358,6 +359,7 @@ module orw_partition
     .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
     .sched_arb_sfu_take       (sched_arb_sfu_take),
     .rfc_sched_slot_clean     (rfc_sched_slot_clean),
+    .rfc_sched_slot_flushing  (rfc_sched_slot_flushing),
     .sched_slot_valid         (sched_slot_valid),
     .sched_slot_warp          (sched_slot_warp),
     .sched_warp_active        (sched_warp_active),
@@ -500,6 +502,7 @@ module orw_partition
     .sched_issue_valid       (sched_issue_valid),
     .sched_issue             (sched_issue),
     .rfc_sched_slot_clean    (rfc_sched_slot_clean),
+    .rfc_sched_slot_flushing (rfc_sched_slot_flushing),
     .rfc_wb_slot_bound       (rfc_wb_slot_bound),
     .rfc_wb_slot_warp        (rfc_wb_slot_warp),
     .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),

@@ -45,6 +45,7 @@ module orw_sched
 
     // register-file cache slots
     input  logic     [      ActiveSlots-1:0] rfc_sched_slot_clean,
+    input  logic     [      ActiveSlots-1:0] rfc_sched_slot_flushing,
     output logic     [      ActiveSlots-1:0] sched_slot_valid,
     output warp_id_t [      ActiveSlots-1:0] sched_slot_warp,
     output logic     [WarpsPerPartition-1:0] sched_warp_active,
@@ -207,7 +208,16 @@ module orw_sched
   warp_id_t                             pick_warp;
   logic     [W-1:0]                     eligible;
 
-  assign eligible = sb_sched_ready & local_ready_q & warp_run_q & ~barred & ~demote_block;
+  // a warp whose slot flushes must not write it again, or the flush may never end
+  logic [W-1:0] warp_flushing;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      warp_flushing[w] = warp_bound_q[w] && rfc_sched_slot_flushing[warp_slot_q[w]];
+    end
+  end
+
+  assign eligible = sb_sched_ready & local_ready_q & warp_run_q & ~barred & ~demote_block & ~warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
