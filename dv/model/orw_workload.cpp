@@ -1,0 +1,312 @@
+#include "orw_workload.h"
+
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <random>
+#include <sstream>
+
+namespace orw {
+
+uint32_t window_base(uint32_t warp) { return kWindowBase + warp * kWindowBytes; }
+
+namespace {
+
+bool parse_fields(std::istringstream &line, std::map<std::string, uint32_t> *fields, std::string *error) {
+  std::string item;
+  while (line >> item) {
+    const auto equals = item.find('=');
+    if (equals == std::string::npos) {
+      *error = "expected key=value, got '" + item + "'";
+      return false;
+    }
+    (*fields)[item.substr(0, equals)] = static_cast<uint32_t>(std::stoul(item.substr(equals + 1), nullptr, 16));
+  }
+  return true;
+}
+
+uint32_t get(const std::map<std::string, uint32_t> &fields, const char *key, uint32_t fallback) {
+  const auto found = fields.find(key);
+  return found == fields.end() ? fallback : found->second;
+}
+
+void default_windows(Workload *workload) {
+  for (uint32_t warp = 0; warp < kWarps; ++warp)
+    if (workload->windows[warp].empty())
+      workload->windows[warp].push_back({window_base(warp), window_base(warp) + kWindowBytes});
+}
+
+void write_tables(Workload *workload, uint32_t warp) {
+  const uint32_t base = window_base(warp);
+  for (int i = 0; i < kTableEntries; ++i) {
+    const double angle = std::atan(std::ldexp(1.0, -i));
+    workload->memory[base + kAtanTable + 4 * i] = static_cast<uint32_t>(std::llround(std::ldexp(angle, 30)));
+    const double gain = std::llround(std::ldexp(std::cos(angle), 31));
+    workload->memory[base + kGainTable + 4 * i] = static_cast<uint32_t>(gain > 2147483647.0 ? 2147483647.0 : gain);
+  }
+}
+
+}  // namespace
+
+bool load_image(const std::string &path, Workload *workload, std::string *error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot read " + path;
+    return false;
+  }
+  uint32_t next_base[2] = {0, 0};
+  for (const auto &launch : workload->launches) {
+    uint32_t &base = next_base[launch.warp / kWarpsPerPartition];
+    if (launch.reg_base + launch.reg_count > base && launch.reg_base + launch.reg_count <= kPartitionRows)
+      base = launch.reg_base + launch.reg_count;
+  }
+  std::string text;
+  int line_no = 0;
+  while (std::getline(file, text)) {
+    ++line_no;
+    std::istringstream line(text);
+    std::string kind;
+    if (!(line >> kind)) continue;
+    std::map<std::string, uint32_t> fields;
+    std::string where = path + ":" + std::to_string(line_no) + ": ";
+    if (kind == "code") {
+      std::string addr, word;
+      line >> addr >> word;
+      workload->code[static_cast<uint32_t>(std::stoul(addr, nullptr, 16))] = std::stoull(word, nullptr, 16);
+      continue;
+    }
+    if (kind == "mem") {
+      std::string addr, word;
+      line >> addr >> word;
+      workload->memory[static_cast<uint32_t>(std::stoul(addr, nullptr, 16))] =
+          static_cast<uint32_t>(std::stoul(word, nullptr, 16));
+      continue;
+    }
+    if (kind == "symbol") {
+      std::string name, value;
+      line >> name >> value;
+      workload->symbols[name] = static_cast<uint32_t>(std::stoul(value, nullptr, 16));
+      continue;
+    }
+    if (!parse_fields(line, &fields, error)) {
+      *error = where + *error;
+      return false;
+    }
+    if (kind == "launch") {
+      const uint32_t count = get(fields, "count", 1);
+      for (uint32_t index = 0; index < count; ++index) {
+        Launch launch;
+        launch.warp = get(fields, "warp", 0) + index;
+        if (launch.warp >= kWarps) {
+          *error = where + "warp out of range";
+          return false;
+        }
+        launch.cta = get(fields, "cta", launch.warp);
+        launch.barrier = get(fields, "barrier", launch.warp % kBarriers);
+        launch.cta_warps = get(fields, "cta_warps", 1);
+        launch.start_pc = get(fields, "entry", 0);
+        launch.mask = get(fields, "mask", kFullMask);
+        launch.reg_count = get(fields, "regs", 32);
+        uint32_t &base = next_base[launch.warp / kWarpsPerPartition];
+        if (fields.count("reg_base")) {
+          launch.reg_base = fields["reg_base"];
+        } else {
+          launch.reg_base = base;
+          base += launch.reg_count;
+        }
+        launch.stack_base = get(fields, "stack_base", kStackRegion + launch.warp * kStackBytes);
+        launch.stack_limit = get(fields, "stack_limit", launch.stack_base + kStackBytes);
+        launch.force = get(fields, "force", 0) != 0;
+        workload->launches.push_back(launch);
+      }
+    } else if (kind == "config") {
+      workload->code_base = get(fields, "code_base", workload->code_base);
+      workload->code_limit = get(fields, "code_limit", workload->code_limit);
+      workload->rfc_enable = get(fields, "rfc", workload->rfc_enable) != 0;
+      workload->watchdog = get(fields, "watchdog", workload->watchdog);
+      workload->barrier_timeout = get(fields, "bar_timeout", workload->barrier_timeout);
+      workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
+      if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
+      workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
+      if (get(fields, "tables", 0)) {
+        for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
+      }
+    } else if (kind == "window") {
+      const uint32_t warp = get(fields, "warp", 0);
+      if (warp >= kWarps) {
+        *error = where + "warp out of range";
+        return false;
+      }
+      workload->windows[warp].push_back({get(fields, "base", 0), get(fields, "limit", 0)});
+    } else if (kind == "fetch_error") {
+      workload->fetch_errors.push_back({get(fields, "base", 0), get(fields, "limit", 0)});
+    } else if (kind == "expect_trap") {
+      ExpectTrap expect;
+      expect.warp = get(fields, "warp", 0);
+      expect.cause = get(fields, "cause", 0);
+      expect.pc_valid = fields.count("pc") != 0;
+      expect.pc = get(fields, "pc", 0);
+      workload->expect_traps.push_back(expect);
+    } else if (kind == "expect_mem") {
+      workload->expect_mem.push_back({get(fields, "addr", 0), get(fields, "value", 0)});
+    } else if (kind == "expect_exit") {
+      workload->expect_clean_exit.push_back(get(fields, "warp", 0));
+    } else {
+      *error = where + "unknown record '" + kind + "'";
+      return false;
+    }
+  }
+  default_windows(workload);
+  return true;
+}
+
+bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error) {
+  workload->name = "mix";
+  for (const char *name : {"dct", "cordic", "angle"})
+    if (!load_image(image_dir + "/" + name + ".img", workload, error)) return false;
+  const uint32_t entry[3] = {workload->symbols["dct_entry"], workload->symbols["cordic_entry"],
+                             workload->symbols["angle_entry"]};
+  const uint32_t regs[3] = {workload->symbols["dct_regs"], workload->symbols["cordic_regs"],
+                            workload->symbols["angle_regs"]};
+  std::mt19937 random(seed);
+  uint32_t next_base[2] = {0, 0};
+  constexpr int kCtas = kWarps / 3;
+  for (int cta = 0; cta < kCtas; ++cta) {
+    for (int member = 0; member < 3; ++member) {
+      Launch launch;
+      launch.warp = static_cast<uint32_t>(3 * cta + member);
+      launch.cta = 0x100u + static_cast<uint32_t>(cta);
+      launch.barrier = static_cast<uint32_t>(cta);
+      launch.cta_warps = 3;
+      launch.start_pc = entry[member];
+      launch.reg_count = regs[member];
+      uint32_t &base = next_base[launch.warp / kWarpsPerPartition];
+      launch.reg_base = base;
+      base += launch.reg_count;
+      launch.stack_base = kStackRegion + launch.warp * kStackBytes;
+      launch.stack_limit = launch.stack_base + kStackBytes;
+      workload->launches.push_back(launch);
+      workload->kernel[launch.warp] = member == 0 ? Kernel::kDct : member == 1 ? Kernel::kCordic : Kernel::kAngle;
+    }
+  }
+  if (next_base[0] > kPartitionRows || next_base[1] > kPartitionRows) {
+    *error = "kernel mix needs more register rows than a partition holds";
+    return false;
+  }
+
+  std::uniform_int_distribution<int> pixel(-128, 127);
+  std::uniform_real_distribution<double> rotation(-1.5, 1.5);
+  std::uniform_real_distribution<double> decomposition(-0.99, 0.99);
+  std::uniform_int_distribution<int> precision(5, 10);
+  for (uint32_t warp = 0; warp < kWarps; ++warp) {
+    const uint32_t base = window_base(warp);
+    write_tables(workload, warp);
+    for (uint32_t lane = 0; lane < kLanes; ++lane) {
+      switch (workload->kernel[warp]) {
+        case Kernel::kDct:
+          for (uint32_t index = 0; index < 64; ++index)
+            workload->memory[base + kKernelInput + 256 * lane + 4 * index] = static_cast<uint32_t>(pixel(random));
+          break;
+        case Kernel::kCordic:
+          workload->memory[base + kKernelInput + 4 * lane] =
+              static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(rotation(random), 30))));
+          break;
+        case Kernel::kAngle:
+          workload->memory[base + kKernelInput + 8 * lane] =
+              static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(decomposition(random), 30))));
+          workload->memory[base + kKernelInput + 8 * lane + 4] = 1u << (2 * precision(random));
+          break;
+        case Kernel::kNone: break;
+      }
+    }
+  }
+  default_windows(workload);
+  return true;
+}
+
+// 8 of the 48 warps run random words, each its own single-warp CTA, and the 40 others keep their kernels
+// in CTAs of five so that the 16 barrier ids suffice
+bool build_containment(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error) {
+  if (!build_mix(image_dir, seed, workload, error)) return false;
+  workload->name = "containment";
+  workload->fuzz_seed = seed;
+  constexpr uint32_t kGroupSize = 5;
+  uint32_t good = 0, fuzzed = 0;
+  for (auto &launch : workload->launches) {
+    const uint32_t cta_index = launch.warp / 3;
+    if (launch.warp % 3 == 2 && cta_index % 2 == 0) {
+      workload->fuzz[launch.warp] = true;
+      workload->kernel[launch.warp] = Kernel::kNone;
+      workload->group[launch.warp] = -1;
+      launch.barrier = 8 + fuzzed;
+      launch.cta = 0x1000u + fuzzed;
+      launch.cta_warps = 1;
+      launch.start_pc = add_fuzz_program(workload, fuzzed);
+      ++fuzzed;
+    } else {
+      const uint32_t group = good / kGroupSize;
+      workload->group[launch.warp] = static_cast<int>(group);
+      launch.barrier = group;
+      launch.cta = 0x100u + group;
+      launch.cta_warps = kGroupSize;
+      ++good;
+    }
+  }
+  if (fuzzed != 8 || good != 40) {
+    *error = "containment split is not 8 fuzzed and 40 kernel warps";
+    return false;
+  }
+  return true;
+}
+
+uint32_t add_fuzz_program(Workload *workload, uint32_t index) {
+  const uint32_t base = kFuzzRegion + (index % 0x100000u) * kFuzzWords * 8;
+  std::mt19937_64 random((static_cast<uint64_t>(workload->fuzz_seed) << 32) ^ index);
+  // every other program has its reserved byte cleared, so that the later decode checks are reached too
+  const uint64_t keep = index % 2 ? 0x00FFFFFFFFFFFFFFull : ~uint64_t{0};
+  for (uint32_t word = 0; word < kFuzzWords; ++word) workload->code[base + 8 * word] = random() & keep;
+  return base;
+}
+
+void remove_fuzz_program(Workload *workload, uint32_t base) {
+  for (uint32_t word = 0; word < kFuzzWords; ++word) workload->code.erase(base + 8 * word);
+}
+
+void write_kernel_dump(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, const std::string &path) {
+  std::ofstream out(path);
+  auto word = [&](uint32_t addr) {
+    const auto found = memory.find(addr);
+    return found == memory.end() ? 0u : found->second;
+  };
+  auto signed_word = [&](uint32_t addr) { return static_cast<int32_t>(word(addr)); };
+  for (uint32_t warp = 0; warp < kWarps; ++warp) {
+    const uint32_t base = window_base(warp);
+    if (workload.kernel[warp] == Kernel::kNone) continue;
+    out << "table " << warp;
+    for (int i = 0; i < kTableEntries; ++i) out << ' ' << word(base + kAtanTable + 4 * i);
+    out << '\n';
+    for (uint32_t lane = 0; lane < kLanes; ++lane) {
+      switch (workload.kernel[warp]) {
+        case Kernel::kDct:
+          out << "dct " << warp << ' ' << lane;
+          for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelInput + 256 * lane + 4 * index);
+          for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelOutput + 256 * lane + 4 * index);
+          out << '\n';
+          break;
+        case Kernel::kCordic:
+          out << "cordic " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 4 * lane) << ' '
+              << signed_word(base + kKernelOutput + 8 * lane) << ' ' << signed_word(base + kKernelOutput + 8 * lane + 4) << '\n';
+          break;
+        case Kernel::kAngle:
+          out << "angle " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 8 * lane) << ' '
+              << signed_word(base + kKernelInput + 8 * lane + 4);
+          for (uint32_t index = 0; index < 4; ++index) out << ' ' << signed_word(base + kKernelOutput + 16 * lane + 4 * index);
+          out << '\n';
+          break;
+        case Kernel::kNone: break;
+      }
+    }
+  }
+}
+
+}  // namespace orw

@@ -1,0 +1,103 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "orw_isa.h"
+
+namespace orw {
+
+constexpr uint32_t kWindowBase = 0x10000000u;
+constexpr uint32_t kWindowBytes = 0x10000u;
+constexpr uint32_t kStackRegion = 0x20000000u;
+constexpr uint32_t kStackBytes = 0x1000u;
+
+// data layout inside a warp's window, shared with the kernels' sources
+constexpr uint32_t kAtanTable = 0x0000u;
+constexpr uint32_t kGainTable = 0x0080u;
+constexpr uint32_t kKernelInput = 0x1000u;
+constexpr uint32_t kKernelOutput = 0x4000u;
+constexpr int kTableEntries = 32;
+
+// fuzzed programs of the containment run, one 128-byte block each
+constexpr uint32_t kFuzzRegion = 0x40000000u;
+constexpr uint32_t kFuzzWords = 16;
+
+struct Launch {
+  uint32_t warp = 0;
+  uint32_t cta = 0;
+  uint32_t barrier = 0;
+  uint32_t cta_warps = 1;
+  uint32_t start_pc = 0;
+  uint32_t mask = kFullMask;
+  uint32_t reg_base = 0;
+  uint32_t reg_count = 32;
+  uint32_t stack_base = 0;
+  uint32_t stack_limit = 0;
+  bool force = false;
+};
+
+struct Window {
+  uint32_t base = 0;
+  uint32_t limit = 0;
+};
+
+struct AddressRange {
+  uint32_t base = 0;
+  uint32_t limit = 0;
+};
+
+struct ExpectTrap {
+  uint32_t warp = 0;
+  uint32_t cause = 0;
+  bool pc_valid = false;
+  uint32_t pc = 0;
+};
+
+struct ExpectMem {
+  uint32_t addr = 0;
+  uint32_t value = 0;
+};
+
+enum class Kernel { kNone, kDct, kCordic, kAngle };
+
+struct Workload {
+  std::string name;
+  std::map<uint32_t, uint64_t> code;
+  std::map<uint32_t, uint32_t> memory;
+  std::vector<Launch> launches;
+  std::vector<Window> windows[kWarps];
+  std::vector<AddressRange> fetch_errors;
+  std::map<std::string, uint32_t> symbols;
+  uint32_t code_base = 0;
+  uint32_t code_limit = 0xFFFFFFF8u;
+  bool rfc_enable = true;
+  uint32_t watchdog = 0xFFFFFF;
+  uint32_t barrier_timeout = 0xFFFFFF;
+  // a nonzero value lets the harness accept that trap cause in place of the model's result
+  uint32_t timing_traps = 0;
+  // a shared-port wait bound that the test enforces, or -1
+  int port_bound = -1;
+  // the run must see dirty register-file cache evictions
+  bool expect_evictions = false;
+  std::vector<ExpectTrap> expect_traps;
+  std::vector<ExpectMem> expect_mem;
+  std::vector<uint32_t> expect_clean_exit;
+  Kernel kernel[kWarps] = {};
+  bool fuzz[kWarps] = {};
+  uint32_t fuzz_seed = 0;
+  // good warps are relaunched by group, every member of a group in one CTA
+  int group[kWarps] = {};
+};
+
+uint32_t window_base(uint32_t warp);
+bool load_image(const std::string &path, Workload *workload, std::string *error);
+bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
+bool build_containment(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
+uint32_t add_fuzz_program(Workload *workload, uint32_t index);
+void remove_fuzz_program(Workload *workload, uint32_t base);
+void write_kernel_dump(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, const std::string &path);
+
+}  // namespace orw
