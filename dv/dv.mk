@@ -14,7 +14,9 @@ DV_SEEDS := 1 2 3
 
 # COVERAGE=1 adds line and branch coverage to the simulation build
 COVERAGE ?= 0
-DV_VFLAGS := --cc --exe --build -j 2 --build-jobs 2 --assert -Wno-fatal --x-assign unique --x-initial unique \
+# the generated model is large, so it is compiled unoptimized and in parallel
+DV_JOBS ?= $(shell nproc)
+DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --assert -Wno-fatal --x-assign unique --x-initial unique \
   -O3 --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F)
 ifeq ($(COVERAGE),1)
 DV_VFLAGS += --coverage-line
@@ -24,8 +26,12 @@ DV_SIM_FULL := $(DV_BUILD)/full$(DV_COV_SUFFIX)/Vorw_top
 DV_SIM_HALF := $(DV_BUILD)/half$(DV_COV_SUFFIX)/Vorw_top
 DV_COV = $(if $(DV_COV_SUFFIX),--coverage $(DV_BUILD)/coverage_$@.dat)
 
+# containment in CI runs a shorter span than the million cycles of dv-top-containment-full
+DV_CONTAIN_CYCLES := 150000
+
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
-  dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED))
+  dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-containment dv-top-containment-full \
+  dv-top-regs dv-top-regs-half dv-top-reset-eager dv-top-targets
 
 $(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
 	@mkdir -p $(DV_BUILD)
@@ -35,11 +41,11 @@ $(DV_BUILD)/orw_run: $(DV_MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(DV_BUILD)
 	$(CXX) $(DV_CXXFLAGS) -Idv/model -o $@ $(DV_MODEL_SRC)
 
-$(DV_BUILD)/%/Vorw_top: $(DV_HARNESS_SRC) $(wildcard dv/harness/*.h) $(DV_MODEL_LIB) $(wildcard dv/model/*.h) \
+$(DV_BUILD)/%/Vorw_top: $(DV_HARNESS_SRC) $(wildcard dv/harness/*.h) include/orw_regs.h $(DV_MODEL_LIB) $(wildcard dv/model/*.h) \
   $(shell cat $(RTL_F) $(SIM_F) $(CHK_F) 2>/dev/null | grep -v '^-')
 	@mkdir -p $(DV_BUILD)/$*
 	$(VERILATOR) $(DV_VFLAGS) -GHalfRate=$(if $(filter half%,$*),1,0) --Mdir $(DV_BUILD)/$* \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness -DORW_HALF_RATE=$(if $(filter half%,$*),1,0)" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness -I$(CURDIR)/include -DORW_HALF_RATE=$(if $(filter half%,$*),1,0)" \
 	  $(addprefix $(CURDIR)/,$(DV_HARNESS_SRC) $(DV_MODEL_LIB))
 
 # model alone: kernels against SciPy and NumPy, directed programs against their own expectations
@@ -86,3 +92,34 @@ dv-top-directed: $(addprefix dv-top-,$(DV_DIRECTED))
 
 TESTS += dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-reset dv-top-rand-init \
   $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-mix-half
+
+# fuzzed words in 8 warps beside 40 kernel warps, which are relaunched until the span ends
+dv-top-containment: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --containment $(DV_BUILD) --seed 7 --run-cycles $(DV_CONTAIN_CYCLES) --fuzz-bound 64 $(DV_COV) \
+	  --dump $(DV_BUILD)/top_containment.dump
+	$(DV_CHECK) $(DV_BUILD)/top_containment.dump
+
+dv-top-containment-full: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --containment $(DV_BUILD) --seed 8 --run-cycles 1000000 --max-cycles 1500000 --fuzz-bound 64 \
+	  --dump $(DV_BUILD)/top_containment_full.dump
+	$(DV_CHECK) $(DV_BUILD)/top_containment_full.dump
+
+# register block through APB, with no warp running
+dv-top-regs: $(DV_SIM_FULL)
+	$(DV_SIM_FULL) --regs $(DV_COV)
+
+dv-top-regs-half: $(DV_SIM_HALF)
+	$(DV_SIM_HALF) --regs $(DV_COV)
+
+# a launch, an APB access and a fetch in the first cycle after each reset, one of them in mid-traffic
+dv-top-reset-eager: $(DV_SIM_FULL) $(DV_IMAGES)
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 4 --reset-at 2500 --eager $(DV_COV) --dump $(DV_BUILD)/top_reset_eager.dump
+	$(DV_CHECK) $(DV_BUILD)/top_reset_eager.dump
+
+# issue rate and bank reads against the requirement's targets
+dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
+	@$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 > $(DV_BUILD)/targets_rfc_on.log; \
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 > $(DV_BUILD)/targets_rfc_off.log; \
+	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
+
+TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-reset-eager dv-top-targets

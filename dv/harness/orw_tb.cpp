@@ -1,0 +1,1519 @@
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vorw_top.h"
+#include "orw_exec.h"
+#include "orw_expect.h"
+#include "orw_model.h"
+#include "orw_ports.h"
+#include "orw_regtest.h"
+#include "orw_workload.h"
+#include "verilated.h"
+#ifndef ORW_HALF_RATE
+#define ORW_HALF_RATE 0
+#endif
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace orw {
+namespace {
+
+constexpr int kPartitions = 2;
+constexpr uint32_t kApbCtrl = 0x000, kApbQuantum = 0x004, kApbCodeBase = 0x008, kApbCodeLimit = 0x00C,
+                   kApbBarTimeout = 0x010, kApbWatchdog = 0x014, kApbErrqStatus = 0x018, kApbErrqPop = 0x020,
+                   kApbErrqInfo = 0x024, kApbErrqPc = 0x028, kApbErrqMask = 0x02C, kApbId = 0x034,
+                   kApbCycles = 0x040, kApbIssuedP0 = 0x044, kApbIssuedP1 = 0x048, kApbBankReads = 0x04C,
+                   kApbRfcHits = 0x054, kApbSpills = 0x068, kApbFills = 0x06C, kApbTraps = 0x074,
+                   kApbErrqLost = 0x01C, kApbCounterClear = 0x030, kApbRfcEvictions = 0x05C,
+                   kApbBankConflicts = 0x060, kApbPortWait = 0x064;
+
+struct Options {
+  std::string image;
+  std::string mix_dir;
+  std::string dump;
+  uint32_t seed = 1;
+  int stall_percent = 20;
+  uint64_t max_cycles = 2000000;
+  uint64_t watchdog_cycles = 20000;
+  int rfc = -1;
+  uint64_t reset_at = 0;
+  bool half_rate = ORW_HALF_RATE != 0;
+  std::string coverage_file = "coverage.dat";
+  bool containment = false;
+  uint64_t run_cycles = 0;
+  int fuzz_bound = -1;
+  int port_bound = -1;
+  bool eager = false;
+};
+
+struct Options options;
+int failures = 0;
+uint64_t cycle = 0;
+
+void fail(const char *format, ...) {
+  ++failures;
+  if (failures > 30) return;
+  std::va_list args;
+  va_start(args, format);
+  std::printf("cycle %llu: ERROR: ", static_cast<unsigned long long>(cycle));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+// one issued instruction, from its issue record to its retire record
+struct Inflight {
+  uint32_t warp = 0;
+  uint32_t seq = 0;
+  uint32_t entry = 0;
+  uint32_t pc = 0;
+  uint32_t mask = 0;
+  uint32_t opcode = 0;
+  Decoded inst;
+  bool port = false;
+  uint64_t issue_cycle = 0;
+  int transfers = 0;
+  int dispatched = 0;
+  int results = 0;
+  bool half_dispatched[2] = {false, false};
+  bool half_result[2] = {false, false};
+  uint32_t operand[3][kLanes] = {};
+  uint32_t pred_operand = 0;
+  uint32_t value[kLanes] = {};
+  uint32_t pred_value = 0;
+  bool poison = false;
+  uint64_t result_cycle = 0;
+  bool imm_valid = false;
+  uint32_t imm = 0;
+  uint32_t func = 0;
+  uint64_t fetch_cycle = 0;
+  uint64_t low_at_issue[3] = {};
+};
+
+struct WarpTrack {
+  bool resident = false;
+  uint32_t next_seq = 0;
+  std::deque<Inflight> inflight;
+  bool squashing = false;
+  bool unexplained_squash = false;
+  bool timing_trap = false;
+  Launch launch;
+  uint64_t last_retire_cycle = 0;
+};
+
+struct PendingResult {
+  uint64_t ready_cycle = 0;
+  std::vector<uint32_t> result;  // packed result_t words
+  bool lsu = false;
+  // load-store work done when the result is first offered
+  bool store = false;
+  bool simt = false;
+  uint32_t warp = 0;
+  uint32_t mask = 0;
+  int lane_offset = 0;
+  uint32_t addr[kLanes] = {};
+  uint32_t data[kLanes] = {};
+  bool applied = false;
+};
+
+using ResultWords = std::vector<uint32_t>;
+
+struct ApbRequestView {
+  bool write;
+  uint32_t addr;
+  int tag;
+};
+
+class Harness {
+ public:
+  Harness(Vorw_top *top, Workload &workload)
+      : top_(top), workload_(workload), model_(new Model(workload)), random_(options.seed), memory_(workload.memory) {
+    for (const auto &launch : workload.launches) template_[launch.warp] = launch;
+  }
+
+  int run();
+
+ private:
+  // random readiness
+  bool chance(int percent) { return std::uniform_int_distribution<int>(0, 99)(random_) < percent; }
+  bool stall() { return chance(options.stall_percent); }
+  uint32_t between(uint32_t low, uint32_t high) { return std::uniform_int_distribution<uint32_t>(low, high)(random_); }
+
+  void reset(int cycles);
+  void restart();
+  void configure(bool rfc);
+  void drive();
+  void sample();
+  void clock_edge();
+
+  // components
+  void drive_axi();
+  void sample_axi();
+  void drive_units();
+  void sample_dispatch(int kind, int partition, bool valid, bool ready, const uint32_t *payload);
+  void sample_result(int kind, int partition, bool valid, bool ready);
+  void drive_launch();
+  void sample_launch_exit();
+  void drive_apb();
+  void sample_apb();
+  void sample_trace();
+  void check_handshakes();
+  void relaunch_after_exit(uint32_t warp);
+  void drive_relaunch();
+  void measure_fuzz_trap(const Inflight &record, uint64_t previous_retire, uint32_t cause);
+  void report_ports();
+  void report_containment();
+
+  ResultWords execute(const uint32_t *payload, PendingResult *pending);
+  void apply_lsu(PendingResult &pending);
+  void on_issue(uint32_t partition, uint64_t record);
+  void on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_t pc, uint32_t mask, uint32_t opcode);
+  void on_retire(uint32_t warp, uint32_t seq, bool squashed);
+  void compare(const Inflight &record, const Step &step);
+  bool address_ok(uint32_t warp, uint32_t addr) const;
+
+  void apb_queue(bool write, uint32_t addr, uint32_t data, int tag);
+  void on_apb_done(const ApbRequestView &request, uint32_t data, bool error);
+  bool finished() const;
+  void final_checks();
+
+  Vorw_top *top_;
+  Workload &workload_;
+  std::unique_ptr<Model> model_;
+  std::mt19937 random_;
+  std::map<uint32_t, uint32_t> memory_;
+  WarpTrack warps_[kWarps];
+
+  // fetch
+  struct Burst {
+    uint32_t id = 0;
+    uint32_t addr = 0;
+    int beat = 0;
+    uint64_t ready_cycle = 0;
+  };
+  std::vector<Burst> bursts_[kPartitions];
+  int r_burst_[kPartitions] = {-1, -1};
+  bool arready_[kPartitions] = {};
+
+  // execution units: alu0, alu1, fma0, fma1, sfu, lsu, media
+  static constexpr int kUnits = 7;
+  std::deque<PendingResult> unit_queue_[kUnits];
+  int unit_offer_[kUnits] = {-1, -1, -1, -1, -1, -1, -1};
+  bool dispatch_ready_[kUnits] = {};
+  uint64_t sfu_free_cycle_ = 0;
+
+  // dispatcher
+  size_t next_launch_ = 0;
+  bool launch_valid_ = false;
+  bool exit_ready_ = false;
+  bool slot_busy_[kWarps] = {};
+  uint32_t launched_ = 0;
+  uint32_t exits_ = 0;
+  uint32_t expected_exits_ = 0;
+  bool configured_ = false;
+
+  // apb
+  struct ApbRequest {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    int tag = 0;
+  };
+  std::deque<ApbRequest> apb_queue_;
+  int apb_phase_ = 0;
+  bool draining_ = false;
+  bool apb_immediate_ = false;
+  uint32_t errq_info_ = 0, errq_pc_ = 0;
+  std::vector<TrapRecord> design_traps_;
+  std::map<uint32_t, uint32_t> counters_;
+  bool counters_read_ = false;
+  bool final_requested_ = false;
+
+  uint64_t last_progress_ = 0;
+  uint64_t fetches_ = 0;
+  uint64_t issued_ = 0;
+  uint64_t retired_ = 0;
+  uint64_t run_start_ = 0;
+  bool in_reset_ = false;
+  uint64_t release_cycle_ = 0;
+  uint64_t issued_partition_[kPartitions] = {};
+
+  // shared-port waits: sfu, lsu, media
+  uint64_t ready_low_[3] = {};
+  std::vector<uint64_t> port_latency_[3];
+  bool dispatch_held_[kUnits] = {};
+  uint32_t dispatch_held_tag_[kUnits] = {};
+  bool sfu_dispatched_ = false;
+  uint64_t sfu_dispatch_cycle_ = 0;
+
+  // containment: fuzzed warps and relaunches
+  std::map<uint32_t, uint64_t> line_return_[kPartitions];
+  Launch template_[kWarps];
+  uint32_t fuzz_base_[kWarps] = {};
+  bool fuzz_pending_[kWarps] = {};
+  uint32_t records_expected_[kWarps] = {};
+  uint32_t records_drained_[kWarps] = {};
+  uint32_t group_exits_[kBarriers] = {};
+  uint32_t group_generation_ = 0;
+  uint32_t fuzz_programs_ = 8;
+  uint64_t fuzz_traps_ = 0;
+  uint64_t fuzz_bounded_ = 0;
+  uint64_t worst_fetch_distance_ = 0;
+  uint64_t worst_issue_distance_ = 0;
+  uint32_t worst_warp_ = 0, worst_pc_ = 0;
+  std::map<uint32_t, uint64_t> fuzz_causes_;
+};
+
+constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
+              kApbIdCheck = 8, kApbZeroCheck = 9;
+
+void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb_queue_.push_back({write, addr, data, tag}); }
+
+bool Harness::address_ok(uint32_t warp, uint32_t addr) const {
+  if (addr & 3u) return false;
+  for (const auto &window : workload_.windows[warp])
+    if (addr >= window.base && addr < window.limit) return true;
+  return false;
+}
+
+void Harness::reset(int cycles) {
+  in_reset_ = true;
+  top_->rst_n = 0;
+  for (int index = 0; index < cycles; ++index) {
+    top_->clk = 0;
+    top_->eval();
+    // every ready output is low in reset
+    if (top_->launch_ready || top_->apb_pready || top_->icache_rready || top_->alu_result_ready ||
+        top_->fma_result_ready || top_->sfu_result_ready || top_->lsu_result_ready || top_->media_result_ready ||
+        top_->exit_valid || top_->trace_issue_valid)
+      fail("a ready or valid output is high in reset");
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+  }
+  top_->clk = 0;
+  top_->eval();
+  top_->rst_n = 1;
+  in_reset_ = false;
+  apb_immediate_ = true;
+  release_cycle_ = cycle;
+
+  // nothing from before the reset is left: every slot and barrier is free
+  top_->eval();
+  if ((top_->warp_free & low_mask(kWarps)) != low_mask(kWarps) || (top_->barrier_free & 0xFFFFu) != 0xFFFFu)
+    fail("after reset warp_free is %012llx and barrier_free %04x", static_cast<unsigned long long>(top_->warp_free),
+         static_cast<unsigned>(top_->barrier_free));
+  if (top_->exit_valid || top_->trace_issue_valid || top_->trace_retire_valid)
+    fail("an exit or trace record is presented in the first cycle after reset");
+}
+
+// the first access comes in the first cycle after reset
+void Harness::configure(bool rfc) {
+  apb_queue(false, kApbId, 0, kApbIdCheck);
+  for (uint32_t addr : {kApbErrqStatus, kApbErrqLost, kApbErrqInfo, kApbTraps})
+    apb_queue(false, addr, 0, kApbZeroCheck);
+  apb_queue(true, kApbCodeBase, workload_.code_base, kApbConfig);
+  apb_queue(true, kApbCodeLimit, workload_.code_limit, kApbConfig);
+  apb_queue(true, kApbWatchdog, workload_.watchdog, kApbConfig);
+  apb_queue(true, kApbBarTimeout, workload_.barrier_timeout, kApbConfig);
+  // with early launches the counters keep counting from reset, so issue records and counters still agree
+  apb_queue(true, kApbCtrl, (rfc ? 1u : 0u) | 4u, kApbConfig);
+  if (!options.eager) apb_queue(true, kApbCounterClear, 0, kApbConfig);
+}
+
+// everything the harness and the model know is dropped, and the workload starts again
+void Harness::restart() {
+  model_.reset(new Model(workload_));
+  memory_ = workload_.memory;
+  for (auto &warp : warps_) warp = WarpTrack();
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    bursts_[partition].clear();
+    r_burst_[partition] = -1;
+  }
+  for (int unit = 0; unit < kUnits; ++unit) {
+    unit_queue_[unit].clear();
+    unit_offer_[unit] = -1;
+  }
+  next_launch_ = 0;
+  launch_valid_ = false;
+  std::fill(std::begin(slot_busy_), std::end(slot_busy_), false);
+  launched_ = exits_ = expected_exits_ = 0;
+  configured_ = false;
+  apb_queue_.clear();
+  apb_phase_ = 0;
+  draining_ = false;
+  design_traps_.clear();
+  counters_.clear();
+  counters_read_ = final_requested_ = false;
+  top_->launch_valid = 0;
+  top_->apb_psel = 0;
+  top_->apb_penable = 0;
+  top_->icache_rvalid = 0;
+  top_->alu_result_valid = 0;
+  top_->fma_result_valid = 0;
+  top_->sfu_result_valid = 0;
+  top_->lsu_result_valid = 0;
+  top_->media_result_valid = 0;
+  sfu_free_cycle_ = 0;
+  last_progress_ = cycle;
+  std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
+  std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
+  sfu_dispatched_ = false;
+  for (auto &lines : line_return_) lines.clear();
+}
+
+// fetch
+
+void Harness::drive_axi() {
+  uint32_t arready = 0, rvalid = 0, rlast = 0, rid = 0;
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    const bool early = options.eager && cycle < release_cycle_ + 64;
+    arready_[partition] = bursts_[partition].size() < 2 && (early || !stall());
+    if (arready_[partition]) arready |= 1u << partition;
+    if (r_burst_[partition] < 0) {
+      std::vector<int> ready;
+      for (size_t index = 0; index < bursts_[partition].size(); ++index)
+        if (bursts_[partition][index].ready_cycle <= cycle) ready.push_back(static_cast<int>(index));
+      if (!ready.empty() && !stall()) r_burst_[partition] = ready[between(0, static_cast<uint32_t>(ready.size() - 1))];
+    }
+    if (r_burst_[partition] >= 0) {
+      const Burst &burst = bursts_[partition][r_burst_[partition]];
+      rvalid |= 1u << partition;
+      if (burst.beat == 3) rlast |= 1u << partition;
+      rid |= burst.id << partition;
+      const uint32_t addr = burst.addr + 16u * static_cast<uint32_t>(burst.beat);
+      bool error = false;
+      for (const auto &range : workload_.fetch_errors)
+        if ((burst.addr & ~63u) >= range.base && (burst.addr & ~63u) < range.limit) error = true;
+      for (int half = 0; half < 2; ++half) {
+        const auto found = workload_.code.find(addr + 8u * static_cast<uint32_t>(half));
+        const uint64_t word = error || found == workload_.code.end() ? 0 : found->second;
+        set_bits(top_->icache_rdata, 128 * partition + 64 * half, 64, word);
+      }
+      set_bits(top_->icache_rresp, 2 * partition, 2, error ? 2u : 0u);
+    }
+  }
+  top_->icache_arready = static_cast<std::remove_reference_t<decltype(top_->icache_arready)>>(arready);
+  top_->icache_rvalid = static_cast<std::remove_reference_t<decltype(top_->icache_rvalid)>>(rvalid);
+  top_->icache_rlast = static_cast<std::remove_reference_t<decltype(top_->icache_rlast)>>(rlast);
+  top_->icache_rid = static_cast<std::remove_reference_t<decltype(top_->icache_rid)>>(rid);
+}
+
+void Harness::sample_axi() {
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    if ((top_->icache_arvalid >> partition & 1u) && arready_[partition]) {
+      Burst burst;
+      burst.id = static_cast<uint32_t>(get_bits(top_->icache_arid, partition, 1));
+      burst.addr = static_cast<uint32_t>(get_bits(top_->icache_araddr, 32 * partition, 32));
+      const uint32_t len = static_cast<uint32_t>(get_bits(top_->icache_arlen, 8 * partition, 8));
+      const uint32_t size = static_cast<uint32_t>(get_bits(top_->icache_arsize, 3 * partition, 3));
+      const uint32_t kind = static_cast<uint32_t>(get_bits(top_->icache_arburst, 2 * partition, 2));
+      if (len != 3 || size != 4 || kind != 1 || (burst.addr & 63u))
+        fail("partition %d: fetch burst addr %08x len %u size %u burst %u", partition, burst.addr, len, size, kind);
+      for (const auto &other : bursts_[partition])
+        if (other.id == burst.id) fail("partition %d: ARID %u reused while outstanding", partition, burst.id);
+      burst.ready_cycle = cycle + between(4, 40);
+      bursts_[partition].push_back(burst);
+      ++fetches_;
+    }
+    if (r_burst_[partition] >= 0 && (top_->icache_rready >> partition & 1u)) {
+      Burst &burst = bursts_[partition][r_burst_[partition]];
+      if (++burst.beat == 4) {
+        line_return_[partition][burst.addr] = cycle;
+        bursts_[partition].erase(bursts_[partition].begin() + r_burst_[partition]);
+      }
+      r_burst_[partition] = -1;
+    }
+  }
+}
+
+// execution units
+
+ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending) {
+  using namespace dispatch_bits;
+  auto field = [&](int lsb, int width) {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width;) {
+      const int position = lsb + bit;
+      const int take = std::min(32 - position % 32, width - bit);
+      value |= ((static_cast<uint64_t>(payload[position / 32]) >> (position % 32)) & low_mask(take)) << bit;
+      bit += take;
+    }
+    return value;
+  };
+  const uint32_t tag = static_cast<uint32_t>(field(kTag, tag_bits::kWidth));
+  const uint32_t opcode = static_cast<uint32_t>(field(kOpcode, 8));
+  const uint32_t func = static_cast<uint32_t>(field(kFunc, 3));
+  const uint32_t mask = static_cast<uint32_t>(field(kMask, 32));
+  const uint32_t pred = static_cast<uint32_t>(field(kPredValue, 32));
+  const bool imm_valid = field(kImmValid, 1) != 0;
+  const uint32_t imm = static_cast<uint32_t>(field(kImm, 16));
+  const uint32_t partition = tag >> tag_bits::kPartition & 1u;
+  const uint32_t warp = partition * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
+  const bool half = tag >> tag_bits::kHalf & 1u;
+  const int lanes = options.half_rate ? 16 : 32;
+  const int lane_offset = half ? 16 : 0;
+
+  ResultWords words((result_bits::kWidth + 31) / 32, 0);
+  auto put = [&](int lsb, int width, uint64_t value) {
+    for (int bit = 0; bit < width;) {
+      const int position = lsb + bit;
+      const int take = std::min(32 - position % 32, width - bit);
+      const uint32_t slice = static_cast<uint32_t>(((value >> bit) & low_mask(take)) << (position % 32));
+      words[position / 32] |= slice;
+      bit += take;
+    }
+  };
+  put(result_bits::kTag, tag_bits::kWidth, tag);
+  put(result_bits::kMask, 32, mask);
+
+  pending->warp = warp;
+  pending->mask = mask;
+  pending->lane_offset = lane_offset;
+  pending->simt = tag >> tag_bits::kSimt & 1u;
+  if (opcode == kLd || opcode == kSt) {
+    pending->lsu = true;
+    pending->store = opcode == kSt;
+    bool poison = false;
+    for (int lane = 0; lane < lanes; ++lane) {
+      if (!(mask >> lane & 1u)) continue;
+      const uint32_t base = static_cast<uint32_t>(field(kOperand + 32 * lane, 32));
+      const uint32_t addr = pending->simt ? base : base + sign_extend16(static_cast<uint16_t>(imm));
+      pending->addr[lane] = addr;
+      pending->data[lane] = static_cast<uint32_t>(field(kOperand + kOperandWidth + 32 * lane, 32));
+      if (pending->simt) {
+        const Launch &launch = warps_[warp].launch;
+        if (addr < launch.stack_base || addr + 4 > launch.stack_limit || (addr & 3u))
+          fail("warp %u: stack %s at %08x outside its backing store", warp, pending->store ? "spill" : "fill", addr);
+      } else if (!address_ok(warp, addr)) {
+        poison = true;
+      }
+    }
+    if (poison) {
+      put(result_bits::kPoison, 1, 1);
+      pending->mask = 0;
+    }
+    return words;
+  }
+  uint32_t pred_out = 0;
+  for (int lane = 0; lane < lanes; ++lane) {
+    if (!(mask >> lane & 1u)) continue;
+    LaneInput in;
+    in.opcode = static_cast<uint8_t>(opcode);
+    in.func = static_cast<uint8_t>(func);
+    in.a = static_cast<uint32_t>(field(kOperand + 32 * lane, 32));
+    in.b = static_cast<uint32_t>(field(kOperand + kOperandWidth + 32 * lane, 32));
+    in.c = static_cast<uint32_t>(field(kOperand + 2 * kOperandWidth + 32 * lane, 32));
+    in.imm_valid = imm_valid;
+    in.imm = static_cast<uint16_t>(imm);
+    in.pred = pred >> lane & 1u;
+    in.lane = static_cast<uint32_t>(lane + lane_offset);
+    in.global_warp = warp;
+    const LaneOutput out = execute_lane(in);
+    put(result_bits::kData + 32 * lane, 32, out.value);
+    if (out.pred) pred_out |= 1u << lane;
+  }
+  put(result_bits::kPredValue, 32, pred_out);
+  return words;
+}
+
+void Harness::apply_lsu(PendingResult &pending) {
+  if (pending.applied || !pending.lsu) return;
+  pending.applied = true;
+  const int lanes = options.half_rate ? 16 : 32;
+  for (int lane = 0; lane < lanes; ++lane) {
+    if (!(pending.mask >> lane & 1u)) continue;
+    if (pending.store) {
+      memory_[pending.addr[lane]] = pending.data[lane];
+    } else {
+      const auto found = memory_.find(pending.addr[lane]);
+      const uint32_t value = found == memory_.end() ? 0u : found->second;
+      const int lsb = result_bits::kData + 32 * lane;
+      for (int bit = 0; bit < 32; ++bit) {
+        const int position = lsb + bit;
+        const uint32_t one = 1u << (position % 32);
+        if (value >> bit & 1u)
+          pending.result[position / 32] |= one;
+        else
+          pending.result[position / 32] &= ~one;
+      }
+    }
+  }
+}
+
+template <typename T>
+const uint32_t *wide_words(const T &signal) {
+  return reinterpret_cast<const uint32_t *>(&signal[0]);
+}
+
+void Harness::drive_units() {
+  uint32_t alu_ready = 0, fma_ready = 0;
+  for (int unit = 0; unit < kUnits; ++unit) {
+    dispatch_ready_[unit] = !stall();
+    if (unit == 4 && cycle < sfu_free_cycle_) dispatch_ready_[unit] = false;
+  }
+  if (dispatch_ready_[0]) alu_ready |= 1;
+  if (dispatch_ready_[1]) alu_ready |= 2;
+  if (dispatch_ready_[2]) fma_ready |= 1;
+  if (dispatch_ready_[3]) fma_ready |= 2;
+  top_->alu_dispatch_ready = static_cast<std::remove_reference_t<decltype(top_->alu_dispatch_ready)>>(alu_ready);
+  top_->fma_dispatch_ready = static_cast<std::remove_reference_t<decltype(top_->fma_dispatch_ready)>>(fma_ready);
+  for (int port = 0; port < 3; ++port)
+    if (!dispatch_ready_[4 + port]) ++ready_low_[port];
+  top_->sfu_dispatch_ready = dispatch_ready_[4];
+  top_->lsu_dispatch_ready = dispatch_ready_[5];
+  top_->media_dispatch_ready = dispatch_ready_[6];
+
+  // offer the next finished result of each unit
+  uint32_t alu_valid = 0, fma_valid = 0;
+  for (int unit = 0; unit < kUnits; ++unit) {
+    auto &queue = unit_queue_[unit];
+    if (unit_offer_[unit] < 0 && !queue.empty() && !stall()) {
+      if (unit == 5) {
+        std::vector<int> ready;
+        for (size_t index = 0; index < queue.size(); ++index)
+          if (queue[index].ready_cycle <= cycle) ready.push_back(static_cast<int>(index));
+        if (!ready.empty()) unit_offer_[unit] = ready[between(0, static_cast<uint32_t>(ready.size() - 1))];
+      } else if (queue.front().ready_cycle <= cycle) {
+        unit_offer_[unit] = 0;
+      }
+      if (unit_offer_[unit] >= 0) apply_lsu(queue[unit_offer_[unit]]);
+    }
+    if (unit_offer_[unit] < 0) continue;
+    const ResultWords &words = queue[unit_offer_[unit]].result;
+    switch (unit) {
+      case 0:
+      case 1:
+        alu_valid |= 1u << unit;
+        for (int word = 0; word < static_cast<int>(words.size()); ++word)
+          set_bits(top_->alu_result, result_bits::kWidth * unit + 32 * word,
+                   std::min(32, result_bits::kWidth - 32 * word), words[word]);
+        break;
+      case 2:
+      case 3:
+        fma_valid |= 1u << (unit - 2);
+        for (int word = 0; word < static_cast<int>(words.size()); ++word)
+          set_bits(top_->fma_result, result_bits::kWidth * (unit - 2) + 32 * word,
+                   std::min(32, result_bits::kWidth - 32 * word), words[word]);
+        break;
+      default: {
+        auto &port = unit == 4 ? top_->sfu_result : unit == 5 ? top_->lsu_result : top_->media_result;
+        for (int word = 0; word < static_cast<int>(words.size()); ++word)
+          set_bits(port, 32 * word, std::min(32, result_bits::kWidth - 32 * word), words[word]);
+        break;
+      }
+    }
+  }
+  top_->alu_result_valid = static_cast<std::remove_reference_t<decltype(top_->alu_result_valid)>>(alu_valid);
+  top_->fma_result_valid = static_cast<std::remove_reference_t<decltype(top_->fma_result_valid)>>(fma_valid);
+  top_->sfu_result_valid = unit_offer_[4] >= 0;
+  top_->lsu_result_valid = unit_offer_[5] >= 0;
+  top_->media_result_valid = unit_offer_[6] >= 0;
+}
+
+void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, const uint32_t *payload) {
+  if (!valid || !ready) return;
+  using namespace dispatch_bits;
+  // realign a partition's slice of a packed array to bit 0
+  const int shift = unit < 4 ? partition * kWidth : 0;
+  std::vector<uint32_t> slice((kWidth + 31) / 32, 0);
+  for (int bit = 0; bit < kWidth; bit += 32) {
+    const int take = std::min(32, kWidth - bit);
+    const int position = shift + bit;
+    uint64_t value = static_cast<uint64_t>(payload[position / 32]) >> (position % 32);
+    if (position % 32 + take > 32) value |= static_cast<uint64_t>(payload[position / 32 + 1]) << (32 - position % 32);
+    slice[bit / 32] = static_cast<uint32_t>(value & low_mask(take));
+  }
+  const uint32_t *words = slice.data();
+  auto field = [&](int lsb, int width) {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width;) {
+      const int position = lsb + bit;
+      const int take = std::min(32 - position % 32, width - bit);
+      value |= ((static_cast<uint64_t>(words[position / 32]) >> (position % 32)) & low_mask(take)) << bit;
+      bit += take;
+    }
+    return value;
+  };
+  const uint32_t tag = static_cast<uint32_t>(field(kTag, tag_bits::kWidth));
+  const uint32_t tag_partition = tag >> tag_bits::kPartition & 1u;
+  const uint32_t local = tag >> tag_bits::kWarp & 31u;
+  const uint32_t entry = tag >> tag_bits::kEntry & 7u;
+  const int half = tag >> tag_bits::kHalf & 1u;
+  const bool simt = tag >> tag_bits::kSimt & 1u;
+  const uint32_t opcode = static_cast<uint32_t>(field(kOpcode, 8));
+  const uint32_t mask = static_cast<uint32_t>(field(kMask, 32));
+  if (unit < 4 && static_cast<int>(tag_partition) != partition)
+    fail("unit %d partition %d: dispatch tag names partition %u", unit, partition, tag_partition);
+  if (local >= kWarpsPerPartition) {
+    fail("dispatch tag names warp %u", local);
+    return;
+  }
+  if (half && !options.half_rate) fail("dispatch with tag.half set at full rate");
+  const uint32_t warp = tag_partition * kWarpsPerPartition + local;
+
+  PendingResult pending;
+  pending.result = execute(words, &pending);
+  const uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(24, 200) : 4;
+  pending.ready_cycle = cycle + latency;
+  unit_queue_[unit].push_back(pending);
+  if (unit == 4) {
+    sfu_free_cycle_ = cycle + (options.half_rate ? 8 : 4);
+    sfu_dispatched_ = true;
+    sfu_dispatch_cycle_ = cycle;
+  }
+
+  if (simt) {
+    if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu)
+      fail("warp %u: malformed stack spill or fill dispatch (unit %d opcode %02x mask %08x)", warp, unit, opcode, mask);
+    return;
+  }
+
+  // join with the oldest issued instruction of that entry still waiting for this half
+  WarpTrack &track = warps_[warp];
+  Inflight *record = nullptr;
+  for (auto &candidate : track.inflight) {
+    if (candidate.entry == entry && candidate.port && !candidate.half_dispatched[half]) {
+      record = &candidate;
+      break;
+    }
+  }
+  if (!record) {
+    fail("warp %u entry %u: dispatch (opcode %02x) with no issued instruction waiting for it", warp, entry, opcode);
+    return;
+  }
+  record->half_dispatched[half] = true;
+  ++record->dispatched;
+  if (unit >= 4 && half == 0) {
+    const uint64_t low = ready_low_[unit - 4] - record->low_at_issue[unit - 4];
+    port_latency_[unit - 4].push_back(cycle - record->issue_cycle - low);
+  }
+  const Port expected_port = opcode_port(static_cast<uint8_t>(record->opcode));
+  const int expected_unit = expected_port == kPortAlu ? partition : expected_port == kPortFma ? 2 + partition
+                            : expected_port == kPortSfu ? 4 : expected_port == kPortLsu ? 5 : 6;
+  if (expected_unit != unit) fail("warp %u seq %u: %s dispatched to unit %d", warp, record->seq, opcode_name(record->opcode), unit);
+  if (opcode != record->opcode) fail("warp %u seq %u: dispatch opcode %02x, issued %02x", warp, record->seq, opcode, record->opcode);
+  const int lanes = options.half_rate ? 16 : 32;
+  const int offset = half ? 16 : 0;
+  const uint32_t expected_mask = options.half_rate ? (record->mask >> offset) & 0xFFFFu : record->mask;
+  if (mask != expected_mask) fail("warp %u seq %u: dispatch mask %08x, issue mask %08x", warp, record->seq, mask, expected_mask);
+  record->imm_valid = field(kImmValid, 1) != 0;
+  record->imm = static_cast<uint32_t>(field(kImm, 16));
+  record->func = static_cast<uint32_t>(field(kFunc, 3));
+  for (int lane = 0; lane < lanes; ++lane) {
+    for (int slot = 0; slot < 3; ++slot)
+      record->operand[slot][lane + offset] = static_cast<uint32_t>(field(kOperand + kOperandWidth * slot + 32 * lane, 32));
+    if (field(kPredValue + lane, 1)) record->pred_operand |= 1u << (lane + offset);
+  }
+}
+
+void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
+  (void)partition;
+  if (!valid || !ready || unit_offer_[unit] < 0) return;
+  auto &queue = unit_queue_[unit];
+  PendingResult pending = queue[unit_offer_[unit]];
+  queue.erase(queue.begin() + unit_offer_[unit]);
+  unit_offer_[unit] = -1;
+  const uint32_t *words = pending.result.data();
+  auto field = [&](int lsb, int width) {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width;) {
+      const int position = lsb + bit;
+      const int take = std::min(32 - position % 32, width - bit);
+      value |= ((static_cast<uint64_t>(words[position / 32]) >> (position % 32)) & low_mask(take)) << bit;
+      bit += take;
+    }
+    return value;
+  };
+  const uint32_t tag = static_cast<uint32_t>(field(result_bits::kTag, tag_bits::kWidth));
+  if (tag >> tag_bits::kSimt & 1u) return;
+  const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
+  const uint32_t entry = tag >> tag_bits::kEntry & 7u;
+  const int half = tag >> tag_bits::kHalf & 1u;
+  WarpTrack &track = warps_[warp];
+  Inflight *record = nullptr;
+  for (auto &candidate : track.inflight) {
+    if (candidate.entry == entry && candidate.port && candidate.half_dispatched[half] && !candidate.half_result[half]) {
+      record = &candidate;
+      break;
+    }
+  }
+  if (!record) {
+    fail("warp %u entry %u: result accepted for no outstanding dispatch (written back twice?)", warp, entry);
+    return;
+  }
+  record->half_result[half] = true;
+  ++record->results;
+  record->result_cycle = cycle;
+  const int lanes = options.half_rate ? 16 : 32;
+  const int offset = half ? 16 : 0;
+  for (int lane = 0; lane < lanes; ++lane) {
+    record->value[lane + offset] = static_cast<uint32_t>(field(result_bits::kData + 32 * lane, 32));
+    if (field(result_bits::kPredValue + lane, 1)) record->pred_value |= 1u << (lane + offset);
+  }
+  if (field(result_bits::kPoison, 1)) record->poison = true;
+
+  // write after read: every older reader of this destination has read its operands
+  if (record->inst.legal && record->inst.dst_valid && !record->inst.dst_predicate) {
+    for (const auto &older : track.inflight) {
+      if (older.seq == record->seq) break;
+      if (!older.port || older.dispatched >= older.transfers) continue;
+      for (int slot = 0; slot < 3; ++slot)
+        if (older.inst.src_valid[slot] && older.inst.src[slot] == record->inst.dst)
+          fail("warp %u: seq %u wrote r%u before older seq %u read it", warp, record->seq, record->inst.dst, older.seq);
+    }
+  }
+}
+
+// trace and comparison
+
+void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_t pc, uint32_t mask, uint32_t opcode) {
+  last_progress_ = cycle;
+  ++issued_;
+  WarpTrack &track = warps_[warp];
+  if (!track.resident) fail("issue record for warp %u, which is not resident", warp);
+  if (seq != (track.next_seq & 0xFFFFu)) fail("warp %u: issue sequence %u, expected %u", warp, seq, track.next_seq & 0xFFFFu);
+  track.next_seq = seq + 1;
+  Inflight record;
+  record.warp = warp;
+  record.seq = seq;
+  record.entry = entry;
+  record.pc = pc;
+  record.mask = mask;
+  record.opcode = opcode;
+  record.issue_cycle = cycle;
+  record.fetch_cycle = cycle;
+  const auto line = line_return_[warp / kWarpsPerPartition].find(pc & ~63u);
+  if (line != line_return_[warp / kWarpsPerPartition].end()) record.fetch_cycle = line->second;
+  std::copy(std::begin(ready_low_), std::end(ready_low_), record.low_at_issue);
+  ++issued_partition_[warp / kWarpsPerPartition];
+  const auto code = workload_.code.find(pc);
+  record.inst = decode(code == workload_.code.end() ? 0 : code->second);
+  bool fault = !record.inst.legal || (pc & 7u) || pc < workload_.code_base || pc >= workload_.code_limit;
+  for (int slot = 0; slot < 3; ++slot)
+    if (record.inst.src_valid[slot] && record.inst.src[slot] >= track.launch.reg_count) fault = true;
+  if (record.inst.dst_valid && !record.inst.dst_predicate && record.inst.dst >= track.launch.reg_count) fault = true;
+  record.port = !fault && !is_control(static_cast<uint8_t>(opcode)) && record.inst.opcode == opcode;
+  record.transfers = options.half_rate ? 2 : 1;
+  for (const auto &entry_user : track.inflight)
+    if (entry_user.entry == entry) fail("warp %u: entry %u reused before seq %u retired", warp, entry, entry_user.seq);
+
+  // hazards against older instructions still waiting for their results
+  if (!fault && !track.squashing) {
+    const Decoded &inst = record.inst;
+    for (const auto &older : track.inflight) {
+      if (!older.port || older.results >= older.transfers) continue;
+      const Decoded &prior = older.inst;
+      if (inst.opcode == kSt || inst.opcode == kBar)
+        fail("warp %u: %s seq %u issued while older seq %u is pending", warp, opcode_name(inst.opcode), seq, older.seq);
+      if (inst.opcode == kLd && prior.opcode == kSt)
+        fail("warp %u: LD seq %u issued while store seq %u awaits its response", warp, seq, older.seq);
+      if (!prior.dst_valid) continue;
+      if (prior.dst_predicate) {
+        const bool reads = (inst.guard == prior.dst) || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
+                           (inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst);
+        if (reads) fail("warp %u: seq %u issued over pending P%u of seq %u", warp, seq, prior.dst, older.seq);
+        continue;
+      }
+      bool hazard = inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst;
+      for (int slot = 0; slot < 3; ++slot)
+        if (inst.src_valid[slot] && inst.src[slot] == prior.dst) hazard = true;
+      if (hazard) fail("warp %u: seq %u (%s) issued over pending r%u of seq %u", warp, seq, opcode_name(inst.opcode), prior.dst, older.seq);
+    }
+  }
+  track.inflight.push_back(record);
+}
+
+void Harness::compare(const Inflight &record, const Step &step) {
+  const uint32_t warp = record.warp;
+  if (!step.valid) {
+    fail("warp %u seq %u: retired at pc %08x but the model has no instruction for it", warp, record.seq, record.pc);
+    return;
+  }
+  if (record.pc != step.pc || record.mask != step.mask || record.opcode != step.inst.opcode) {
+    fail("warp %u seq %u: retired pc %08x mask %08x %s, model pc %08x mask %08x %s", warp, record.seq, record.pc,
+         record.mask, opcode_name(record.opcode), step.pc, step.mask, opcode_name(step.inst.opcode));
+    return;
+  }
+  if (step.trap) {
+    fail("warp %u seq %u: pc %08x retired, the model traps with %s", warp, record.seq, record.pc, cause_name(step.cause));
+    return;
+  }
+  if (!record.port) return;
+  if (record.results != record.transfers) {
+    fail("warp %u seq %u: retired with %d of %d results", warp, record.seq, record.results, record.transfers);
+    return;
+  }
+  if (record.poison) fail("warp %u seq %u: retired with a poisoned result", warp, record.seq);
+  const Decoded &inst = step.inst;
+  if (record.imm_valid != inst.imm_valid || (inst.imm_valid && record.imm != inst.imm))
+    fail("warp %u seq %u: dispatch immediate %d/%04x, expected %d/%04x", warp, record.seq, record.imm_valid, record.imm,
+         inst.imm_valid, inst.imm);
+  if ((writes_predicate(inst.opcode) || inst.opcode == kS2r) && record.func != inst.func)
+    fail("warp %u seq %u: dispatch func %u, expected %u", warp, record.seq, record.func, inst.func);
+  int reported = 0;
+  for (int lane = 0; lane < kLanes && reported < 3; ++lane) {
+    if (!(step.mask >> lane & 1u)) continue;
+    for (int slot = 0; slot < 3; ++slot) {
+      if (inst.src_valid[slot] && record.operand[slot][lane] != step.operand[slot][lane]) {
+        fail("warp %u seq %u pc %08x %s lane %d: operand %d is %08x, model %08x", warp, record.seq, record.pc,
+             opcode_name(inst.opcode), lane, slot, record.operand[slot][lane], step.operand[slot][lane]);
+        ++reported;
+      }
+    }
+    if (inst.pred_src_valid && ((record.pred_operand ^ step.pred_operand) >> lane & 1u)) {
+      fail("warp %u seq %u: SEL predicate lane %d differs", warp, record.seq, lane);
+      ++reported;
+    }
+    if (step.reg_write && record.value[lane] != step.value[lane]) {
+      fail("warp %u seq %u pc %08x %s lane %d: result %08x, model %08x", warp, record.seq, record.pc,
+           opcode_name(inst.opcode), lane, record.value[lane], step.value[lane]);
+      ++reported;
+    }
+  }
+  if (step.pred_write && ((record.pred_value ^ step.pred_value) & step.mask))
+    fail("warp %u seq %u: predicate result %08x, model %08x", warp, record.seq, record.pred_value & step.mask,
+         step.pred_value & step.mask);
+}
+
+void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
+  last_progress_ = cycle;
+  ++retired_;
+  WarpTrack &track = warps_[warp];
+  if (track.inflight.empty()) {
+    fail("warp %u: retire record seq %u with nothing issued", warp, seq);
+    return;
+  }
+  Inflight record = track.inflight.front();
+  track.inflight.pop_front();
+  const uint64_t previous_retire = track.last_retire_cycle;
+  track.last_retire_cycle = cycle;
+  if (record.seq != seq) fail("warp %u: retire seq %u out of program order (expected %u)", warp, seq, record.seq);
+  if (track.timing_trap || track.unexplained_squash) return;
+  if (!squashed) {
+    if (track.squashing) {
+      fail("warp %u seq %u: retired after a squashed instruction", warp, seq);
+      return;
+    }
+    const Step step = model_->step(warp);
+    if (step.barrier_wait) model_->release_barrier(warp);
+    compare(record, step);
+    return;
+  }
+  if (track.squashing) return;
+  track.squashing = true;
+  const Step step = model_->step(warp);
+  if (workload_.fuzz[warp] && step.valid && step.trap && step.pc == record.pc)
+    measure_fuzz_trap(record, previous_retire, step.cause);
+  if (!step.valid || !step.trap || step.pc != record.pc) {
+    if (workload_.timing_traps) {
+      track.unexplained_squash = true;
+      return;
+    }
+    fail("warp %u seq %u: pc %08x squashed, but the model %s at pc %08x", warp, seq, record.pc,
+         step.valid && step.trap ? "traps" : "does not trap", step.pc);
+  }
+}
+
+// launch, exit and register block
+
+void Harness::drive_launch() {
+  const bool first = options.eager && cycle == release_cycle_;
+  if (!launch_valid_ && (configured_ || options.eager) && next_launch_ < workload_.launches.size() &&
+      (first || !stall())) {
+    const Launch &launch = workload_.launches[next_launch_];
+    const bool free = (top_->warp_free >> launch.warp & 1u) && !slot_busy_[launch.warp];
+    if (free || launch.force) {
+      launch_valid_ = true;
+      set_bits(top_->launch, launch_bits::kWarp, 6, launch.warp);
+      set_bits(top_->launch, launch_bits::kCta, 16, launch.cta);
+      set_bits(top_->launch, launch_bits::kBarrier, 4, launch.barrier);
+      set_bits(top_->launch, launch_bits::kCtaWarps, 6, launch.cta_warps);
+      set_bits(top_->launch, launch_bits::kStartPc, 32, launch.start_pc);
+      set_bits(top_->launch, launch_bits::kMask, 32, launch.mask);
+      set_bits(top_->launch, launch_bits::kRegBase, 10, launch.reg_base);
+      set_bits(top_->launch, launch_bits::kRegCount, 9, launch.reg_count);
+      set_bits(top_->launch, launch_bits::kStackBase, 32, launch.stack_base);
+      set_bits(top_->launch, launch_bits::kStackLimit, 32, launch.stack_limit);
+    }
+  }
+  top_->launch_valid = launch_valid_;
+  exit_ready_ = !stall();
+  top_->exit_ready = exit_ready_;
+}
+
+void Harness::sample_launch_exit() {
+  if (options.eager && cycle == release_cycle_ && !(launch_valid_ && top_->launch_ready))
+    fail("no launch was accepted in the first cycle after reset");
+  if (launch_valid_ && top_->launch_ready) {
+    const Launch &launch = workload_.launches[next_launch_];
+    TrapRecord error;
+    if (model_->launch(launch, slot_busy_[launch.warp], &error)) {
+      slot_busy_[launch.warp] = true;
+      WarpTrack &track = warps_[launch.warp];
+      track = WarpTrack();
+      track.resident = true;
+      track.launch = launch;
+      ++expected_exits_;
+    }
+    ++launched_;
+    ++next_launch_;
+    launch_valid_ = false;
+    last_progress_ = cycle;
+  }
+  if (top_->exit_valid && exit_ready_) {
+    const uint32_t warp = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kWarp, 6));
+    const uint32_t cta = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kCta, 16));
+    const bool trapped = get_bits(top_->exit, exit_bits::kTrapped, 1) != 0;
+    const uint32_t cause = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kCause, 4));
+    last_progress_ = cycle;
+    ++exits_;
+    if (warp >= kWarps || !slot_busy_[warp]) {
+      fail("exit record for warp %u, which is not running", warp);
+      return;
+    }
+    slot_busy_[warp] = false;
+    WarpTrack &track = warps_[warp];
+    if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
+    const WarpState &state = model_->warps[warp];
+    const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
+    if (timing) {
+      track.timing_trap = true;
+    } else if (track.unexplained_squash) {
+      fail("warp %u: instructions were squashed, and the exit record names cause %u (%s)", warp, cause,
+           cause_name(static_cast<uint8_t>(cause)));
+    } else if (!state.ended) {
+      fail("warp %u: exit record (trapped %d cause %u) but the model warp is still running at pc %08x", warp, trapped,
+           cause, state.pc);
+    } else {
+      const ExitRecord *expected = nullptr;
+      for (auto record = model_->exits.rbegin(); record != model_->exits.rend() && !expected; ++record)
+        if (record->warp == warp) expected = &*record;
+      if (!expected || expected->cta != cta || expected->trapped != trapped || expected->cause != cause)
+        fail("warp %u: exit record cta %04x trapped %d cause %u, model cta %04x trapped %d cause %u", warp, cta, trapped,
+             cause, expected ? expected->cta : 0, expected ? expected->trapped : 0, expected ? expected->cause : 0);
+    }
+    track.resident = false;
+    if (options.run_cycles) relaunch_after_exit(warp);
+  }
+}
+
+void Harness::drive_apb() {
+  if (apb_phase_ == 0 && !apb_queue_.empty() && (apb_immediate_ || !stall())) apb_phase_ = 1;
+  apb_immediate_ = false;
+  if (apb_phase_ == 0) {
+    top_->apb_psel = 0;
+    top_->apb_penable = 0;
+    return;
+  }
+  const ApbRequest &request = apb_queue_.front();
+  top_->apb_psel = 1;
+  top_->apb_penable = apb_phase_ == 2;
+  top_->apb_pwrite = request.write;
+  top_->apb_paddr = static_cast<std::remove_reference_t<decltype(top_->apb_paddr)>>(request.addr);
+  top_->apb_pwdata = request.data;
+  top_->apb_pstrb = 0xF;
+  top_->apb_pprot = 0;
+}
+
+void Harness::sample_apb() {
+  if (apb_phase_ == 1) {
+    apb_phase_ = 2;
+    return;
+  }
+  if (apb_phase_ == 2 && top_->apb_pready) {
+    const ApbRequest request = apb_queue_.front();
+    apb_queue_.pop_front();
+    apb_phase_ = 0;
+    on_apb_done({request.write, request.addr, request.tag}, top_->apb_prdata, top_->apb_pslverr);
+  }
+}
+
+void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool error) {
+  const int tag = request.tag;
+  if (error) fail("APB %s of %03x returned PSLVERR", request.write ? "write" : "read", request.addr);
+  switch (tag) {
+    case kApbConfig:
+      if (apb_queue_.empty() || apb_queue_.front().tag != kApbConfig) configured_ = true;
+      break;
+    case kApbIdCheck: {
+      const uint32_t expected = 0x3000u | (options.half_rate ? 1u : 0u);
+      if (data != expected) fail("ID register reads %08x, expected %08x", data, expected);
+      break;
+    }
+    case kApbStatus:
+      if (data & 0x100u) fail("error queue overflowed (status %08x)", data);
+      if (data & 0x3Fu) {
+        apb_queue(false, kApbErrqInfo, 0, kApbInfo);
+        apb_queue(false, kApbErrqPc, 0, kApbPc);
+        apb_queue(false, kApbErrqMask, 0, kApbMask);
+        apb_queue(true, kApbErrqPop, 0, kApbPop);
+        apb_queue(false, kApbErrqStatus, 0, kApbStatus);
+      } else {
+        draining_ = false;
+      }
+      break;
+    case kApbInfo: errq_info_ = data; break;
+    case kApbPc: errq_pc_ = data; break;
+    case kApbMask: {
+      TrapRecord record;
+      record.warp = errq_info_ & 0x3Fu;
+      record.cause = errq_info_ >> 8 & 0xFu;
+      record.cta = errq_info_ >> 16;
+      record.pc = errq_pc_;
+      record.mask = data;
+      design_traps_.push_back(record);
+      if (record.warp < kWarps) ++records_drained_[record.warp];
+      last_progress_ = cycle;
+      break;
+    }
+    case kApbCounter: counters_[request.addr] = data; break;
+    case kApbZeroCheck:
+      if (data) fail("register %03x reads %08x after reset, expected 0", request.addr, data);
+      break;
+    default: break;
+  }
+}
+
+void Harness::sample_trace() {
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    if (top_->trace_issue_valid >> partition & 1u) {
+      using namespace trace_issue_bits;
+      const int base = kWidth * partition;
+      const uint32_t warp = static_cast<uint32_t>(get_bits(top_->trace_issue, base + kWarp, 6));
+      if (warp / kWarpsPerPartition != static_cast<uint32_t>(partition))
+        fail("partition %d traces an issue of warp %u", partition, warp);
+      if (warp < kWarps)
+        on_issue_wide(warp, static_cast<uint32_t>(get_bits(top_->trace_issue, base + kEntry, 3)),
+                      static_cast<uint32_t>(get_bits(top_->trace_issue, base + kSeq, 16)),
+                      static_cast<uint32_t>(get_bits(top_->trace_issue, base + kPc, 32)),
+                      static_cast<uint32_t>(get_bits(top_->trace_issue, base + kMask, 32)),
+                      static_cast<uint32_t>(get_bits(top_->trace_issue, base + kOpcode, 8)));
+    }
+  }
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    if (top_->trace_retire_valid >> partition & 1u) {
+      using namespace trace_retire_bits;
+      const int base = kWidth * partition;
+      const uint32_t warp = static_cast<uint32_t>(get_bits(top_->trace_retire, base + kWarp, 6));
+      if (warp < kWarps)
+        on_retire(warp, static_cast<uint32_t>(get_bits(top_->trace_retire, base + kSeq, 16)),
+                  get_bits(top_->trace_retire, base + kSquashed, 1) != 0);
+      else
+        fail("retire record names warp %u", warp);
+    }
+  }
+}
+
+// handshake rules of the dispatch ports, and ready outputs that must stay high
+
+void Harness::check_handshakes() {
+  // ready outputs are registered and rise one cycle after the release
+  if (cycle > release_cycle_ && !top_->launch_ready) fail("launch_ready is low out of reset");
+  if (cycle > release_cycle_ && !top_->apb_pready) fail("apb_pready is low out of reset");
+  using namespace dispatch_bits;
+  const uint32_t alu_valid = top_->alu_dispatch_valid, fma_valid = top_->fma_dispatch_valid;
+  for (int unit = 0; unit < kUnits; ++unit) {
+    bool valid = false;
+    uint32_t tag = 0;
+    if (unit < 2) {
+      valid = alu_valid >> unit & 1u;
+      tag = static_cast<uint32_t>(get_bits(top_->alu_dispatch, unit * kWidth + kTag, tag_bits::kWidth));
+    } else if (unit < 4) {
+      valid = fma_valid >> (unit - 2) & 1u;
+      tag = static_cast<uint32_t>(get_bits(top_->fma_dispatch, (unit - 2) * kWidth + kTag, tag_bits::kWidth));
+    } else {
+      const auto &port = unit == 4 ? top_->sfu_dispatch : unit == 5 ? top_->lsu_dispatch : top_->media_dispatch;
+      valid = unit == 4 ? top_->sfu_dispatch_valid : unit == 5 ? top_->lsu_dispatch_valid : top_->media_dispatch_valid;
+      tag = static_cast<uint32_t>(get_bits(port, kTag, tag_bits::kWidth));
+    }
+    if (dispatch_held_[unit] && !valid) fail("unit %d: dispatch valid dropped before its transfer", unit);
+    if (dispatch_held_[unit] && valid && tag != dispatch_held_tag_[unit])
+      fail("unit %d: dispatch tag changed from %03x to %03x before its transfer", unit, dispatch_held_tag_[unit], tag);
+    dispatch_held_[unit] = valid && !dispatch_ready_[unit];
+    dispatch_held_tag_[unit] = tag;
+  }
+
+  // the SFU takes no dispatch while it is busy with the last one
+  const uint64_t occupancy = options.half_rate ? 8 : 4;
+  if (top_->sfu_dispatch_valid && sfu_dispatched_ && cycle > sfu_dispatch_cycle_ &&
+      cycle - sfu_dispatch_cycle_ < occupancy)
+    fail("sfu_dispatch_valid raised %llu cycles after the last SFU dispatch",
+         static_cast<unsigned long long>(cycle - sfu_dispatch_cycle_));
+}
+
+// containment: relaunch good groups as they finish and fuzzed warps once their records are drained
+
+void Harness::relaunch_after_exit(uint32_t warp) {
+  if (cycle - run_start_ >= options.run_cycles) return;
+  if (workload_.fuzz[warp]) {
+    if (model_->warps[warp].trapped) ++records_expected_[warp];
+    fuzz_pending_[warp] = true;
+    return;
+  }
+  const int group = workload_.group[warp];
+  if (group < 0 || ++group_exits_[group] < template_[warp].cta_warps) return;
+  group_exits_[group] = 0;
+  ++group_generation_;
+  const uint32_t cta = 0x100u + (group_generation_ % 0x1C0u) * 8u + static_cast<uint32_t>(group);
+  for (uint32_t member = 0; member < kWarps; ++member) {
+    if (workload_.group[member] != group || workload_.fuzz[member]) continue;
+    Launch launch = template_[member];
+    launch.cta = cta;
+    workload_.launches.push_back(launch);
+  }
+}
+
+void Harness::drive_relaunch() {
+  for (uint32_t warp = 0; warp < kWarps; ++warp) {
+    if (!fuzz_pending_[warp] || records_drained_[warp] < records_expected_[warp]) continue;
+    fuzz_pending_[warp] = false;
+    const uint32_t old_base = template_[warp].start_pc;
+    remove_fuzz_program(&workload_, old_base);
+    auto &lines = line_return_[warp / kWarpsPerPartition];
+    lines.erase(lines.lower_bound(old_base), lines.lower_bound(old_base + kFuzzWords * 8));
+    Launch launch = template_[warp];
+    launch.start_pc = add_fuzz_program(&workload_, fuzz_programs_);
+    launch.cta = 0x1000u + fuzz_programs_ % 0xF000u;
+    ++fuzz_programs_;
+    template_[warp] = launch;
+    workload_.launches.push_back(launch);
+  }
+}
+
+// Decode is not visible at the ports, so the distance runs from the later of the return of the faulting
+// word's line and the retire of the warp's previous instruction, which excludes the wait for older
+// instructions that a precise trap needs. Causes that depend on a result, a timeout or the watchdog are
+// counted but not bounded.
+void Harness::measure_fuzz_trap(const Inflight &record, uint64_t previous_retire, uint32_t cause) {
+  ++fuzz_traps_;
+  ++fuzz_causes_[cause];
+  if (cause == kCauseBarrierTimeout || cause == kCausePoison || cause == kCauseWatchdog) return;
+  ++fuzz_bounded_;
+  const uint64_t start = std::max(record.fetch_cycle, previous_retire);
+  const uint64_t distance = cycle - start;
+  const uint64_t from_issue = cycle - record.issue_cycle;
+  if (distance > worst_fetch_distance_) {
+    worst_fetch_distance_ = distance;
+    worst_warp_ = record.warp;
+    worst_pc_ = record.pc;
+  }
+  worst_issue_distance_ = std::max(worst_issue_distance_, from_issue);
+  if (options.fuzz_bound >= 0 && distance > static_cast<uint64_t>(options.fuzz_bound))
+    fail("warp %u pc %08x: %s trap %llu cycles after its word was fetched (bound %d)", record.warp, record.pc,
+         cause_name(static_cast<uint8_t>(cause)), static_cast<unsigned long long>(distance), options.fuzz_bound);
+}
+
+void Harness::report_containment() {
+  std::printf("containment: %u fuzzed programs, %llu traps of fuzzed warps, %llu of them bounded\n", fuzz_programs_,
+              static_cast<unsigned long long>(fuzz_traps_), static_cast<unsigned long long>(fuzz_bounded_));
+  for (const auto &[cause, count] : fuzz_causes_)
+    std::printf("  %-24s %llu\n", cause_name(static_cast<uint8_t>(cause)), static_cast<unsigned long long>(count));
+  std::printf("containment: worst decode-to-trap distance %llu cycles (warp %u pc %08x), measured from the fetch "
+              "return of the faulting line; %llu cycles from the issue record\n",
+              static_cast<unsigned long long>(worst_fetch_distance_), worst_warp_, worst_pc_,
+              static_cast<unsigned long long>(worst_issue_distance_));
+  if (fuzz_bounded_ == 0) fail("no fuzzed warp trapped on a decode or control fault");
+}
+
+// The issue-to-dispatch latency without waiting is taken as the least one seen on the port in the run.
+void Harness::report_ports() {
+  static const char *const names[3] = {"sfu", "lsu", "media"};
+  for (int port = 0; port < 3; ++port) {
+    const auto &latency = port_latency_[port];
+    if (latency.empty()) {
+      std::printf("shared port %s: no dispatches\n", names[port]);
+      if (options.port_bound >= 0) fail("shared port %s saw no dispatch", names[port]);
+      continue;
+    }
+    const uint64_t least = *std::min_element(latency.begin(), latency.end());
+    const uint64_t worst = *std::max_element(latency.begin(), latency.end()) - least;
+    uint64_t over = 0;
+    for (uint64_t value : latency)
+      if (options.port_bound >= 0 && value - least > static_cast<uint64_t>(options.port_bound)) ++over;
+    std::printf("shared port %s: %zu dispatches, least issue-to-dispatch %llu cycles, worst wait %llu cycles\n",
+                names[port], latency.size(), static_cast<unsigned long long>(least),
+                static_cast<unsigned long long>(worst));
+    if (over) fail("shared port %s: %llu dispatches waited over %d cycles while ready", names[port],
+                   static_cast<unsigned long long>(over), options.port_bound);
+  }
+}
+
+// cycle loop
+
+void Harness::drive() {
+  if (options.run_cycles) drive_relaunch();
+  drive_axi();
+  drive_units();
+  drive_launch();
+  drive_apb();
+}
+
+void Harness::sample() {
+  check_handshakes();
+  sample_trace();
+  sample_axi();
+  const uint32_t alu_valid = top_->alu_dispatch_valid, fma_valid = top_->fma_dispatch_valid;
+  const uint32_t *alu = wide_words(top_->alu_dispatch);
+  const uint32_t *fma = wide_words(top_->fma_dispatch);
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    sample_dispatch(partition, partition, alu_valid >> partition & 1u, dispatch_ready_[partition], alu);
+    sample_dispatch(2 + partition, partition, fma_valid >> partition & 1u, dispatch_ready_[2 + partition], fma);
+  }
+  sample_dispatch(4, 0, top_->sfu_dispatch_valid, dispatch_ready_[4], wide_words(top_->sfu_dispatch));
+  sample_dispatch(5, 0, top_->lsu_dispatch_valid, dispatch_ready_[5], wide_words(top_->lsu_dispatch));
+  sample_dispatch(6, 0, top_->media_dispatch_valid, dispatch_ready_[6], wide_words(top_->media_dispatch));
+  const uint32_t alu_ready = top_->alu_result_ready, fma_ready = top_->fma_result_ready;
+  sample_result(0, 0, unit_offer_[0] >= 0, alu_ready & 1u);
+  sample_result(1, 1, unit_offer_[1] >= 0, alu_ready >> 1 & 1u);
+  sample_result(2, 0, unit_offer_[2] >= 0, fma_ready & 1u);
+  sample_result(3, 1, unit_offer_[3] >= 0, fma_ready >> 1 & 1u);
+  sample_result(4, 0, unit_offer_[4] >= 0, top_->sfu_result_ready);
+  sample_result(5, 0, unit_offer_[5] >= 0, top_->lsu_result_ready);
+  sample_result(6, 0, unit_offer_[6] >= 0, top_->media_result_ready);
+  sample_launch_exit();
+  sample_apb();
+  if (top_->irq && !draining_ && configured_) {
+    draining_ = true;
+    apb_queue(false, kApbErrqStatus, 0, kApbStatus);
+  }
+}
+
+void Harness::clock_edge() {
+  top_->clk = 1;
+  top_->eval();
+  ++cycle;
+  top_->clk = 0;
+  top_->eval();
+}
+
+bool Harness::finished() const {
+  return configured_ && next_launch_ >= workload_.launches.size() && exits_ >= expected_exits_ && !launch_valid_;
+}
+
+void Harness::final_checks() {
+  for (uint32_t warp = 0; warp < kWarps; ++warp)
+    if (!warps_[warp].inflight.empty())
+      fail("warp %u: %zu issued instructions never retired", warp, warps_[warp].inflight.size());
+  for (int unit = 0; unit < kUnits; ++unit)
+    if (!unit_queue_[unit].empty()) fail("unit %d: %zu results never accepted", unit, unit_queue_[unit].size());
+
+  // error records: each model record once, timing traps by warp and cause only
+  std::vector<bool> used(design_traps_.size(), false);
+  std::map<std::pair<uint32_t, uint32_t>, std::deque<size_t>> by_warp_cause;
+  for (size_t index = 0; index < design_traps_.size(); ++index)
+    by_warp_cause[{design_traps_[index].warp, design_traps_[index].cause}].push_back(index);
+  for (const auto &expected : model_->traps) {
+    if (warps_[expected.warp].timing_trap) continue;
+    bool found = false;
+    auto &candidates = by_warp_cause[{expected.warp, expected.cause}];
+    while (!candidates.empty()) {
+      const size_t index = candidates.front();
+      candidates.pop_front();
+      const TrapRecord &seen = design_traps_[index];
+      if (seen.pc != expected.pc || seen.mask != expected.mask || seen.cta != (expected.cta & 0xFFFFu)) {
+        fail("warp %u %s record: pc %08x mask %08x cta %04x, model pc %08x mask %08x cta %04x", seen.warp,
+             cause_name(static_cast<uint8_t>(seen.cause)), seen.pc, seen.mask, seen.cta, expected.pc, expected.mask,
+             expected.cta);
+      }
+      used[index] = found = true;
+      break;
+    }
+    if (!found)
+      fail("model record warp %u cause %u (%s) pc %08x mask %08x missing from the error queue", expected.warp,
+           expected.cause, cause_name(static_cast<uint8_t>(expected.cause)), expected.pc, expected.mask);
+  }
+  for (size_t index = 0; index < design_traps_.size(); ++index) {
+    const TrapRecord &seen = design_traps_[index];
+    if (used[index]) continue;
+    if (warps_[seen.warp].timing_trap && (workload_.timing_traps >> seen.cause & 1u)) continue;
+    fail("unexpected error record warp %u cause %u (%s) pc %08x mask %08x", seen.warp, seen.cause,
+         cause_name(static_cast<uint8_t>(seen.cause)), seen.pc, seen.mask);
+  }
+  for (const auto &expect : workload_.expect_mem) {
+    const auto found = memory_.find(expect.addr);
+    const uint32_t value = found == memory_.end() ? 0u : found->second;
+    if (value != expect.value) fail("memory %08x holds %08x, expected %08x", expect.addr, value, expect.value);
+  }
+  if (check_expectations(workload_, *model_)) fail("the test's own expectations do not hold in the model");
+}
+
+int Harness::run() {
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->eval();
+  restart();
+  reset(8);
+  run_start_ = cycle;
+  bool reset_done = options.reset_at == 0;
+
+  if (options.port_bound < 0) options.port_bound = workload_.port_bound;
+  const bool rfc = options.rfc >= 0 ? options.rfc != 0 : workload_.rfc_enable;
+  configure(rfc);
+
+  uint64_t done_cycle = 0;
+
+  for (;;) {
+    drive();
+    top_->eval();
+    sample();
+    clock_edge();
+    if (failures > 30) break;
+
+    if (!reset_done && cycle - run_start_ >= options.reset_at) {
+      // reset in mid-traffic, then the whole workload again from the first cycle after it
+      std::printf("reset at cycle %llu with %llu instructions issued\n", static_cast<unsigned long long>(cycle),
+                  static_cast<unsigned long long>(issued_));
+      reset_done = true;
+      restart();
+      reset(3);
+      configure(rfc);
+      run_start_ = cycle;
+      issued_ = retired_ = 0;
+      continue;
+    }
+
+    if (cycle - last_progress_ > options.watchdog_cycles) {
+      fail("no progress for %llu cycles (%u of %u launches, %u of %u exits, %llu fetch bursts)",
+           static_cast<unsigned long long>(options.watchdog_cycles), launched_,
+           static_cast<unsigned>(workload_.launches.size()), exits_, expected_exits_,
+           static_cast<unsigned long long>(fetches_));
+      std::printf("  warp_free %012llx barrier_free %04x\n", static_cast<unsigned long long>(top_->warp_free),
+                  static_cast<unsigned>(top_->barrier_free));
+      for (uint32_t warp = 0; warp < kWarps; ++warp) {
+        const WarpTrack &track = warps_[warp];
+        if (track.resident)
+          std::printf("  warp %u: %zu in flight, model pc %08x, next seq %u\n", warp, track.inflight.size(),
+                      model_->warps[warp].pc, track.next_seq);
+      }
+      break;
+    }
+    if (cycle - run_start_ > options.max_cycles) {
+      fail("cycle limit reached");
+      break;
+    }
+    if (finished() && !final_requested_) {
+      final_requested_ = true;
+      done_cycle = cycle;
+      draining_ = true;
+      apb_queue(false, kApbErrqStatus, 0, kApbStatus);
+      for (uint32_t addr : {kApbCycles, kApbIssuedP0, kApbIssuedP1, kApbBankReads, kApbRfcHits, kApbSpills, kApbFills,
+                            kApbTraps, kApbRfcEvictions, kApbBankConflicts, kApbPortWait})
+        apb_queue(false, addr, 0, kApbCounter);
+    }
+    if (final_requested_ && apb_queue_.empty() && apb_phase_ == 0 && !draining_) break;
+  }
+  (void)kApbQuantum;
+
+  if (!done_cycle) done_cycle = cycle;
+  final_checks();
+  const double cycles = static_cast<double>(done_cycle - run_start_);
+  if (!options.dump.empty()) write_kernel_dump(workload_, memory_, options.dump);
+  const double issued = static_cast<double>(counters_[kApbIssuedP0]) + counters_[kApbIssuedP1];
+  if (counters_.size() >= 8 && counters_[kApbCycles] && issued > 0) {
+    std::printf("counters: %u cycles, %.0f issued, %.3f warp-instructions per cycle, %u bank reads, %.3f per instruction,"
+                " %u RFC hits, %u spills, %u fills, %u traps\n",
+                counters_[kApbCycles], issued, issued / counters_[kApbCycles], counters_[kApbBankReads],
+                counters_[kApbBankReads] / issued, counters_[kApbRfcHits], counters_[kApbSpills], counters_[kApbFills],
+                counters_[kApbTraps]);
+    if (counters_[kApbIssuedP0] != static_cast<uint32_t>(issued_partition_[0]) ||
+        counters_[kApbIssuedP1] != static_cast<uint32_t>(issued_partition_[1]))
+      fail("ISSUED_P0 and ISSUED_P1 read %u and %u, the trace has %llu and %llu issue records",
+           counters_[kApbIssuedP0], counters_[kApbIssuedP1], static_cast<unsigned long long>(issued_partition_[0]),
+           static_cast<unsigned long long>(issued_partition_[1]));
+    uint32_t warp_traps = 0;
+    for (const auto &record : design_traps_)
+      if (record.cause != kCauseLaunchError) ++warp_traps;
+    if (counters_[kApbTraps] != warp_traps)
+      fail("TRAPS reads %u, the error queue gave %u warp trap records", counters_[kApbTraps], warp_traps);
+  } else {
+    fail("the counters could not be read");
+  }
+  std::printf("counters: %u RFC evictions, %u bank conflict cycles, %u shared-port wait cycles\n",
+              counters_[kApbRfcEvictions], counters_[kApbBankConflicts], counters_[kApbPortWait]);
+  if (workload_.expect_evictions && counters_[kApbRfcEvictions] == 0) fail("the test saw no RFC eviction");
+  report_ports();
+  if (options.containment) report_containment();
+  std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
+              static_cast<unsigned long long>(done_cycle - run_start_), static_cast<unsigned long long>(issued_),
+              static_cast<unsigned long long>(retired_), cycles > 0 ? static_cast<double>(issued_) / cycles : 0.0);
+  return failures;
+}
+
+}  // namespace
+}  // namespace orw
+
+int main(int argc, char **argv) {
+  using orw::options;
+  Verilated::commandArgs(argc, argv);
+  for (int index = 1; index < argc; ++index) {
+    const std::string arg = argv[index];
+    auto value = [&]() -> std::string { return index + 1 < argc ? argv[++index] : std::string(); };
+    if (arg == "--image") options.image = value();
+    else if (arg == "--mix") options.mix_dir = value();
+    else if (arg == "--dump") options.dump = value();
+    else if (arg == "--seed") options.seed = static_cast<uint32_t>(std::stoul(value(), nullptr, 0));
+    else if (arg == "--stall") options.stall_percent = std::stoi(value());
+    else if (arg == "--max-cycles") options.max_cycles = std::stoull(value());
+    else if (arg == "--watchdog") options.watchdog_cycles = std::stoull(value());
+    else if (arg == "--rfc") options.rfc = std::stoi(value());
+    else if (arg == "--reset-at") options.reset_at = std::stoull(value());
+    else if (arg == "--half") options.half_rate = true;
+    else if (arg == "--coverage") options.coverage_file = value();
+    else if (arg == "--containment") { options.containment = true; options.mix_dir = value(); }
+    else if (arg == "--run-cycles") options.run_cycles = std::stoull(value());
+    else if (arg == "--fuzz-bound") options.fuzz_bound = std::stoi(value());
+    else if (arg == "--port-bound") options.port_bound = std::stoi(value());
+    else if (arg == "--eager") options.eager = true;
+    else if (arg == "--regs") options.image = "regs";
+    else if (arg.rfind("+", 0) == 0) continue;
+    else {
+      std::fprintf(stderr, "unknown option %s\n", arg.c_str());
+      return 2;
+    }
+  }
+  if (options.image == "regs") {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    auto top = std::make_unique<Vorw_top>(context.get());
+    const int result = orw::run_register_test(top.get(), options.half_rate);
+    top->final();
+    std::printf(result ? "FAIL: %d error(s)\n" : "PASS\n", result);
+    return result ? 1 : 0;
+  }
+  orw::Workload workload;
+  std::string error;
+  const bool loaded = !options.mix_dir.empty()
+                          ? options.containment ? orw::build_containment(options.mix_dir, options.seed, &workload, &error)
+                                                : orw::build_mix(options.mix_dir, options.seed, &workload, &error)
+                          : orw::load_image(options.image, &workload, &error);
+  if (!loaded) {
+    std::fprintf(stderr, "error: %s\n", error.c_str());
+    return 1;
+  }
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vorw_top>(context.get());
+  orw::Harness harness(top.get(), workload);
+  const int result = harness.run();
+  top->final();
+#if VM_COVERAGE
+  context->coveragep()->write(options.coverage_file.c_str());
+#endif
+  if (result) {
+    std::printf("FAIL: %d error(s)\n", result);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
