@@ -22,9 +22,11 @@ rst_n       in     asynchronous active-low reset; the release must be
 ==========  =====  ==================================================
 
 While ``rst_n`` is low every valid and ready output is low, so no port accepts
-or offers a transfer. Every warp slot and barrier is free after reset, the error
-queue is empty, the counters are zero and the registers hold their reset values.
-The first cycle after the release may carry a transfer on any port. A reset in
+or offers a transfer. Ready outputs come from flops and rise in the first clock
+edge after the release, so the first cycle in which a transfer can take place is
+the second cycle with ``rst_n`` high. Every warp slot and barrier is free after
+reset, the error queue is empty, the counters are zero and the registers hold
+their reset values. A reset in
 mid-traffic discards every warp, every outstanding fetch and every dispatched
 instruction: results that return after the reset for instructions dispatched
 before it must not be presented, because their tags are unknown to the block.
@@ -77,7 +79,7 @@ Warp launch and exit
 Port          Dir    Type       Description
 ============  =====  =========  ====================================================
 launch_valid  in                launch request
-launch_ready  out               high whenever the block is out of reset
+launch_ready  out               high from the second cycle after reset
 launch        in     launch_t   warp slot, CTA, barrier, warp count, start PC, lane
                                 mask, register base and count, backing store
 exit_valid    out               exit record valid
@@ -231,7 +233,7 @@ apb_pwdata   in     32     write data
 apb_pstrb    in     4      write strobes
 apb_pprot    in     3      protection (ignored)
 apb_prdata   out    32     read data
-apb_pready   out    1      ready, high whenever the block is out of reset
+apb_pready   out    1      ready, high from the second cycle after reset
 apb_pslverr  out    1      error
 irq          out    1      interrupt, level
 ===========  =====  =====  =======================================================

@@ -11,3 +11,70 @@ listed here with its reason. A failing test is named by its make target in doubl
 
    * - Item
      - Reason
+   * - Pipeline latency above the plan
+     - Issue to dispatch takes 3 cycles when every operand comes from the RFC and 5 with a bank
+       read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
+       A warp issues at most once every 3 cycles. The figures are counted from the RTL stages and
+       work against the issue-rate target.
+   * - Demotion on every SFU wait
+     - The scheduler demotes a warp whose head waits on an SFU result as well as on a load, which
+       flushes its RFC slot each time and costs bank reads.
+   * - Demotion on a stack wait
+     - The scheduler cannot tell a fill or barrier wait from a short control wait, so it demotes a
+       warp after 8 cycles of stack-unit wait.
+   * - Next-use distance approximated
+     - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
+       some misses bypass to the bank when the RFC could have taken them. Performance only.
+   * - Exited warps' RFC entries written back
+     - An exited warp's RFC entries are written back by the demotion flush instead of being
+       dropped, which costs bank writes. Performance only.
+   * - Flush writes take the banks first
+     - Write-back gives RFC flush writes priority over results at each bank, where the RFC
+       protocol puts them last. No data is lost but results wait while a slot flushes.
+   * - Same register in two sources
+     - An instruction naming one register in two sources reads the bank row twice.
+   * - Younger control instructions after a fault
+     - One or two instructions can issue after a fault is seen. They are squashed in the
+       scoreboard, but a control instruction among them still acts in the stack unit (stack
+       change, redirect, exit), and a push may spill a block to the warp's own backing store.
+       A BRX whose second push traps with spill limit has applied its first push.
+   * - Squashed instruction already dispatched
+     - An instruction that is already in a dispatch register or a shared-port request when it is
+       squashed is still sent, and write-back drops its result. A store squashed by the watchdog
+       after that point still reaches memory. At half rate the high half of an instruction whose
+       low half was sent is still sent.
+   * - Half-rate SFU credit after a drop
+     - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
+       credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
+       Not tested.
+   * - Spill and fill throughput
+     - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
+       and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
+       block stores in flight.
+   * - Miss-register allocation not ordered
+     - A miss refused because both miss registers are busy is retried in round-robin order, so its
+       wait is bounded only in probability (longest seen 1,477 cycles in ``test-fetch``).
+   * - Killed warp's burst
+     - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
+   * - Models cut down
+     - The Murphi pipeline model runs at one RFC entry, one warp and one collector, because two
+       entries and three registers did not finish in ten minutes. It leaves out next-use order
+       beyond allocate-or-not, and checks deadlock only as reachability of a drained state.
+   * - Model run time
+     - Under load ``make model`` takes close to its 300-second limit per model and can fail as a
+       time-out on a busy machine.
+   * - Reset not timed
+     - ``rst_n`` is a false path in the constraints, so its recovery and removal are not timed in
+       this block. The integrator times the reset release.
+   * - Out-of-range indexes in synthesis
+     - Arrays of 24 or 48 warps are indexed by 5-bit or 6-bit numbers. Elaboration warns that an
+       index could pass the end. Valid warp numbers never do, and the checkers assert it where the
+       index comes from a port.
+   * - Reference decode in the fetch testbench
+     - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
+       independent. The top-level tests use the independent reference model.
+   * - Hazard checks of the top-level harness
+     - The harness compares issue-trace cycles with result-handshake cycles, so an issue early by
+       less than the trace delay is missed. WAR is checked only through operand values, BRX
+       operands are not seen at the ports, and a BAR retire is not checked against the other
+       warps' arrivals.
