@@ -14,9 +14,9 @@ DV_SEEDS := 1 2 3
 
 # COVERAGE=1 adds line and branch coverage to the simulation build
 COVERAGE ?= 0
-# the generated model is large, so it is compiled unoptimized and in parallel
+# the generated model is large, so only its per-cycle code is optimized, and it is compiled in parallel
 DV_JOBS ?= $(shell nproc)
-DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --assert -Wno-fatal --x-assign unique --x-initial unique \
+DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --assert -Wno-fatal --x-assign unique --x-initial unique \
   -O3 --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F)
 ifeq ($(COVERAGE),1)
 DV_VFLAGS += --coverage-line
@@ -31,7 +31,7 @@ DV_CONTAIN_CYCLES := 150000
 
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
   dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-containment dv-top-containment-full \
-  dv-top-regs dv-top-regs-half dv-top-reset-eager dv-top-targets
+  dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
 
 $(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
 	@mkdir -p $(DV_BUILD)
@@ -111,6 +111,10 @@ dv-top-regs: $(DV_SIM_FULL)
 dv-top-regs-half: $(DV_SIM_HALF)
 	$(DV_SIM_HALF) --regs $(DV_COV)
 
+# a launch handshake in the first cycle after reset, which the interface allows on every port
+dv-top-first-launch: $(DV_SIM_FULL)
+	$(DV_SIM_FULL) --first-launch $(DV_COV)
+
 # a launch, an APB access and a fetch in the first cycle after each reset, one of them in mid-traffic
 dv-top-reset-eager: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 4 --reset-at 2500 --eager $(DV_COV) --dump $(DV_BUILD)/top_reset_eager.dump
@@ -122,4 +126,4 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 > $(DV_BUILD)/targets_rfc_off.log; \
 	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
 
-TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-reset-eager dv-top-targets
+TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets

@@ -1053,6 +1053,10 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
     }
     case kApbStatus:
       if (data & 0x100u) fail("error queue overflowed (status %08x)", data);
+      // two polls can be queued back to back; the second must not drain the same record again
+      if (std::any_of(apb_queue_.begin(), apb_queue_.end(), [](const ApbRequest &queued) { return queued.tag == kApbPop; })) {
+        break;
+      }
       if (data & 0x3Fu) {
         apb_queue(false, kApbErrqInfo, 0, kApbInfo);
         apb_queue(false, kApbErrqPc, 0, kApbPc);
@@ -1476,17 +1480,18 @@ int main(int argc, char **argv) {
     else if (arg == "--port-bound") options.port_bound = std::stoi(value());
     else if (arg == "--eager") options.eager = true;
     else if (arg == "--regs") options.image = "regs";
+    else if (arg == "--first-launch") options.image = "first-launch";
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       std::fprintf(stderr, "unknown option %s\n", arg.c_str());
       return 2;
     }
   }
-  if (options.image == "regs") {
+  if (options.image == "regs" || options.image == "first-launch") {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
     auto top = std::make_unique<Vorw_top>(context.get());
-    const int result = orw::run_register_test(top.get(), options.half_rate);
+    const int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
     top->final();
     std::printf(result ? "FAIL: %d error(s)\n" : "PASS\n", result);
     return result ? 1 : 0;
