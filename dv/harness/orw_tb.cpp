@@ -1424,11 +1424,11 @@ int Harness::run() {
   const double cycles = static_cast<double>(done_cycle - run_start_);
   if (!options.dump.empty()) write_kernel_dump(workload_, memory_, options.dump);
   const double issued = static_cast<double>(counters_[kApbIssuedP0]) + counters_[kApbIssuedP1];
-  if (counters_.size() >= 8 && counters_[kApbCycles] && issued > 0) {
+  if (counters_.size() >= 8 && counters_[kApbCycles]) {
     std::printf("counters: %u cycles, %.0f issued, %.3f warp-instructions per cycle, %u bank reads, %.3f per instruction,"
                 " %u RFC hits, %u spills, %u fills, %u traps\n",
                 counters_[kApbCycles], issued, issued / counters_[kApbCycles], counters_[kApbBankReads],
-                counters_[kApbBankReads] / issued, counters_[kApbRfcHits], counters_[kApbSpills], counters_[kApbFills],
+                issued > 0 ? counters_[kApbBankReads] / issued : 0.0, counters_[kApbRfcHits], counters_[kApbSpills], counters_[kApbFills],
                 counters_[kApbTraps]);
     if (counters_[kApbIssuedP0] != static_cast<uint32_t>(issued_partition_[0]) ||
         counters_[kApbIssuedP1] != static_cast<uint32_t>(issued_partition_[1]))
