@@ -247,6 +247,9 @@ class Harness {
   bool in_reset_ = false;
   uint64_t release_cycle_ = 0;
   uint64_t issued_partition_[kPartitions] = {};
+  uint64_t sfu_trap_cycles_ = 0;
+  uint64_t sfu_pair_cycles_ = 0;
+  uint64_t poison_cycle_ = 0;
 
   // shared-port waits: sfu, lsu, media
   uint64_t ready_low_[3] = {};
@@ -288,7 +291,11 @@ bool Harness::address_ok(uint32_t warp, uint32_t addr) const {
 
 void Harness::reset(int cycles) {
   in_reset_ = true;
+  // a falling edge, so flops with a random start value are reset before the first clock
+  top_->rst_n = 1;
+  top_->eval();
   top_->rst_n = 0;
+  top_->eval();
   for (int index = 0; index < cycles; ++index) {
     top_->clk = 0;
     top_->eval();
@@ -761,7 +768,10 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     record->value[lane + offset] = static_cast<uint32_t>(field(result_bits::kData + 32 * lane, 32));
     if (field(result_bits::kPredValue + lane, 1)) record->pred_value |= 1u << (lane + offset);
   }
-  if (field(result_bits::kPoison, 1)) record->poison = true;
+  if (field(result_bits::kPoison, 1)) {
+    record->poison = true;
+    poison_cycle_ = cycle;
+  }
 
   // write after read: every older reader of this destination has read its operands
   if (record->inst.legal && record->inst.dst_valid && !record->inst.dst_predicate) {
@@ -1054,7 +1064,9 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
     case kApbStatus:
       if (data & 0x100u) fail("error queue overflowed (status %08x)", data);
       // two polls can be queued back to back; the second must not drain the same record again
-      if (std::any_of(apb_queue_.begin(), apb_queue_.end(), [](const ApbRequest &queued) { return queued.tag == kApbPop; })) {
+      if (std::any_of(apb_queue_.begin(), apb_queue_.end(), [](const ApbRequest &queued) {
+            return queued.tag == kApbPop || queued.tag == kApbStatus;
+          })) {
         break;
       }
       if (data & 0x3Fu) {
@@ -1090,6 +1102,20 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
 }
 
 void Harness::sample_trace() {
+  // both partitions issue to the SFU in the cycle that a warp retires squashed
+  int sfu_issues = 0;
+  bool squash_retire = false;
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    const int base = trace_issue_bits::kWidth * partition;
+    if ((top_->trace_issue_valid >> partition & 1u) &&
+        opcode_port(static_cast<uint8_t>(get_bits(top_->trace_issue, base + trace_issue_bits::kOpcode, 8))) == kPortSfu)
+      ++sfu_issues;
+    if ((top_->trace_retire_valid >> partition & 1u) &&
+        get_bits(top_->trace_retire, trace_retire_bits::kWidth * partition + trace_retire_bits::kSquashed, 1))
+      squash_retire = true;
+  }
+  if (sfu_issues == 2) ++sfu_pair_cycles_;
+  if (sfu_issues == 2 && (squash_retire || (poison_cycle_ && cycle - poison_cycle_ <= 4))) ++sfu_trap_cycles_;
   for (int partition = 0; partition < kPartitions; ++partition) {
     if (top_->trace_issue_valid >> partition & 1u) {
       using namespace trace_issue_bits;
@@ -1195,7 +1221,7 @@ void Harness::drive_relaunch() {
   }
 }
 
-// Decode is not visible at the ports, so the distance runs from the later of the return of the faulting
+// decode is not visible at the ports, so the distance runs from the later of the return of the faulting
 // word's line and the retire of the warp's previous instruction, which excludes the wait for older
 // instructions that a precise trap needs. Causes that depend on a result, a timeout or the watchdog are
 // counted but not bounded.
@@ -1230,7 +1256,7 @@ void Harness::report_containment() {
   if (fuzz_bounded_ == 0) fail("no fuzzed warp trapped on a decode or control fault");
 }
 
-// The issue-to-dispatch latency without waiting is taken as the least one seen on the port in the run.
+// the issue-to-dispatch latency without waiting is taken as the least one seen on the port in the run.
 void Harness::report_ports() {
   static const char *const names[3] = {"sfu", "lsu", "media"};
   for (int port = 0; port < 3; ++port) {
@@ -1446,6 +1472,9 @@ int Harness::run() {
   std::printf("counters: %u RFC evictions, %u bank conflict cycles, %u shared-port wait cycles\n",
               counters_[kApbRfcEvictions], counters_[kApbBankConflicts], counters_[kApbPortWait]);
   if (workload_.expect_evictions && counters_[kApbRfcEvictions] == 0) fail("the test saw no RFC eviction");
+  std::printf("corner: %llu cycles in which both partitions issued to the SFU, %llu of them within 4 cycles of a "
+              "poisoned result or with a squashed retire\n",
+              static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
   report_ports();
   if (options.containment) report_containment();
   std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
