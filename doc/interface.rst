@@ -199,9 +199,9 @@ At full rate every instruction is one dispatch with ``tag.half`` = 0. At half
 rate a port carries 16 lanes in the low 512 bits of each operand and of the data.
 Each instruction is two dispatches on its port, lanes 0 to 15 with ``tag.half``
 = 0 and later lanes 16 to 31 with ``tag.half`` = 1, and ``mask`` holds the
-half's lanes in its low 16 bits. On a shared port, dispatches of other
-instructions may come between the two halves. Each half returns its own
-result.
+half's lanes in its low 16 bits. Both halves carry operands read before the
+first half is dispatched. On a shared port, dispatches of other instructions may
+come between the two halves. Each half returns its own result.
 
 Stack spill and fill use the LSU port with ``tag.simt`` = 1, ``tag.entry`` = 0
 and lane mask 0xFF. A spill is an ST whose operand 0 holds the eight word

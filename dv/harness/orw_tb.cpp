@@ -262,7 +262,6 @@ class Harness {
   // containment: fuzzed warps and relaunches
   std::map<uint32_t, uint64_t> line_return_[kPartitions];
   Launch template_[kWarps];
-  uint32_t fuzz_base_[kWarps] = {};
   bool fuzz_pending_[kWarps] = {};
   uint32_t records_expected_[kWarps] = {};
   uint32_t records_drained_[kWarps] = {};
@@ -333,8 +332,9 @@ void Harness::configure(bool rfc) {
   apb_queue(true, kApbCodeLimit, workload_.code_limit, kApbConfig);
   apb_queue(true, kApbWatchdog, workload_.watchdog, kApbConfig);
   apb_queue(true, kApbBarTimeout, workload_.barrier_timeout, kApbConfig);
-  // with early launches the counters keep counting from reset, so issue records and counters still agree
   apb_queue(true, kApbCtrl, (rfc ? 1u : 0u) | 4u, kApbConfig);
+
+  // with early launches the counters keep counting from reset, so issue records and counters still agree
   if (!options.eager) apb_queue(true, kApbCounterClear, 0, kApbConfig);
 }
 
@@ -773,16 +773,8 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     poison_cycle_ = cycle;
   }
 
-  // write after read: every older reader of this destination has read its operands
-  if (record->inst.legal && record->inst.dst_valid && !record->inst.dst_predicate) {
-    for (const auto &older : track.inflight) {
-      if (older.seq == record->seq) break;
-      if (!older.port || older.dispatched >= older.transfers) continue;
-      for (int slot = 0; slot < 3; ++slot)
-        if (older.inst.src_valid[slot] && older.inst.src[slot] == record->inst.dst)
-          fail("warp %u: seq %u wrote r%u before older seq %u read it", warp, record->seq, record->inst.dst, older.seq);
-    }
-  }
+  // write after read is checked through the operand values at dispatch, because a collector
+  // captures its operands before it waits for its port
 }
 
 // trace and comparison
