@@ -173,26 +173,25 @@ module orw_warpctl
   assign end_event = resident_q & ~ended_q & (exit_event | trap_warpctl_kill);
 
   // barrier bookkeeping
-  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_add;
-  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_sub;
-  logic [NumBarriers-1:0][CountWidth-1:0] bar_end_add;
+  logic [NumBarriers-1:0][NumWarps-1:0] member_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_add_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_sub_q;
+  logic [NumBarriers-1:0][CountWidth-1:0] bar_end_add_q;
   logic [NumBarriers-1:0] bar_release;
   logic [NumBarriers-1:0] bar_timeout;
   logic [NumBarriers-1:0] bar_all_ended;
 
-  always_comb begin
-    bar_arrive_add = '0;
-    bar_arrive_sub = '0;
-    bar_end_add = '0;
-    for (int w = 0; w < NumWarps; w++) begin
-      if (arrive_event[w] && resident_q[w]) begin
-        bar_arrive_add[info_q[w].barrier] = bar_arrive_add[info_q[w].barrier] + 1'b1;
-      end
-      if (end_event[w]) begin
-        bar_end_add[info_q[w].barrier] = bar_end_add[info_q[w].barrier] + 1'b1;
-      end
-      if (end_event[w] && arrived_q[w]) begin
-        bar_arrive_sub[info_q[w].barrier] = bar_arrive_sub[info_q[w].barrier] + 1'b1;
+  // events are counted per barrier one cycle after they happen, so the counters lag the warp flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_arrive_add_q <= '0;
+      bar_arrive_sub_q <= '0;
+      bar_end_add_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBarriers; b++) begin
+        bar_arrive_add_q[b] <= CountWidth'($countones(arrive_event & resident_q & member_q[b]));
+        bar_arrive_sub_q[b] <= CountWidth'($countones(end_event & arrived_q & member_q[b]));
+        bar_end_add_q[b] <= CountWidth'($countones(end_event & member_q[b]));
       end
     end
   end
@@ -218,11 +217,12 @@ module orw_warpctl
       bar_timer_q <= '0;
     end else begin
       for (int b = 0; b < NumBarriers; b++) begin
+        // arrivals of the previous cycle already hold their flags and are released or timed out too
         if (bar_release[b] || bar_timeout[b]) begin
-          bar_arrived_q[b] <= bar_arrive_add[b];
+          bar_arrived_q[b] <= '0;
           bar_timer_q[b] <= '0;
         end else begin
-          bar_arrived_q[b] <= bar_arrived_q[b] + bar_arrive_add[b] - bar_arrive_sub[b];
+          bar_arrived_q[b] <= bar_arrived_q[b] + bar_arrive_add_q[b] - bar_arrive_sub_q[b];
           if (bar_arrived_q[b] != '0) begin
             bar_timer_q[b] <= bar_timer_q[b] + 1'b1;
           end
@@ -233,7 +233,7 @@ module orw_warpctl
           bar_ended_q[b] <= '0;
           bar_launched_q[b] <= '0;
         end else begin
-          bar_ended_q[b] <= bar_ended_q[b] + bar_end_add[b];
+          bar_ended_q[b] <= bar_ended_q[b] + bar_end_add_q[b];
         end
       end
 
@@ -348,6 +348,22 @@ module orw_warpctl
 
         if (launch_good_c1 && int'(launch_c1_q.warp) == w) begin
           resident_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBarriers; b++) begin
+        for (int w = 0; w < NumWarps; w++) begin
+          if (exit_leave[w]) begin
+            member_q[b][w] <= 1'b0;
+          end else if (launch_good_c1 && int'(launch_c1_q.warp) == w) begin
+            member_q[b][w] <= int'(launch_c1_q.barrier) == b;
+          end
         end
       end
     end
