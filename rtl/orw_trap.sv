@@ -363,15 +363,20 @@ module orw_trap
     end
   end
 
+  // events are registered before they are added, so counters run one cycle behind
+  logic [NumCounters-1:0][3:0] counter_add_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counter_add_q <= '0;
       counter_q <= '0;
     end else begin
+      counter_add_q <= counter_add;
       for (int c = 0; c < NumCounters; c++) begin
         if (counter_clear) begin
           counter_q[c] <= '0;
         end else begin
-          counter_q[c] <= counter_q[c] + CounterWidth'(counter_add[c]);
+          counter_q[c] <= counter_q[c] + CounterWidth'(counter_add_q[c]);
         end
       end
     end
