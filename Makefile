@@ -27,9 +27,11 @@ SYN_SDC := syn/orw_top.sdc
 TESTS :=
 
 include tools/tools.mk
--include dv/dv.mk
--include model/model.mk
--include formal/formal.mk
+include dv/dv.mk
+include model/model.mk
+include formal/formal.mk
+include dv/coverage.mk
+include dv/mutants/mutants.mk
 include $(wildcard dv/unit/*/unit.mk)
 
 .PHONY: lint elab test synth clean
