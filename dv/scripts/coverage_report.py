@@ -103,11 +103,9 @@ def known_failures(path):
 
 def collect_runs(runs_dir, known, problems):
     runs = []
-    for entry in sorted(os.listdir(runs_dir)):
-        if not entry.endswith('.rc'):
-            continue
-        name = entry[:-3]
-        with open(os.path.join(runs_dir, entry)) as handle:
+    names = sorted(entry[:-3] for entry in os.listdir(runs_dir) if entry.endswith('.rc'))
+    for name in names:
+        with open(os.path.join(runs_dir, name + '.rc')) as handle:
             code = handle.read().strip()
         log_path = os.path.join(runs_dir, name + '.log')
         log = open(log_path, errors='replace').read() if os.path.exists(log_path) else ''
@@ -223,11 +221,11 @@ def main():
                 for waiver in waivers:
                     waiver['used'] |= waiver['file'] == name
                 report.append(f'{name:34} {"waived":>31}')
-            elif re.search(r'^\s*module\b', open(name).read(), re.M):
+            elif re.search(r'\balways', open(name).read()):
                 problems.add(f'{name} has no coverage data from any run')
                 report.append(f'{name:34} {"no data":>31}')
             else:
-                report.append(f'{name:34} {"package":>31}')
+                report.append(f'{name:34} {"no procedural code":>31}')
             continue
         report.append(f'{name:34} {counts[0]:5}/{counts[1]:<5}{percent(counts[0], counts[1]):4.0f}% '
                       f'{counts[2]:5}/{counts[3]:<5}{percent(counts[2], counts[3]):4.0f}% {excluded:7}')
