@@ -320,7 +320,11 @@ def apply(identifier, root):
     lines = path.read_text().splitlines(keepends=True)
     number = row["line"]
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        raise SystemExit(f"{identifier}: line gone, {row['file']}:{number} no longer reads as in the table")
+        # a line moved by edits above it is the nearest one that still reads the same
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            raise SystemExit(f"{identifier}: line gone, {row['file']} no longer holds the old text")
+        number = min(matches, key=lambda match: abs(match - row["line"]))
     text = lines[number - 1]
     indent = text[: len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
@@ -335,7 +339,7 @@ BUILD_ERROR = re.compile(r"Exiting due to \d+ error|^\S+: error:|error: ld retur
 def copy_repository(target):
     if target.exists():
         shutil.rmtree(target)
-    target.mkdir(parents=True)
+    (target / "build").mkdir(parents=True)
     for name in COPIED:
         source = REPO / name
         if source.is_dir():
@@ -399,22 +403,37 @@ def run(build):
     rows = table_rows()
     results = {}
 
-    # the unmodified RTL first, once per test
+    # each test runs once on the unmodified RTL before its first row; a result recorded in
+    # baseline.txt by an earlier run is reused, so delete that file after an RTL change
     base = build / "base"
     copy_repository(base)
     baseline = {}
-    for goal in sorted({row["test"] for row in rows.values()}):
-        log = build / f"base-{goal}.log"
-        log.write_text("")
-        if not goal_defined(base, goal):
-            baseline[goal] = "no such test yet"
-        else:
-            outcome = run_row(base, goal, log)
-            baseline[goal] = "passes" if outcome == "survived" else f"fails on the unmodified RTL ({outcome})"
-        print(f"baseline {goal}: {baseline[goal]}", flush=True)
+    recorded = build / "baseline.txt"
+    if recorded.exists():
+        for text in recorded.read_text().splitlines():
+            goal, outcome = text.split(" ", 1)
+            baseline[goal] = outcome
+    selected = os.environ.get("MUTANT_TESTS", "").split()
 
-    for identifier, row in rows.items():
-        if baseline[row["test"]] != "passes":
+    def baseline_of(goal):
+        if goal not in baseline:
+            log = build / f"base-{goal}.log"
+            log.write_text("")
+            if not goal_defined(base, goal):
+                baseline[goal] = "no such test yet"
+            else:
+                outcome = run_row(base, goal, log)
+                baseline[goal] = "passes" if outcome == "survived" else f"fails on the unmodified RTL ({outcome})"
+            with recorded.open("a") as stream:
+                stream.write(f"{goal} {baseline[goal]}\n")
+            print(f"baseline {goal}: {baseline[goal]}", flush=True)
+        return baseline[goal]
+
+    # the whole suite, named by the units without a test of their own, goes last
+    for identifier, row in sorted(rows.items(), key=lambda item: (item[1]["test"] == "test", item[0])):
+        if selected and row["test"] not in selected:
+            results[identifier] = f"not run, {row['test']} is not in MUTANT_TESTS"
+        elif baseline_of(row["test"]) != "passes":
             results[identifier] = f"not run, {row['test']} {baseline[row['test']]}"
         else:
             root = build / identifier

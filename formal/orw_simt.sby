@@ -1,0 +1,31 @@
+# bounded: the prove task checks every property in the first 20 cycles after reset, and the
+# cover task shows what 24 cycles reach
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+cover: mode cover
+prove: depth 20
+cover: depth 24
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL orw_pkg.sv orw_simt_pkg.sv orw_ram_sp.sv orw_simt_arb.sv orw_simt_brx.sv orw_simt_pred.sv orw_simt_spill.sv orw_simt.sv orw_simt_props.sv orw_simt_formal.sv --top orw_simt_formal
+prep -top orw_simt_formal
+
+[files]
+rtl/orw_pkg.sv
+rtl/orw_simt_pkg.sv
+rtl/ram/orw_ram_sp.sv
+rtl/orw_simt_arb.sv
+rtl/orw_simt_brx.sv
+rtl/orw_simt_pred.sv
+rtl/orw_simt_spill.sv
+rtl/orw_simt.sv
+rtl/chk/orw_simt_props.sv
+formal/orw_simt_formal.sv
