@@ -78,3 +78,24 @@ listed here with its reason. A failing test is named by its make target in doubl
        less than the trace delay is missed. WAR is checked only through operand values, BRX
        operands are not seen at the ports, and a BAR retire is not checked against the other
        warps' arrivals.
+   * - ``formal-orw_simt-cover``
+     - The bounded stack proof reaches its first spill request at step 21 and no pop after a spill
+       or a fill within 24 steps, so "no push lost during a spill or fill" and "a fill lands below
+       the on-chip entries" are not established by the proof. ``test-simt`` covers them in
+       simulation.
+   * - Proofs are bounded
+     - The arbiter and stack proofs run to depth 20 and the RFC proof to depth 8. k-induction of
+       the arbiter failed from unreachable states, and the other engine timed out at 15 minutes.
+       The RFC proof checks lane 0 data only and assumes that write-back keeps its side of the
+       protocol; the pair was not proved together.
+   * - RFC sizes are not parameters
+     - ``orw_rfc`` has no slot, way or lane parameters, so its proof runs at the full 8 slots of
+       6 entries with the data cut to lane 0.
+   * - Half-rate SFU bound assumes the shared credit
+     - The arbiter proof of the half-rate SFU assumes that only one partition holds an SFU request,
+       which the shared credit in the schedulers provides. Two simultaneous SFU requests wait up to
+       8 busy cycles plus the occupancy.
+   * - Mutant m07 survives
+     - Forcing the reservation-table update enable high changes nothing, because the register
+       keeps its value when the enable is low. Proved equivalent for the two-requester ports;
+       the four-requester LSU proof timed out at 120 seconds.

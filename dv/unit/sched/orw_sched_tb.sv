@@ -168,6 +168,7 @@ module orw_sched_tb;
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
       .sched_arb_sfu_take       (sched_arb_sfu_take),
       .rfc_sched_slot_clean     (rfc_sched_slot_clean),
+      .rfc_sched_slot_flushing  ('0),
       .sched_slot_valid         (sched_slot_valid),
       .sched_slot_warp          (sched_slot_warp),
       .sched_warp_active        (sched_warp_active),
