@@ -50,106 +50,112 @@ module orw_fetch
 
   localparam int W = WarpsPerPartition;
   localparam int HalfSelectBit = $clog2(InstBytes);
+  localparam int RequestWidth = 4 * W;
 
   typedef logic [BufferCountWidth-1:0] credit_t;
 
   // per-warp fetch state
-  pc_t          [              W-1:0]                 warp_pc_q;
-  logic         [              W-1:0]                 warp_run_q;
-  credit_t      [              W-1:0]                 warp_used_q;
+  pc_t          [              W-1:0]                      warp_pc_q;
+  logic         [              W-1:0]                      warp_run_q;
+  credit_t      [              W-1:0]                      warp_used_q;
 
-  logic         [              W-1:0]                 launch_hit;
-  logic         [              W-1:0]                 redirect_hit;
-  logic         [              W-1:0]                 flush;
-  logic         [              W-1:0]                 busy;
-  logic         [              W-1:0]                 fetch_ready;
-  logic         [              W-1:0]                 priority_request;
-  logic         [              W-1:0]                 normal_request;
-  logic         [              W-1:0]                 request;
-  logic         [              W-1:0]                 waiter_release;
+  logic         [              W-1:0]                      launch_hit;
+  logic         [              W-1:0]                      launch_flush_q;
+  logic         [              W-1:0]                      redirect_hit;
+  logic         [              W-1:0]                      flush;
+  logic         [              W-1:0]                      busy;
+  logic         [              W-1:0]                      fetch_ready;
+  logic         [              W-1:0]                      priority_request;
+  logic         [              W-1:0]                      normal_request;
+  logic         [              W-1:0]                      waiter_release;
+  logic         [              W-1:0][FetchCountWidth-1:0] warp_count;
 
   // selection
-  warp_id_t                                           rr_last_q;
-  logic                                               select_valid;
-  warp_id_t                                           select_warp;
-  pc_t                                                select_pc;
-  logic         [FetchCountWidth-1:0]                 select_count;
+  logic         [              W-1:0]                      rr_above_q;
+  logic         [   RequestWidth-1:0]                      ordered_request;
+  logic         [   RequestWidth-1:0]                      ordered_grant;
+  logic         [              W-1:0]                      grant;
+  logic         [              W-1:0]                      grant_above;
+  logic                                                    select_valid;
+  warp_id_t                                                select_warp;
+  pc_t                                                     select_pc;
+  logic         [FetchCountWidth-1:0]                      select_count;
 
   // lookup stage
-  logic                                               lookup_valid_l;
-  warp_id_t                                           lookup_warp_l;
-  pc_t                                                lookup_pc_l;
-  logic         [FetchCountWidth-1:0]                 lookup_count_l;
-  logic                                               lookup_bus_error_l;
-  logic                                               lookup_drop_l;
-  logic                                               lookup_window_fault_l;
-  logic                                               lookup_misaligned_l;
-  logic                                               lookup_fault_l;
-  cause_e                                             lookup_cause_l;
-  logic         [     ICacheWays-1:0]                 lookup_way_hit_l;
-  logic         [       WayWidth-1:0]                 lookup_hit_way_l;
-  logic                                               lookup_hit_l;
-  logic                                               lookup_miss_l;
-  logic                                               lookup_done_l;
-  set_idx_t                                           lookup_set_l;
+  logic                                                    lookup_valid_l;
+  warp_id_t                                                lookup_warp_l;
+  pc_t                                                     lookup_pc_l;
+  logic         [FetchCountWidth-1:0]                      lookup_count_l;
+  logic                                                    lookup_bus_error_l;
+  logic                                                    lookup_drop_l;
+  logic                                                    lookup_window_fault_l;
+  logic                                                    lookup_misaligned_l;
+  logic                                                    lookup_fault_l;
+  cause_e                                                  lookup_cause_l;
+  logic         [     ICacheWays-1:0]                      lookup_way_hit_l;
+  logic         [       WayWidth-1:0]                      lookup_hit_way_l;
+  logic                                                    lookup_hit_l;
+  logic                                                    lookup_miss_l;
+  logic                                                    lookup_done_l;
+  set_idx_t                                                lookup_set_l;
 
   // data stage
-  logic                                               data_valid_d;
-  warp_id_t                                           data_warp_d;
-  pc_t                                                data_pc_d;
-  logic         [FetchCountWidth-1:0]                 data_count_d;
-  logic                                               data_hit_d;
-  logic                                               data_fault_d;
-  cause_e                                             data_cause_d;
-  logic                                               data_drop_d;
-  inst_word_t   [     FetchSlots-1:0]                 data_word_d;
-  logic         [FetchCountWidth-1:0]                 data_delivered_d;
-  logic         [FetchCountWidth-1:0]                 data_returned_d;
-  logic                                               data_stop_d;
-  logic                                               data_deliver_d;
+  logic                                                    data_valid_d;
+  warp_id_t                                                data_warp_d;
+  pc_t                                                     data_pc_d;
+  logic         [FetchCountWidth-1:0]                      data_count_d;
+  logic                                                    data_hit_d;
+  logic                                                    data_fault_d;
+  cause_e                                                  data_cause_d;
+  logic                                                    data_drop_d;
+  inst_word_t   [     FetchSlots-1:0]                      data_word_d;
+  logic         [FetchCountWidth-1:0]                      data_delivered_d;
+  logic         [FetchCountWidth-1:0]                      data_returned_d;
+  logic                                                    data_stop_d;
+  logic                                                    data_deliver_d;
 
   // tag array
-  line_tag_t    [     ICacheSets-1:0][ICacheWays-1:0] tag_q;
-  logic         [     ICacheSets-1:0][ICacheWays-1:0] tag_valid_q;
-  logic         [     ICacheSets-1:0][  WayWidth-1:0] lru_q;
+  line_tag_t    [     ICacheSets-1:0][     ICacheWays-1:0] tag_q;
+  logic         [     ICacheSets-1:0][     ICacheWays-1:0] tag_valid_q;
+  logic         [     ICacheSets-1:0][       WayWidth-1:0] lru_q;
 
   // data macro
-  logic                                               ram_ce;
-  logic                                               ram_we;
-  icache_addr_t                                       ram_addr;
-  logic         [   AxiDataWidth-1:0]                 ram_wdata;
-  logic         [   AxiDataWidth-1:0]                 ram_rdata;
+  logic                                                    ram_ce;
+  logic                                                    ram_we;
+  icache_addr_t                                            ram_addr;
+  logic         [   AxiDataWidth-1:0]                      ram_wdata;
+  logic         [   AxiDataWidth-1:0]                      ram_rdata;
 
   // miss registers
-  logic         [              W-1:0]                 miss_warp_waiting;
-  logic         [              W-1:0]                 miss_warp_priority;
-  logic         [              W-1:0]                 miss_warp_error;
-  logic                                               miss_alloc_valid;
-  logic         [       WayWidth-1:0]                 miss_alloc_way;
-  logic                                               miss_fill_write_valid;
-  icache_addr_t                                       miss_fill_write_addr;
-  logic         [   AxiDataWidth-1:0]                 miss_fill_write_data;
-  logic                                               miss_fill_done_valid;
-  set_idx_t                                           miss_fill_done_set;
-  logic         [       WayWidth-1:0]                 miss_fill_done_way;
+  logic         [              W-1:0]                      miss_warp_waiting;
+  logic         [              W-1:0]                      miss_warp_priority;
+  logic         [              W-1:0]                      miss_warp_error;
+  logic                                                    miss_alloc_valid;
+  logic         [       WayWidth-1:0]                      miss_alloc_way;
+  logic                                                    miss_fill_write_valid;
+  icache_addr_t                                            miss_fill_write_addr;
+  logic         [   AxiDataWidth-1:0]                      miss_fill_write_data;
+  logic                                                    miss_fill_done_valid;
+  set_idx_t                                                miss_fill_done_set;
+  logic         [       WayWidth-1:0]                      miss_fill_done_way;
 
-  function automatic warp_id_t round_robin(logic [W-1:0] req, warp_id_t last);
-    warp_id_t pick;
-    logic     found;
-    pick  = '0;
-    found = 1'b0;
-    for (int w = W - 1; w >= 0; w--) begin
-      if (req[w] && warp_id_t'(w) > last) begin
-        pick  = warp_id_t'(w);
-        found = 1'b1;
-      end
+  // or of the lower bits by a log-depth prefix
+  function automatic logic [RequestWidth-1:0] lower_or(logic [RequestWidth-1:0] bits);
+    logic [RequestWidth-1:0] lower;
+    lower = bits << 1;
+    for (int step = 1; step < RequestWidth; step = step * 2) begin
+      lower = lower | (lower << step);
     end
-    if (!found) begin
-      for (int w = W - 1; w >= 0; w--) begin
-        if (req[w]) pick = warp_id_t'(w);
-      end
+    return lower;
+  endfunction
+
+  function automatic warp_id_t one_hot_index(logic [W-1:0] one);
+    warp_id_t index;
+    index = '0;
+    for (int w = 0; w < W; w++) begin
+      if (one[w]) index = index | warp_id_t'(w);
     end
-    return pick;
+    return index;
   endfunction
 
   // per-warp events
@@ -157,9 +163,18 @@ module orw_fetch
     for (int w = 0; w < W; w++) begin
       launch_hit[w] = launch_valid && launch.warp == GlobalWarpWidth'(int'(PartitionId) * W + w);
       redirect_hit[w] = simt_fetch_redirect_valid && simt_fetch_redirect_warp == warp_id_t'(w);
-      flush[w] = warp_kill[w] || launch_hit[w];
+      flush[w] = warp_kill[w] || launch_flush_q[w];
       busy[w] = (lookup_valid_l && lookup_warp_l == warp_id_t'(w)) ||
                 (data_valid_d && data_warp_d == warp_id_t'(w));
+    end
+  end
+
+  // a launch flushes the warp one cycle late to keep the launch fan-out off the selection path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_flush_q <= '0;
+    end else begin
+      launch_flush_q <= launch_hit;
     end
   end
 
@@ -172,20 +187,41 @@ module orw_fetch
     end
     priority_request = fetch_ready & miss_warp_priority;
     normal_request   = fetch_ready & ~miss_warp_waiting;
-    request          = |priority_request ? priority_request : normal_request;
   end
 
-  assign select_valid = |request;
-  assign select_warp = round_robin(request, rr_last_q);
-  assign select_pc = warp_pc_q[select_warp];
-  assign select_count = (warp_used_q[select_warp] == '0 && !select_pc[HalfSelectBit]) ?
-      FetchCountWidth'(FetchSlots) : FetchCountWidth'(1);
+  // slots each warp would fetch, known before the pick
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      warp_count[w] = (warp_used_q[w] == '0 && !warp_pc_q[w][HalfSelectBit]) ?
+          FetchCountWidth'(FetchSlots) : FetchCountWidth'(1);
+    end
+  end
+
+  // round robin among the waiters of a refilled line, else among the others
+  assign ordered_request = {
+    normal_request, normal_request & rr_above_q, priority_request, priority_request & rr_above_q
+  };
+  assign ordered_grant = ordered_request & ~lower_or(ordered_request);
+  assign grant = ordered_grant[3*W+:W] | ordered_grant[2*W+:W] | ordered_grant[W+:W] |
+      ordered_grant[0+:W];
+  assign grant_above = W'(lower_or(RequestWidth'(grant)));
+  assign select_valid = |ordered_request;
+  assign select_warp = one_hot_index(grant);
+
+  always_comb begin
+    select_pc    = '0;
+    select_count = '0;
+    for (int w = 0; w < W; w++) begin
+      select_pc    = select_pc | (grant[w] ? warp_pc_q[w] : '0);
+      select_count = select_count | (grant[w] ? warp_count[w] : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_last_q <= '0;
+      rr_above_q <= '0;
     end else if (select_valid) begin
-      rr_last_q <= select_warp;
+      rr_above_q <= grant_above;
     end
   end
 
@@ -207,7 +243,7 @@ module orw_fetch
       lookup_warp_l      <= select_warp;
       lookup_pc_l        <= select_pc;
       lookup_count_l     <= select_count;
-      lookup_bus_error_l <= miss_warp_error[select_warp];
+      lookup_bus_error_l <= |(grant & miss_warp_error);
     end
   end
 
@@ -340,7 +376,14 @@ module orw_fetch
       .icache_rlast         (icache_rlast)
   );
 
-  assign fetch_event_miss = miss_alloc_valid;
+  // registered to keep the tag compare off the counter path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_event_miss <= 1'b0;
+    end else begin
+      fetch_event_miss <= miss_alloc_valid;
+    end
+  end
 
   // data stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,7 +471,7 @@ module orw_fetch
         if (redirect_hit[w]) begin
           warp_pc_q[w]  <= simt_fetch_redirect_pc;
           warp_run_q[w] <= 1'b1;
-        end else if (launch_hit[w]) begin
+        end else if (launch_flush_q[w]) begin
           warp_run_q[w] <= 1'b0;
         end else if (data_deliver_d && data_warp_d == warp_id_t'(w)) begin
           if (data_hit_d) warp_pc_q[w] <= data_pc_d + pc_t'(InstBytes) * pc_t'(data_delivered_d);
@@ -447,7 +490,7 @@ module orw_fetch
           warp_used_q[w] <= '0;
         end else begin
           warp_used_q[w] <= warp_used_q[w]
-              + ((select_valid && select_warp == warp_id_t'(w)) ? credit_t'(select_count) : '0)
+              + (grant[w] ? credit_t'(warp_count[w]) : '0)
               - ((data_valid_d && data_warp_d == warp_id_t'(w)) ? credit_t'(data_returned_d) : '0)
               - ((decode_fetch_credit_valid && decode_fetch_credit_warp == warp_id_t'(w)) ?
                  credit_t'(1) : '0);
