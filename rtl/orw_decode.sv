@@ -38,6 +38,8 @@ module orw_decode
   count_t   [            W-1:0]                    buffer_count_q;
   inst_t    [            W-1:0][BufferEntries-1:0] buffer_entry_q;
 
+  logic     [            W-1:0]                    launch_hit;
+  logic     [            W-1:0]                    launch_flush_q;
   logic     [            W-1:0]                    flush;
   logic     [            W-1:0]                    pop;
   logic     [            W-1:0]                    write;
@@ -51,13 +53,22 @@ module orw_decode
   inst_t    [   FetchSlots-1:0]                    incoming;
   pc_t      [   FetchSlots-1:0]                    slot_pc;
 
-  // per-warp flush
+  // per-warp flush, a launch one cycle late as in fetch
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      flush[w] = warp_kill[w] ||
-                 (launch_valid && launch.warp == GlobalWarpWidth'(int'(PartitionId) * W + w));
+      launch_hit[w] = launch_valid && launch.warp == GlobalWarpWidth'(int'(PartitionId) * W + w);
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_flush_q <= '0;
+    end else begin
+      launch_flush_q <= launch_hit;
+    end
+  end
+
+  assign flush              = warp_kill | launch_flush_q;
 
   // word decoders
   assign incoming_warp      = fetch_decode_packet.warp;
