@@ -134,8 +134,11 @@ module orw_simt_spill
   fill_block_t fill_incoming;
 
   // arbitration
+  logic [Warps-1:0] warp_kill_q;
   logic [Warps-1:0] spill_ready;
   logic [Warps-1:0] fill_ready;
+  logic spill_pick_live;
+  logic fill_pick_live;
   logic spill_pick_valid;
   logic [WarpIndexWidth-1:0] spill_pick_index;
   logic fill_pick_valid;
@@ -152,15 +155,27 @@ module orw_simt_spill
 
   assign req_free = !req_valid_q && !req_reserved_q;
 
-  always_comb begin
-    for (int w = 0; w < Warps; w++) begin
-      spill_ready[w] = spill_want_q[w] && !warp_kill[w] && int'(store_count_q[w]) < StoresPerWarp;
-      fill_ready[w]  = fill_want_q[w] && !warp_kill[w] && store_count_q[w] == '0;
+  // the kill is registered to keep it off the pick, and a start in the kill cycle itself
+  // keeps the spill wanted until its store is captured
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warp_kill_q <= '0;
+    end else begin
+      warp_kill_q <= warp_kill;
     end
   end
 
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      spill_ready[w] = spill_want_q[w] && !warp_kill_q[w] && int'(store_count_q[w]) < StoresPerWarp;
+      fill_ready[w] = fill_want_q[w] && !warp_kill_q[w] && store_count_q[w] == '0;
+    end
+  end
+
+  // registered picks, each started only if its warp still requests
   orw_simt_arb #(
-      .Count(Warps)
+      .Count     (Warps),
+      .Registered(1'b1)
   ) u_spill_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -171,7 +186,8 @@ module orw_simt_spill
   );
 
   orw_simt_arb #(
-      .Count(Warps)
+      .Count     (Warps),
+      .Registered(1'b1)
   ) u_fill_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -183,13 +199,15 @@ module orw_simt_spill
 
   assign spill_pick_warp = warp_id_t'(spill_pick_index);
   assign fill_pick_warp  = warp_id_t'(fill_pick_index);
+  assign spill_pick_live = spill_pick_valid && spill_ready[spill_pick_index];
+  assign fill_pick_live  = fill_pick_valid && fill_ready[fill_pick_index];
 
   // starts: a fill load takes the request register ahead of a spill,
   // and a fill write takes the ram ahead of a spill read
   always_comb begin
-    start_fill_request = fill_pick_valid && req_free && int'(fill_credit_q) < FillSlots;
+    start_fill_request = fill_pick_live && req_free && int'(fill_credit_q) < FillSlots;
     start_fill_write = seq_mode_q == SeqIdle && fill_held_q != '0;
-    start_spill        = seq_mode_q == SeqIdle && !start_fill_write && spill_pick_valid &&
+    start_spill        = seq_mode_q == SeqIdle && !start_fill_write && spill_pick_live &&
                          req_free && !start_fill_request;
   end
 
@@ -384,7 +402,8 @@ module orw_simt_spill
           spill_want_q[w] <= 1'b1;
         end else if (capture_last && !req_fill_q && req_warp_q == warp_id_t'(w)) begin
           spill_want_q[w] <= 1'b0;
-        end else if (warp_kill[w] && !(req_reserved_q && req_warp_q == warp_id_t'(w))) begin
+        end else if (warp_kill[w] && !(req_reserved_q && req_warp_q == warp_id_t'(w)) &&
+                     !(start_spill && spill_pick_warp == warp_id_t'(w))) begin
           spill_want_q[w] <= 1'b0;
         end
 
