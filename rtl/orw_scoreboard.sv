@@ -91,6 +91,8 @@ module orw_scoreboard
   logic       [W-1:0]        trapped_q;
   logic       [W-1:0]        watchdog_q;
   logic       [W-1:0][E-1:0] squash_q;
+  logic       [W-1:0]        head_done_q;
+  logic       [W-1:0]        head_fault_q;
 
   // events of this cycle
   logic       [W-1:0]        launch_hit;
@@ -103,6 +105,8 @@ module orw_scoreboard
   logic       [W-1:0]        retire_grant;
   logic       [W-1:0]        trap_request;
   logic       [W-1:0]        trap_grant;
+  logic       [W-1:0]        head_done_d;
+  logic       [W-1:0]        head_fault_d;
 
   // launch and allocation
   always_comb begin
@@ -175,12 +179,41 @@ module orw_scoreboard
   // retire and trap requests at the head
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      logic head_done;
-      logic head_fault;
-      head_done = valid_q[w][head_q[w]] & done_q[w][head_q[w]];
-      head_fault = valid_q[w][head_q[w]] & fault_q[w][head_q[w]];
-      retire_request[w] = head_done & (~head_fault | trapped_q[w]) & ~launch_hit[w];
-      trap_request[w] = (watchdog_q[w] | (head_fault & ~trapped_q[w])) & ~launch_hit[w];
+      retire_request[w] = head_done_q[w] & (~head_fault_q[w] | trapped_q[w]) & ~launch_hit[w];
+      trap_request[w]   = (watchdog_q[w] | (head_fault_q[w] & ~trapped_q[w])) & ~launch_hit[w];
+    end
+  end
+
+  // head state for the next cycle, taken from the entry after the head when it retires
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      logic      [1:0] done_next;
+      logic      [1:0] fault_next;
+      entry_id_t       slot;
+
+      for (int n = 0; n < 2; n++) begin
+        slot = head_q[w] + entry_id_t'(n);
+        if (alloc_hit[w] && tail_q[w] == slot) begin
+          done_next[n]  = sched_issue.inst.fault;
+          fault_next[n] = sched_issue.inst.fault;
+        end else begin
+          done_next[n]  = valid_q[w][slot] & (done_q[w][slot] | complete_hit[w][slot]);
+          fault_next[n] = valid_q[w][slot] & (fault_q[w][slot] | fault_hit[w][slot]);
+        end
+      end
+
+      head_done_d[w]  = !launch_hit[w] && done_next[retire_grant[w]];
+      head_fault_d[w] = !launch_hit[w] && fault_next[retire_grant[w]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_done_q  <= '0;
+      head_fault_q <= '0;
+    end else begin
+      head_done_q  <= head_done_d;
+      head_fault_q <= head_fault_d;
     end
   end
 
@@ -407,55 +440,55 @@ module orw_scoreboard
   end
 
   // retire, round robin over warps with a done head
-  logic [$clog2(W)-1:0] retire_next_q;
-  logic [$clog2(W)-1:0] retire_pick;
-  logic                 retire_any;
+  logic     [  W-1:0] retire_above_q;
+  logic     [2*W-1:0] retire_ordered;
+  logic     [2*W-1:0] retire_ordered_grant;
+  logic               retire_any;
+  warp_id_t           retire_pick;
+  seq_t               retire_seq;
+  logic               retire_squashed;
+
+  // or of the lower bits by a log-depth prefix
+  function automatic logic [2*W-1:0] lower_or(logic [2*W-1:0] bits);
+    logic [2*W-1:0] lower;
+    lower = bits << 1;
+    for (int step = 1; step < 2 * W; step = step * 2) begin
+      lower = lower | (lower << step);
+    end
+    return lower;
+  endfunction
 
   always_comb begin
-    logic found_high;
-    logic found_low;
-    found_high  = 1'b0;
-    found_low   = 1'b0;
-    retire_pick = '0;
-    for (int w = W - 1; w >= 0; w--) begin
-      if (retire_request[w] && w >= int'(retire_next_q)) begin
-        found_high  = 1'b1;
-        retire_pick = ($clog2(W))'(w);
-      end
-    end
-    if (!found_high) begin
-      for (int w = W - 1; w >= 0; w--) begin
-        if (retire_request[w]) begin
-          found_low   = 1'b1;
-          retire_pick = ($clog2(W))'(w);
-        end
-      end
-    end
-    retire_any = found_high | found_low;
-    retire_grant = '0;
-    retire_grant[retire_pick] = retire_any;
+    retire_ordered       = {retire_request, retire_request & retire_above_q};
+    retire_ordered_grant = retire_ordered & ~lower_or(retire_ordered);
+    retire_grant         = retire_ordered_grant[W+:W] | retire_ordered_grant[0+:W];
+    retire_any           = |retire_request;
   end
 
-  logic [W-1:0] retire_squashed;
-
+  // the squashed bit is the warp's own trap or head fault, so one bit per warp is muxed
   always_comb begin
+    retire_pick     = '0;
+    retire_seq      = '0;
+    retire_squashed = 1'b0;
     for (int w = 0; w < W; w++) begin
-      retire_squashed[w] = trapped_q[w] | fault_q[w][head_q[w]] | squash_d[w][head_q[w]];
+      retire_pick     = retire_pick | (retire_grant[w] ? warp_id_t'(w) : '0);
+      retire_seq      = retire_seq | (retire_grant[w] ? retire_seq_q[w] : '0);
+      retire_squashed = retire_squashed | (retire_grant[w] & (trapped_q[w] | head_fault_q[w]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_next_q <= '0;
+      retire_above_q <= '0;
       sb_trace_retire_valid <= 1'b0;
       sb_trace_retire <= '0;
     end else begin
       sb_trace_retire_valid <= retire_any;
       if (retire_any) begin
-        retire_next_q <= retire_pick == ($clog2(W))'(W - 1) ? '0 : retire_pick + 1'b1;
+        retire_above_q <= W'(lower_or((2 * W)'(retire_grant)));
         sb_trace_retire.warp <= global_warp(retire_pick, PartitionId);
-        sb_trace_retire.seq <= retire_seq_q[retire_pick];
-        sb_trace_retire.squashed <= retire_squashed[retire_pick];
+        sb_trace_retire.seq <= retire_seq;
+        sb_trace_retire.squashed <= retire_squashed;
       end
     end
   end
