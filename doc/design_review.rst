@@ -6,7 +6,8 @@ given only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second reading of the plan added the
 cases marked R. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
-does not exist yet is marked "planned".
+does not exist yet is marked "planned". Make targets are given in double back
+quotes.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,7 @@ does not exist yet is marked "planned".
      - high
      - A slot takes at most one allocation per cycle, and an entry hit in that
        cycle is never the victim. Other misses of the warp write their banks.
-     - RFC unit test, Murphi pipeline model
+     - ``test-rfc`` (directed case), ``model`` and ``model-cex``, ``formal`` (RFC, bounded)
    * - 2
      - A flush writes r5 back and clears dirty in the cycle that a younger
        result hits r5, so the new value is lost when the slot is freed.
@@ -32,35 +33,36 @@ does not exist yet is marked "planned".
      - A hit during a flush sets dirty and wins over the clear. No allocation
        into a flushing slot. The flush ends only when nothing is dirty and no
        replacement into the slot is in progress.
-     - RFC unit test, Murphi pipeline model
+     - ``test-rfc`` (directed case at delays 0 to 4), ``model`` and ``model-cex``
    * - 3
      - A pop starts a fill, and a push of the same warp lands before the fill
        returns, so the filled block ends above newer entries.
      - high
      - Every control instruction of a warp waits while its fill is
        outstanding.
-     - SIMT unit test
+     - ``test-simt`` (deep nesting with random load-store latency), ``formal`` (stack, bounded;
+       the proof does not reach a fill, see the known issues)
    * - 4
      - All lanes of a RECONV entry exit early, and the pop leaves the warp
        running with an empty mask.
      - medium
      - An entry left empty is discarded and the pop repeated. An empty stack
        means the warp has ended.
-     - SIMT unit test
+     - ``test-simt``, ``dv-top-diverge_nested``
    * - 5
      - Three warps miss on three lines of one set, and a refill is replaced
        before its waiter looks it up, so the waiter can starve.
      - medium
      - A refilled line is locked until every waiter has looked it up once, and
        the waiters have fetch priority.
-     - fetch unit test
+     - ``test-fetch`` (three lines in one set, longest wait bounded)
    * - 6
      - Eight active warps loop without a long wait, so pending warps are never
        promoted and the watchdog traps them.
      - high
      - After the quantum the scheduler demotes an active warp in favour of a
        ready pending warp. The watchdog ignores barrier waits and draining.
-     - scheduler unit test
+     - ``test-sched`` (8 looping warps and 16 chain warps)
    * - 7
      - A poisoned load returns after a younger EXIT, BAR or store has taken
        effect, so the trap is not precise.
@@ -68,33 +70,33 @@ does not exist yet is marked "planned".
      - Retire records leave in program order with younger ones squashed.
        Stores and BAR wait for older instructions. EXIT does not wait, and a
        trap during the drain is reported in the exit record.
-     - scheduler unit test, planned top-level poison tests
+     - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``
    * - 8
      - A launch with base 992 and count 64 maps onto another warp's rows, and a
        launch into a busy slot overwrites a running warp.
      - medium
      - Warp control checks every launch field. A bad launch changes nothing
        and queues a launch-error record.
-     - planned top-level launch tests
+     - ``dv-top-launch_error``
    * - 9
      - A fuzzed word is decoded behind a head that waits 200 cycles, and traps
        long after 64 cycles.
      - high
      - Only active warps whose head is not in a long wait are fetched.
-     - planned containment test
+     - ``dv-top-containment``
    * - 10
      - Write-back in one cycle needs about 5.5 ns, and the result ready is a
        combinational path.
      - high
      - Skid buffers on the result buses, two write-back stages with a
        per-bank eviction register and a locked entry.
-     - synthesis timing run (planned), RFC unit test
+     - ``synth`` (the full design missed the clock, see the known issues), ``test-rfc``
    * - 11
      - Victim and flush reads of whole entries were missing from the RFC port
        budget.
      - medium
      - Four eviction read ports, one per bank.
-     - RFC unit test, synthesis area report (planned)
+     - ``test-rfc`` (four victims in one cycle), ``synth`` area report
    * - R1
      - A result hits entry E in write-back stage 1 while a younger miss of the
        same warp picks E as its victim in the next cycle, so the new value is
@@ -102,7 +104,7 @@ does not exist yet is marked "planned".
      - high
      - Stage 1 is checked against stage 2. An entry awaiting an in-place write
        is never a victim, and a flush stays open until pending writes finish.
-     - RFC unit test, Murphi pipeline model
+     - ``test-rfc`` (directed case at offsets 0 to 2), ``model-cex``
    * - R2
      - A warp traps with a miss outstanding, and its refilled line stays
        locked because the warp never looks it up. Two such warps pin both ways
@@ -110,26 +112,26 @@ does not exist yet is marked "planned".
      - high
      - A warp leaves every waiter list when it is killed, ends or is no longer
        eligible to fetch.
-     - fetch unit test
+     - ``test-fetch`` (trapped and demoted waiters)
    * - R3
      - Seven looping warps keep the issue slot, and the quantum demotes the
        starved healthy warp instead of a looping one.
      - high
      - An active warp ready for a fixed bound takes priority over greedy then
        oldest, and the quantum demotes the warp that has been active longest.
-     - scheduler unit test
+     - ``test-sched`` (endless loops)
    * - R4
      - A load overtakes an older store of the same warp to the same address.
      - high
      - A load issues only when its warp has no store awaiting its response.
-     - scheduler unit test, planned top-level store-load test
+     - ``test-sched``, ``dv-top-exit_loads`` (a store then a load of the same address)
    * - R5
      - A younger FMA is poisoned before an older load, and the record names
        the FMA.
      - high
      - The oldest fault of a warp wins and its record is queued once every
        older instruction has completed.
-     - scheduler unit test
+     - ``test-sched`` (poisoned load then poisoned FMA)
    * - R6
      - At half rate the SFU is busy for 8 cycles per grant, so a request can
        wait for the current occupancy and the other partition's, 12 cycles or
@@ -137,4 +139,4 @@ does not exist yet is marked "planned".
      - medium
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
-     - port arbiter unit test
+     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
