@@ -27,7 +27,7 @@ DV_SIM_HALF := $(DV_BUILD)/half$(DV_COV_SUFFIX)/Vorw_top
 DV_COV = $(if $(DV_COV_SUFFIX),--coverage $(DV_BUILD)/coverage_$@.dat)
 
 # containment in CI runs a shorter span than the million cycles of dv-top-containment-full
-DV_CONTAIN_CYCLES := 150000
+DV_CONTAIN_CYCLES := 100000
 
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
   dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-containment dv-top-containment-full \

@@ -38,7 +38,8 @@ constexpr RwRegister kRwRegisters[] = {
 
 class RegisterTest {
  public:
-  RegisterTest(Vorw_top *top, bool half_rate) : top_(top), half_rate_(half_rate) {}
+  RegisterTest(Vorw_top *top, bool half_rate, bool first_launch)
+      : top_(top), half_rate_(half_rate), first_launch_(first_launch) {}
   int run();
 
  private:
@@ -61,6 +62,7 @@ class RegisterTest {
 
   Vorw_top *top_;
   bool half_rate_;
+  bool first_launch_;
   int failures_ = 0;
   uint64_t cycle_ = 0;
   uint64_t release_cycle_ = 0;
@@ -284,7 +286,7 @@ void RegisterTest::error_queue() {
   write(ORW_ERRQ_POP, 0);
   expect(ORW_ERRQ_STATUS, 0x13Fu, 0, "pop on an empty queue");
 
-  // A pop or a clear meets a record arriving at a full queue. The arrival cycle of a record is not
+  // a pop or a clear meets a record arriving at a full queue. The arrival cycle of a record is not
   // specified, so the launch is swept across the access and only the accounting is checked.
   for (uint32_t offset = 0; offset < 8; ++offset) {
     const bool pop = offset % 2;
@@ -336,12 +338,15 @@ int RegisterTest::run() {
   top_->eval();
   reset();
 
-  // an access and a failed launch in the first cycle after reset
-  failed_launch(60);
-  expect(ORW_ID, 0xFFFFFFFFu, 0x3000u | (half_rate_ ? ORW_ID_HALF_RATE : 0u), "ID");
-  expect(ORW_ERRQ_STATUS, 0x13Fu, 1, "record of the launch in the first cycle");
-  write(ORW_ERRQ_POP, 0);
-  reset();
+  // a failed launch in the first cycle after reset, and its record
+  if (first_launch_) {
+    failed_launch(60);
+    expect(ORW_ID, 0xFFFFFFFFu, 0x3000u | (half_rate_ ? ORW_ID_HALF_RATE : 0u), "ID");
+    expect(ORW_ERRQ_STATUS, 0x13Fu, 1, "record of the launch in the first cycle");
+    write(ORW_ERRQ_POP, 0);
+    std::printf("first-cycle launch: %llu cycles\n", static_cast<unsigned long long>(cycle_));
+    return failures_;
+  }
   const Access first = access(false, ORW_ID);
   if (first.error || first.data != (0x3000u | (half_rate_ ? 1u : 0u)))
     fail("ID read in the first cycle after reset gave %08x, error %d", first.data, first.error);
@@ -364,6 +369,8 @@ int RegisterTest::run() {
 
 }  // namespace
 
-int run_register_test(Vorw_top *top, bool half_rate) { return RegisterTest(top, half_rate).run(); }
+int run_register_test(Vorw_top *top, bool half_rate, bool first_launch) {
+  return RegisterTest(top, half_rate, first_launch).run();
+}
 
 }  // namespace orw

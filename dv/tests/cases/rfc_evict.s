@@ -1,4 +1,4 @@
-# Seven values with near next uses are live at once, more than the six cache
+# seven values with near next uses are live at once, more than the six cache
 # entries of a warp, so dirty entries are evicted while the collectors of
 # sixteen warps read registers of the same banks.
 .config expect_evictions=1

@@ -1,4 +1,4 @@
-# Warps of both partitions stream SFU instructions while every fourth warp
+# warps of both partitions stream SFU instructions while every other warp
 # loads from outside its window. The poisoned result comes back at a random
 # time and traps the warp while its younger SFU instructions are in flight.
 .org 0x100
@@ -10,7 +10,7 @@ start:
     S2R r2, laneid
     I2F r3, r2
     S2R r1, warpid
-    ANDI r4, r1, 3
+    ANDI r4, r1, 1
     ISETPI.EQ p1, r4, 1
     MOVI r15, 0
 loop:
@@ -20,6 +20,8 @@ loop:
     EX2 r8, r3
     SIN r9, r3
     COS r10, r3
+    EX2 r11, r3
+    SIN r12, r3
     IADDI r15, r15, 1
     ISETPI.LT p0, r15, 10
     @p0 BRA loop
@@ -43,4 +45,4 @@ loop:
 .expect_trap warp=1 cause=11
 .expect_trap warp=25 cause=11
 .expect_exit warp=0
-.expect_exit warp=47
+.expect_exit warp=46
