@@ -208,8 +208,9 @@ and lane mask 0xFF. A spill is an ST whose operand 0 holds the eight word
 addresses of the block and operand 1 the eight words. A fill is an LD of the
 eight words of a block. These accesses lie in the warp's backing store.
 
-The SFU is busy for four cycles after each dispatch at full rate and eight at
-half rate, so ``sfu_dispatch_valid`` does not rise in those cycles. Every
+An SFU dispatch follows the previous one by at least four cycles at full rate
+and eight at half rate, so ``sfu_dispatch_valid`` stays low in the three (or
+seven) cycles after each SFU transfer. Every
 instruction that is ready for a shared port is dispatched within 8 cycles,
 not counting the cycles in which that port's ready is low.
 

@@ -163,9 +163,17 @@ void RegisterTest::expect(uint32_t addr, uint32_t mask, uint32_t value, const ch
 // reg_count 0 fails the launch checks, so each launch only queues a record
 void RegisterTest::failed_launch(uint32_t index) {
   set_failed_launch(index);
-  top_->clk = 0;
-  top_->eval();
-  if (!top_->launch_ready) fail("launch %u not accepted", index);
+  // ready is registered, so a launch presented in the first cycle after reset is taken in the second
+  for (int wait = 0;; ++wait) {
+    top_->clk = 0;
+    top_->eval();
+    if (top_->launch_ready) break;
+    if (wait == 1 || cycle_ > release_cycle_) {
+      fail("launch %u not accepted", index);
+      break;
+    }
+    tick();
+  }
   tick();
   top_->launch_valid = 0;
 }

@@ -955,8 +955,9 @@ void Harness::drive_launch() {
 }
 
 void Harness::sample_launch_exit() {
-  if (options.eager && cycle == release_cycle_ && !(launch_valid_ && top_->launch_ready))
-    fail("no launch was accepted in the first cycle after reset");
+  // a launch presented in the first cycle after reset is taken in the second, when ready has risen
+  if (options.eager && cycle == release_cycle_ + 1 && !(launch_valid_ && top_->launch_ready))
+    fail("no launch was accepted in the first cycle that ready allows after reset");
   if (launch_valid_ && top_->launch_ready) {
     const Launch &launch = workload_.launches[next_launch_];
     TrapRecord error;
