@@ -1,6 +1,6 @@
 COV_BUILD := $(BUILD)/cov
 COV_RUNS := $(COV_BUILD)/runs
-COV_VERILATOR := $(VERILATOR) --coverage-line --coverage-user
+COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user
 COV_MIN := 90
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_REPORT := python3 dv/scripts/coverage_report.py
@@ -9,36 +9,40 @@ COV_REPORT := python3 dv/scripts/coverage_report.py
 # raised so that the run goes on, and the report fails any run whose log holds an error.
 COV_ERROR_LIMIT := +verilator+error+limit+100000
 
+# The unit fragments may be read after this one, so their variables are expanded in recipes only.
 cov_path = $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(1))
+cov_run = echo "coverage: $(1)"; $(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat $(COV_ERROR_LIMIT) \
+  >$(COV_RUNS)/$(1).log 2>&1; echo $$? >$(COV_RUNS)/$(1).rc;
 
-# unit runs
-COV_UNIT_SIMS :=
-COV_UNIT_RUNS :=
+# unit testbenches
+COV_COLLECT = $(call cov_path,$(COLLECT_BUILD))/$(1)/Vtb_collect
+COV_FETCH = $(call cov_path,$(FETCH_BUILD))/tb_front
+COV_PORT_ARB = $(call cov_path,$(PORT_ARB_BUILD))/$(1)/Vtb_port_arb
+COV_RFC = $(call cov_path,$(RFC_BUILD))/halfrate$(1)/tb_rfc
+COV_SCHED = $(call cov_path,$(SCHED_BUILD))/orw_sched_tb
+COV_SIMT = $(call cov_path,$(SIMT_BUILD))/Vtb_simt
 
-define cov_unit
-COV_UNIT_SIMS += $(2)
-COV_UNIT_RUNS += cov-run-$(1)
-.PHONY: cov-run-$(1)
-cov-run-$(1):
-	@echo "coverage: $(1)"
-	@$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat $(COV_ERROR_LIMIT) >$(COV_RUNS)/$(1).log 2>&1; \
-	  echo $$$$? >$(COV_RUNS)/$(1).rc
-endef
+COV_UNIT_SIMS = $(call COV_COLLECT,full) $(call COV_COLLECT,half) $(COV_FETCH) \
+  $(call COV_PORT_ARB,full) $(call COV_PORT_ARB,half) $(foreach variant,$(RFC_VARIANTS),$(call COV_RFC,$(variant))) \
+  $(COV_SCHED) $(COV_SIMT)
 
-$(foreach variant,full half,$(foreach seed,$(COLLECT_SEEDS),$(eval $(call cov_unit,test-collect.$(variant).$(seed),\
-  $(call cov_path,$(COLLECT_BUILD))/$(variant)/Vtb_collect,+seed=$(seed)))))
-$(foreach seed,$(FETCH_SEEDS),$(eval $(call cov_unit,test-fetch.$(seed),\
-  $(call cov_path,$(FETCH_BUILD))/tb_front,+seed=$(seed))))
-$(foreach variant,full half,$(foreach seed,$(PORT_ARB_SEEDS),$(eval $(call cov_unit,test-port_arb.$(variant).$(seed),\
-  $(call cov_path,$(PORT_ARB_BUILD))/$(variant)/Vtb_port_arb,+seed=$(seed)))))
-$(foreach variant,$(RFC_VARIANTS),$(foreach seed,$(RFC_SEEDS),$(eval $(call cov_unit,test-rfc.halfrate$(variant).$(seed),\
-  $(call cov_path,$(RFC_BUILD))/halfrate$(variant)/tb_rfc,+seed=$(seed)))))
-$(eval $(call cov_unit,test-sched,$(call cov_path,$(SCHED_BUILD))/orw_sched_tb,))
-$(foreach seed,$(SIMT_SEEDS),$(eval $(call cov_unit,test-simt.$(seed),\
-  $(call cov_path,$(SIMT_BUILD))/Vtb_simt,+seed=$(seed) +verilator+seed+$(seed) +verilator+rand+reset+2)))
+COV_UNIT_RUNS = \
+  $(foreach variant,full half,$(foreach seed,$(COLLECT_SEEDS),\
+    $(call cov_run,test-collect.$(variant).$(seed),$(call COV_COLLECT,$(variant)),+seed=$(seed)))) \
+  $(foreach seed,$(FETCH_SEEDS),$(call cov_run,test-fetch.$(seed),$(COV_FETCH),+seed=$(seed))) \
+  $(foreach variant,full half,$(foreach seed,$(PORT_ARB_SEEDS),\
+    $(call cov_run,test-port_arb.$(variant).$(seed),$(call COV_PORT_ARB,$(variant)),+seed=$(seed)))) \
+  $(foreach variant,$(RFC_VARIANTS),$(foreach seed,$(RFC_SEEDS),\
+    $(call cov_run,test-rfc.halfrate$(variant).$(seed),$(call COV_RFC,$(variant)),+seed=$(seed)))) \
+  $(call cov_run,test-sched,$(COV_SCHED),) \
+  $(foreach seed,$(SIMT_SEEDS),\
+    $(call cov_run,test-simt.$(seed),$(COV_SIMT),+seed=$(seed) +verilator+seed+$(seed) +verilator+rand+reset+2))
 
-# top-level runs
-COV_TOP_TESTS := $(filter dv-top-%,$(TESTS))
+# top-level tests
+# The target measurement repeats the runs of dv-top-mix and dv-top-mix-rfc-off and names no
+# coverage file, so it is left out.
+COV_TOP_SKIP := dv-top-targets
+COV_TOP_TESTS = $(filter-out $(COV_TOP_SKIP),$(filter dv-top-%,$(TESTS)))
 
 # The harness writes its coverage file even when the test fails. A test that loops over seeds
 # gets one file per seed through the shell variable of its loop.
@@ -58,12 +62,11 @@ cov-clean:
 cov-build-units: cov-clean
 	@echo "coverage: building unit testbenches"
 	@$(MAKE) --no-print-directory -k BUILD=$(COV_BUILD) VERILATOR="$(COV_VERILATOR)" \
-	  $(sort $(COV_UNIT_SIMS)) >$(COV_RUNS)/build-units.log 2>&1 || \
+	  $(COV_UNIT_SIMS) >$(COV_RUNS)/build-units.log 2>&1 || \
 	  echo "coverage: a unit testbench did not build, see $(COV_RUNS)/build-units.log"
 
-$(COV_UNIT_RUNS): cov-build-units
-
-cov-units: $(COV_UNIT_RUNS)
+cov-units: cov-build-units
+	@$(COV_UNIT_RUNS)
 
 cov-top: cov-units
 	@for target in $(COV_TOP_TESTS); do \

@@ -1515,6 +1515,9 @@ int main(int argc, char **argv) {
     auto top = std::make_unique<Vorw_top>(context.get());
     const int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
     top->final();
+#if VM_COVERAGE
+    context->coveragep()->write(options.coverage_file.c_str());
+#endif
     std::printf(result ? "FAIL: %d error(s)\n" : "PASS\n", result);
     return result ? 1 : 0;
   }

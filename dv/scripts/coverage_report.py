@@ -6,16 +6,9 @@ import re
 import subprocess
 import sys
 
+# Verilator gives some if, else and case arms as line points, so these count as branches too.
 BRANCH_LINE_KINDS = ('if', 'else', 'elsif', 'case')
 COVER_RE = re.compile(r'(?:\b(\w+)\s*:\s*)?\bcover\s+property\b')
-
-
-class Problems:
-    def __init__(self):
-        self.items = []
-
-    def add(self, text):
-        self.items.append(text)
 
 
 def read_filelist(path, seen=None):
@@ -52,7 +45,7 @@ def read_points(path, problems):
                 continue
             match = re.match(r"^C '(.*)' (\d+)\s*$", raw)
             if not match:
-                problems.add(f'{path}:{number}: unparsed coverage line')
+                problems.append(f'{path}:{number}: unparsed coverage line')
                 continue
             fields = {}
             for pair in match.group(1).split('\x01')[1:]:
@@ -74,11 +67,11 @@ def read_waivers(path, rtl_files, problems):
             parts = line.split(None, 2)
             span = re.fullmatch(r'(\d+)(?:-(\d+))?', parts[1]) if len(parts) > 1 else None
             if len(parts) < 3 or not span:
-                problems.add(f'{path}:{number}: a waiver needs a file, a line range and a reason')
+                problems.append(f'{path}:{number}: a waiver needs a file, a line range and a reason')
                 continue
             name = os.path.normpath(parts[0])
             if name not in rtl_files and not name.startswith('rtl/chk/'):
-                problems.add(f'{path}:{number}: {name} is not RTL or a checker')
+                problems.append(f'{path}:{number}: {name} is not RTL or a checker')
             first = int(span.group(1))
             last = int(span.group(2) or first)
             waivers.append({'file': name, 'first': first, 'last': last, 'reason': parts[2], 'where': number,
@@ -117,11 +110,11 @@ def collect_runs(runs_dir, known, problems):
         if failed:
             status = 'failed, known issue' if f'``{test}``' in known else 'failed'
             if status == 'failed':
-                problems.add(f'run {name} failed and is not in the known-issues list')
+                problems.append(f'run {name} failed and is not in the known-issues list')
         if not data:
             status += ', no data'
             if not failed:
-                problems.add(f'run {name} passed but wrote no coverage data')
+                problems.append(f'run {name} passed but wrote no coverage data')
         runs.append((name, status, data))
     return runs
 
@@ -164,7 +157,7 @@ def main():
     parser.add_argument('--checkers', default='rtl/chk')
     parser.add_argument('--min', type=float, default=90.0)
     args = parser.parse_args()
-    problems = Problems()
+    problems = []
 
     # runs and their data
     rtl_files = set(read_filelist(args.filelist))
@@ -221,8 +214,8 @@ def main():
                 for waiver in waivers:
                     waiver['used'] |= waiver['file'] == name
                 report.append(f'{name:34} {"waived":>31}')
-            elif re.search(r'\balways', open(name).read()):
-                problems.add(f'{name} has no coverage data from any run')
+            elif re.search(r'^\s*module\b[\s\S]*\balways', re.sub(r'//[^\n]*', '', open(name).read()), re.M):
+                problems.append(f'{name} has no coverage data from any run')
                 report.append(f'{name:34} {"no data":>31}')
             else:
                 report.append(f'{name:34} {"no procedural code":>31}')
@@ -260,24 +253,27 @@ def main():
     # waivers that match nothing
     for waiver in waivers:
         if not waiver['used']:
-            problems.add(f'{args.waivers}:{waiver["where"]}: waiver matches no coverage point')
+            problems.append(f'{args.waivers}:{waiver["where"]}: waiver matches no coverage point')
 
     # summary
-    run_lines = ['', 'runs'] + [f'  {status:22} {name}' for name, status, _ in runs]
+    run_lines = ['runs'] + [f'  {status:22} {name}' for name, status, _ in runs]
+    if tally['missed']:
+        problems.append(f'{tally["missed"]} cover properties missed')
+    if not totals[1] or not totals[3]:
+        problems.append('no RTL line or branch was measured')
     if line_total < args.min:
-        problems.add(f'line coverage {line_total:.1f}% is below {args.min:.0f}%')
+        problems.append(f'line coverage {line_total:.1f}% is below {args.min:.0f}%')
     if branch_total < args.min:
-        problems.add(f'branch coverage {branch_total:.1f}% is below {args.min:.0f}%')
-    text = '\n'.join(run_lines[1:] + [''] + report + cover_lines)
-    text += '\n' + ('\n'.join(['', 'coverage: FAIL'] + ['  ' + item for item in problems.items])
-                    if problems.items else '\ncoverage: PASS') + '\n'
+        problems.append(f'branch coverage {branch_total:.1f}% is below {args.min:.0f}%')
+    verdict = ['coverage: FAIL'] + ['  ' + item for item in problems] if problems else ['coverage: PASS']
+    text = '\n'.join(run_lines + [''] + report + cover_lines + [''] + verdict) + '\n'
     with open(os.path.join(args.out, 'coverage.txt'), 'w') as handle:
         handle.write(text)
     with open(os.path.join(args.out, 'uncovered.txt'), 'w') as handle:
         handle.write('\n'.join(detail) + '\n')
     print(text, end='')
     print(f'uncovered lines and branches: {os.path.join(args.out, "uncovered.txt")}')
-    return 1 if problems.items else 0
+    return 1 if problems else 0
 
 
 if __name__ == '__main__':
