@@ -47,6 +47,11 @@ module orw_port_arb_formal
     assign simt_arb_req[partition] = dispatch_t'(simt_arb_req_bits[partition]);
   end
 
+  // a select is never cancelled here, so the shared credit returns only at grant
+  logic [NumPartitions-1:0] sched_arb_sfu_cancel;
+
+  assign sched_arb_sfu_cancel = '0;
+
   orw_port_arb #(
       .HalfRate(HalfRate)
   ) u_port_arb (

@@ -67,6 +67,7 @@ module orw_partition
   input  logic                                      arb_sched_sfu_credit_turn,
   output logic [NumSharedPorts-1:0]                 collect_arb_credit_return,
   output logic                                      sched_arb_sfu_take,
+  output logic                                      sched_arb_sfu_cancel,
   input  logic [NumSharedPorts-1:0]                 arb_sched_grant,
 
   // warp control
@@ -358,6 +359,7 @@ module orw_partition
     .arb_sched_grant          (arb_sched_grant),
     .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
     .sched_arb_sfu_take       (sched_arb_sfu_take),
+    .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
     .rfc_sched_slot_clean     (rfc_sched_slot_clean),
     .rfc_sched_slot_flushing  (rfc_sched_slot_flushing),
     .sched_slot_valid         (sched_slot_valid),

@@ -28,6 +28,7 @@ module orw_port_arb
     // issue credits
     input  logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return,
     input  logic [NumPartitions-1:0]                     sched_arb_sfu_issue,
+    input  logic [NumPartitions-1:0]                     sched_arb_sfu_cancel,
     output logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_sched_grant,
     output logic [NumPartitions-1:0]                     arb_sched_sfu_credit_turn,
 
@@ -130,7 +131,7 @@ module orw_port_arb
     logic give_back;
 
     assign take = |sched_arb_sfu_issue;
-    assign give_back = arb_sched_grant[0][SharedSfu] | arb_sched_grant[1][SharedSfu];
+    assign give_back = arb_sched_grant[0][SharedSfu] | arb_sched_grant[1][SharedSfu] | (|sched_arb_sfu_cancel);
 
     // an unused offer passes to the other partition, and a returned credit goes first to the
     // partition that did not hold it
@@ -153,7 +154,7 @@ module orw_port_arb
   end else begin : g_sfu_free
     logic unused_issue;
 
-    assign unused_issue = |sched_arb_sfu_issue;
+    assign unused_issue = |{sched_arb_sfu_issue, sched_arb_sfu_cancel};
     assign arb_sched_sfu_credit_turn = '1;
   end
 

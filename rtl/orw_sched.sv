@@ -42,6 +42,7 @@ module orw_sched
     input  logic [NumSharedPorts-1:0] arb_sched_grant,
     input  logic                      arb_sched_sfu_credit_turn,
     output logic                      sched_arb_sfu_take,
+    output logic                      sched_arb_sfu_cancel,
 
     // register-file cache slots
     input  logic     [      ActiveSlots-1:0] rfc_sched_slot_clean,
@@ -294,10 +295,8 @@ module orw_sched
       pick_warp_q <= '0;
       pick_collector_q <= 1'b0;
       pick_port_q <= '0;
-      sched_arb_sfu_take <= 1'b0;
     end else begin
       pick_valid_q <= pick_any;
-      sched_arb_sfu_take <= pick_any & need_port_q[pick_warp][SharedSfu];
       if (pick_any) begin
         pick_warp_q <= pick_warp;
         pick_collector_q <= need_collector_q[pick_warp];
@@ -383,6 +382,10 @@ module orw_sched
       post_control_q <= sched_issue.inst.port == PortCtrl;
     end
   end
+
+  // the shared sfu credit of the half-rate variant is taken in the cycle it is offered
+  assign sched_arb_sfu_take = pick_any & need_port_q[pick_warp][SharedSfu];
+  assign sched_arb_sfu_cancel = pick_valid_q & ~select_ok & pick_port_q[SharedSfu];
 
   // credits are taken at the pick and given back at grant, drop or a cancelled select
   always_ff @(posedge clk or negedge rst_n) begin

@@ -128,6 +128,7 @@ module orw_top
   logic [NumPartitions-1:0] arb_sched_sfu_credit_turn;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return;
   logic [NumPartitions-1:0] sched_arb_sfu_take;
+  logic [NumPartitions-1:0] sched_arb_sfu_cancel;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_sched_grant;
   logic arb_event_wait;
 
@@ -202,6 +203,7 @@ module orw_top
       .arb_sched_sfu_credit_turn    (arb_sched_sfu_credit_turn[p]),
       .collect_arb_credit_return    (collect_arb_credit_return[p]),
       .sched_arb_sfu_take           (sched_arb_sfu_take[p]),
+      .sched_arb_sfu_cancel         (sched_arb_sfu_cancel[p]),
       .arb_sched_grant              (arb_sched_grant[p]),
       .simt_warpctl_bar_arrive_valid(simt_warpctl_bar_arrive_valid[p]),
       .simt_warpctl_bar_arrive_warp (simt_warpctl_bar_arrive_warp[p]),
@@ -244,6 +246,7 @@ module orw_top
     .arb_simt_grant           (arb_simt_grant),
     .collect_arb_credit_return(collect_arb_credit_return),
     .sched_arb_sfu_issue      (sched_arb_sfu_take),
+    .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
     .arb_sched_grant          (arb_sched_grant),
     .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
     .arb_event_wait           (arb_event_wait)

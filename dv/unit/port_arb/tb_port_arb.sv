@@ -58,6 +58,7 @@ module tb_port_arb;
       .media_dispatch           (media_dispatch),
       .collect_arb_credit_return(collect_arb_credit_return),
       .sched_arb_sfu_issue      (sched_arb_sfu_issue),
+      .sched_arb_sfu_cancel     ('0),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
       .arb_event_wait           (arb_event_wait)
