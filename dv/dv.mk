@@ -88,6 +88,14 @@ dv-top-rand-init: $(DV_SIM_FULL) $(DV_IMAGES)
 $(addprefix dv-top-,$(DV_DIRECTED)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
+# shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit
+DV_HALF_DIRECTED := port_stream sfu_trap
+
+$(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+
+TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED)))
+
 dv-top-directed: $(addprefix dv-top-,$(DV_DIRECTED))
 
 TESTS += dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-reset dv-top-rand-init \
