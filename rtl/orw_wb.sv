@@ -49,9 +49,9 @@ module orw_wb
     input  way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
     output rfc_index_t       [   NumBanks-1:0]                 wb_rfc_evict_index_s1,
     input  logic             [   NumBanks-1:0]                 rfc_wb_flush_valid_s1,
-    input  row_addr_t        [   NumBanks-1:0]                 rfc_wb_evict_row_s1,
-    input  lane_mask_t       [   NumBanks-1:0]                 rfc_wb_evict_mask_s1,
-    input  row_data_t        [   NumBanks-1:0]                 rfc_wb_evict_data_s1,
+    input  row_addr_t        [   NumBanks-1:0]                 rfc_wb_evict_row_s2,
+    input  lane_mask_t       [   NumBanks-1:0]                 rfc_wb_evict_mask_s2,
+    input  row_data_t        [   NumBanks-1:0]                 rfc_wb_evict_data_s2,
     output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
     output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
     output rfc_write_t       [ResultBuses-1:0]                 wb_rfc_write_s2,
@@ -121,9 +121,15 @@ module orw_wb
   logic             [ResultBuses-1:0][  BankWidth-1:0] victim_bank_s1;
   logic             [ResultBuses-1:0]                  alloc_ready_s1;
   logic             [      Slots-1:0][       Ways-1:0] hit_entries_s1;
-  logic             [      Slots-1:0][       Ways-1:0] target_entries_s2;
-  logic             [   NumBanks-1:0]                  owner_valid_s1;
-  logic             [   NumBanks-1:0][   BusWidth-1:0] owner_bus_s1;
+  rfc_entry_state_t [      Slots-1:0]                  slot_victim_state;
+  logic             [      Slots-1:0]                  slot_victim_written_s2;
+  logic             [ResultBuses-1:0]                  victim_open_s1;
+  logic             [ResultBuses-1:0][ResultBuses-1:0] same_warp_s1;
+  logic             [ResultBuses-1:0][ResultBuses-1:0] ahead_s1;
+  logic             [ResultBuses-1:0]                  alloc_s1;
+  logic             [ResultBuses-1:0]                  evict_request_s1;
+  logic             [ResultBuses-1:0][   NumBanks-1:0] bank_request_s1;
+  logic             [   NumBanks-1:0][ResultBuses-1:0] bank_grant_s1;
   logic             [ResultBuses-1:0]                  go_s1;
   wb_action_e       [ResultBuses-1:0]                  action_s1;
   rfc_index_t       [ResultBuses-1:0]                  target_s1;
@@ -147,6 +153,7 @@ module orw_wb
   lane_mask_t       [ResultBuses-1:0]                  pred_s2_q;
   result_t          [ResultBuses-1:0]                  result_s2_q;
   bank_write_t      [   NumBanks-1:0]                  bank_write_q;
+  logic             [   NumBanks-1:0]                  bank_evict_q;
   row_data_t        [   NumBanks-1:0]                  bank_data_q;
 
   // skid buffers
@@ -236,30 +243,52 @@ module orw_wb
     end
   end
 
-  // slot of the result warp, bound from promotion to the end of its flush
+  // state of each slot's victim, ready before the slot of a result is known
   always_comb begin
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      slot_found_s1[bus] = 1'b0;
-      slot_s1[bus] = '0;
-      view_s1[bus] = '0;
-      for (int slot = 0; slot < Slots; slot++) begin
-        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] &&
-            rfc_wb_slot_warp[slot] == head_s1[bus].tag.warp;
-        if (slot_match_s1[bus][slot]) begin
-          slot_found_s1[bus] = 1'b1;
-          slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
-          view_s1[bus] = view_s1[bus] | rfc_wb_entry[slot];
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_victim_state[slot] = rfc_wb_entry[slot][rfc_wb_victim[slot]];
+      slot_victim_written_s2[slot] = 1'b0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc) &&
+            target_s2_q[bus].slot == SlotWidth'(slot) && target_s2_q[bus].way == rfc_wb_victim[slot]) begin
+          slot_victim_written_s2[slot] = 1'b1;
         end
       end
     end
   end
 
-  // entries that stage 2 writes this cycle
+  // slot of the result warp, bound from promotion to the end of its flush
   always_comb begin
-    target_entries_s2 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc)) begin
-        target_entries_s2[target_s2_q[bus].slot][target_s2_q[bus].way] = 1'b1;
+      warp_id_t warp;
+      warp = head_s1[bus].tag.warp;
+      slot_found_s1[bus] = 1'b0;
+      slot_s1[bus] = '0;
+      view_s1[bus] = '0;
+      victim_s1[bus] = '0;
+      victim_state_s1[bus] = '0;
+      victim_open_s1[bus] = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] && rfc_wb_slot_warp[slot] == warp;
+        if (slot_match_s1[bus][slot]) begin
+          slot_found_s1[bus] = 1'b1;
+          slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
+          view_s1[bus] = view_s1[bus] | rfc_wb_entry[slot];
+          victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
+          victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
+          victim_open_s1[bus] = victim_open_s1[bus] |
+              (rfc_wb_slot_alloc_ok[slot] && sched_warp_slot[warp] == SlotWidth'(slot) &&
+               !slot_victim_state[slot].lock && !slot_victim_written_s2[slot]);
+        end
+      end
+    end
+  end
+
+  // results of one warp share its slot
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int other = 0; other < ResultBuses; other++) begin
+        same_warp_s1[bus][other] = head_s1[bus].tag.warp == head_s1[other].tag.warp;
       end
     end
   end
@@ -307,62 +336,108 @@ module orw_wb
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       logic [HintWidth:0] victim_distance;
+      logic victim_hit;
       warp_id_t warp;
       warp = head_s1[bus].tag.warp;
-      victim_s1[bus] = rfc_wb_victim[slot_s1[bus]];
-      victim_state_s1[bus] = view_s1[bus][victim_s1[bus]];
+      victim_hit = 1'b0;
+      for (int other = 0; other < ResultBuses; other++) begin
+        victim_hit = victim_hit | (same_warp_s1[bus][other] && hit_way_s1[other][victim_s1[bus]]);
+      end
       victim_dirty_s1[bus] = victim_state_s1[bus].valid && victim_state_s1[bus].dirty;
-      victim_bank_s1[bus] = row_bank(victim_state_s1[bus].row);
+      victim_bank_s1[bus]  = row_bank(victim_state_s1[bus].row);
       if (victim_state_s1[bus].distance == DistanceDead) begin
         victim_distance = {1'b1, {HintWidth{1'b0}}};
       end else begin
         victim_distance = {1'b0, victim_state_s1[bus].distance};
       end
       alloc_ready_s1[bus] = head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
-          slot_found_s1[bus] && rfc_wb_slot_alloc_ok[slot_s1[bus]] && sched_warp_active[warp] &&
-          sched_warp_slot[warp] == slot_s1[bus] && sb_wb_lookup_hint[bus] != HintDead &&
-          !victim_state_s1[bus].lock && !hit_entries_s1[slot_s1[bus]][victim_s1[bus]] &&
-          !target_entries_s2[slot_s1[bus]][victim_s1[bus]] &&
+          victim_open_s1[bus] && sched_warp_active[warp] && sb_wb_lookup_hint[bus] != HintDead &&
+          !victim_hit &&
           (!victim_state_s1[bus].valid || {1'b0, sb_wb_lookup_hint[bus]} <= victim_distance);
     end
   end
 
-  // each eviction port reads the dirty victim of the first bus in turn that has one in its bank
+  // bus order of this cycle, the bus at rotate_q first
   always_comb begin
-    owner_valid_s1 = '0;
-    owner_bus_s1   = '0;
-    for (int position = ResultBuses - 1; position >= 0; position--) begin
-      logic [BusWidth-1:0] bus;
-      bus = rotate_q + BusWidth'(position);
-      if (head_valid_s1[bus] && !fill_s1[bus] && slot_found_s1[bus] && victim_dirty_s1[bus]) begin
-        owner_valid_s1[victim_bank_s1[bus]] = 1'b1;
-        owner_bus_s1[victim_bank_s1[bus]]   = bus;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int other = 0; other < ResultBuses; other++) begin
+        logic [BusWidth-1:0] bus_position;
+        logic [BusWidth-1:0] other_position;
+        bus_position = BusWidth'(bus) - rotate_q;
+        other_position = BusWidth'(other) - rotate_q;
+        ahead_s1[bus][other] = other_position < bus_position;
       end
-    end
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      wb_rfc_evict_index_s1[bank].slot = slot_s1[owner_bus_s1[bank]];
-      wb_rfc_evict_index_s1[bank].way  = victim_s1[owner_bus_s1[bank]];
     end
   end
 
-  // bank claims in turn after the flush writes, one allocation per slot
+  // one allocation per slot, the first ready bus in turn
   always_comb begin
-    logic [NumBanks-1:0] claimed;
-    logic [Slots-1:0] alloc_taken;
-    claimed = rfc_wb_flush_valid_s1;
-    alloc_taken = '0;
-    go_s1 = '0;
-    evict_load_s1 = '0;
-    bank_bus_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
+      alloc_s1[bus] = alloc_ready_s1[bus];
+      for (int other = 0; other < ResultBuses; other++) begin
+        if (alloc_ready_s1[other] && same_warp_s1[bus][other] && ahead_s1[bus][other]) begin
+          alloc_s1[bus] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // each bus asks for at most one bank, the victim's bank or its own
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      bank_request_s1[bus]  = '0;
+      evict_request_s1[bus] = alloc_s1[bus] && victim_dirty_s1[bus];
+      if (head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
+          (!alloc_s1[bus] || victim_dirty_s1[bus])) begin
+        if (evict_request_s1[bus]) begin
+          bank_request_s1[bus][victim_bank_s1[bus]] = 1'b1;
+        end else begin
+          bank_request_s1[bus][row_bank(row_s1[bus])] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // per-bank grant in bus turn, after the flush evictions
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        bank_grant_s1[bank][bus] = bank_request_s1[bus][bank] && !rfc_wb_flush_valid_s1[bank];
+        for (int other = 0; other < ResultBuses; other++) begin
+          if (bank_request_s1[other][bank] && ahead_s1[bus][other]) begin
+            bank_grant_s1[bank][bus] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      evict_load_s1[bank] = 1'b0;
+      wb_rfc_evict_index_s1[bank] = '0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        bank_bus_s1[bank][bus] = bank_grant_s1[bank][bus] && !evict_request_s1[bus];
+        if (bank_grant_s1[bank][bus] && evict_request_s1[bus]) begin
+          evict_load_s1[bank] = 1'b1;
+          wb_rfc_evict_index_s1[bank].slot = wb_rfc_evict_index_s1[bank].slot | slot_s1[bus];
+          wb_rfc_evict_index_s1[bank].way = wb_rfc_evict_index_s1[bank].way | victim_s1[bus];
+        end
+      end
+    end
+  end
+
+  // decision
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      logic granted;
+      granted = 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        granted = granted | bank_grant_s1[bank][bus];
+      end
+      go_s1[bus] = 1'b0;
       action_s1[bus] = ActionRelease;
       target_s1[bus] = '0;
-    end
-    for (int position = 0; position < ResultBuses; position++) begin
-      logic [ BusWidth-1:0] bus;
-      logic [BankWidth-1:0] bank;
-      bus  = rotate_q + BusWidth'(position);
-      bank = row_bank(row_s1[bus]);
       if (head_valid_s1[bus]) begin
         if (fill_s1[bus]) begin
           go_s1[bus] = 1'b1;
@@ -377,24 +452,14 @@ module orw_wb
           action_s1[bus] = ActionHit;
           target_s1[bus].slot = slot_s1[bus];
           target_s1[bus].way = hit_index_s1[bus];
-        end else if (alloc_ready_s1[bus] && !alloc_taken[slot_s1[bus]] &&
-                     (!victim_dirty_s1[bus] ||
-                      (!claimed[victim_bank_s1[bus]] && owner_valid_s1[victim_bank_s1[bus]] &&
-                       owner_bus_s1[victim_bank_s1[bus]] == bus))) begin
-          go_s1[bus] = 1'b1;
+        end else if (alloc_s1[bus]) begin
+          go_s1[bus] = !victim_dirty_s1[bus] || granted;
           action_s1[bus] = ActionAlloc;
           target_s1[bus].slot = slot_s1[bus];
           target_s1[bus].way = victim_s1[bus];
-          alloc_taken[slot_s1[bus]] = 1'b1;
-          if (victim_dirty_s1[bus]) begin
-            claimed[victim_bank_s1[bus]] = 1'b1;
-            evict_load_s1[victim_bank_s1[bus]] = 1'b1;
-          end
-        end else if (!claimed[bank]) begin
-          go_s1[bus] = 1'b1;
+        end else begin
+          go_s1[bus] = granted;
           action_s1[bus] = ActionBank;
-          claimed[bank] = 1'b1;
-          bank_bus_s1[bank][bus] = 1'b1;
         end
       end
     end
@@ -493,17 +558,17 @@ module orw_wb
     end
   end
 
-  // bank writes, loaded in stage 1 from an eviction port or a result
+  // bank writes, loaded in stage 1 from a result or marked as an eviction
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_write_q <= '0;
+      bank_evict_q <= '0;
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_write_q[bank] <= '0;
+        bank_evict_q[bank] <= rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank];
         if (rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank]) begin
           bank_write_q[bank].valid <= 1'b1;
-          bank_write_q[bank].row   <= row_in_bank(rfc_wb_evict_row_s1[bank]);
-          bank_write_q[bank].mask  <= rfc_wb_evict_mask_s1[bank];
         end else begin
           for (int bus = 0; bus < ResultBuses; bus++) begin
             if (bank_bus_s1[bank][bus]) begin
@@ -519,9 +584,7 @@ module orw_wb
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank]) begin
-        bank_data_q[bank] <= rfc_wb_evict_data_s1[bank];
-      end else if (|bank_bus_s1[bank]) begin
+      if (|bank_bus_s1[bank]) begin
         row_data_t data;
         data = '0;
         for (int bus = 0; bus < ResultBuses; bus++) begin
@@ -534,13 +597,22 @@ module orw_wb
     end
   end
 
+  // an eviction reads its entry through the eviction port in stage 2. a locked victim keeps its
+  // data until its install at the end of stage 2, and a flushed entry written in place meanwhile
+  // is dirty again and flushed once more
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       wb_rf_write_valid[bank] = bank_write_q[bank].valid;
-      wb_rf_write_row[bank] = bank_write_q[bank].row;
-      wb_rf_write_mask[bank] = bank_write_q[bank].mask;
-      wb_rf_write_data[bank] = bank_data_q[bank];
+      if (bank_evict_q[bank]) begin
+        wb_rf_write_row[bank]  = row_in_bank(rfc_wb_evict_row_s2[bank]);
+        wb_rf_write_mask[bank] = rfc_wb_evict_mask_s2[bank];
+        wb_rf_write_data[bank] = rfc_wb_evict_data_s2[bank];
+      end else begin
+        wb_rf_write_row[bank]  = bank_write_q[bank].row;
+        wb_rf_write_mask[bank] = bank_write_q[bank].mask;
+        wb_rf_write_data[bank] = bank_data_q[bank];
+      end
       wb_collect_bank_busy[bank] = bank_write_q[bank].valid;
       wb_event_bank_writes = wb_event_bank_writes + 3'(bank_write_q[bank].valid);
     end

@@ -38,7 +38,10 @@ module orw_wb_chk
     input result_t [ResultBuses-1:0] head_s1,
     input logic    [ResultBuses-1:0] sb_wb_lookup_dst_valid,
     input logic    [ResultBuses-1:0] sb_wb_lookup_dst_predicate,
-    input logic    [ResultBuses-1:0] sb_wb_lookup_squashed
+    input logic    [ResultBuses-1:0] sb_wb_lookup_squashed,
+
+    input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
+    input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1
 );
 
   logic [ResultBuses-1:0] result_valid;
@@ -163,6 +166,16 @@ module orw_wb_chk
   wb_all_valid_c :
   cover property (@(posedge clk) disable iff (!rst_n) &result_valid);
 
+  // one bank write per bank and cycle, none beside a flush eviction
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    wb_bank_one_grant_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant_s1[bank]));
+
+    wb_bank_flush_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rfc_wb_flush_valid_s1[bank] |-> bank_grant_s1[bank] == '0);
+  end
+
 endmodule
 
 bind orw_wb orw_wb_chk u_orw_wb_chk (
@@ -198,5 +211,7 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .head_s1                   (head_s1),
     .sb_wb_lookup_dst_valid    (sb_wb_lookup_dst_valid),
     .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
-    .sb_wb_lookup_squashed     (sb_wb_lookup_squashed)
+    .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
+    .bank_grant_s1             (bank_grant_s1),
+    .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1)
 );
