@@ -39,9 +39,9 @@ module orw_rfc
     // eviction read ports, one per bank
     input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
     output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
-    output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s1,
-    output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s1,
-    output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s1,
+    output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s2,
+    output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
+    output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
 
     // stage-1 marks and stage-2 writes from write-back
     input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
@@ -96,6 +96,11 @@ module orw_rfc
   logic       [NumBanks-1:0][  Entries-1:0]                                 flush_request;
   logic       [NumBanks-1:0][  Entries-1:0]                                 flush_select;
   logic       [NumBanks-1:0][  Entries-1:0]                                 evict_select;
+  logic       [NumBanks-1:0][  Entries-1:0]                                 evict_select_q;
+
+  // eviction events
+  logic       [   Slots-1:0][     Ways-1:0]                                 evict_lock_q;
+  logic       [NumBanks-1:0]                                                evict_flush_q;
 
   // flat views for the one-hot read muxes
   logic       [ Entries-1:0]                                                flat_valid;
@@ -148,12 +153,16 @@ module orw_rfc
             flat_dirty[entry] && !flat_lock[entry] &&
             row_bank(flat_row[entry]) == BankWidth'(bank);
       end
-      flush_select[bank] = flush_request[bank] & (~flush_request[bank] + 1'b1);
+      for (int entry = 0; entry < Entries; entry++) begin
+        logic [Entries-1:0] lower;
+        lower = (Entries'(1) << entry) - 1'b1;
+        flush_select[bank][entry] = flush_request[bank][entry] && (flush_request[bank] & lower) == '0;
+      end
       rfc_wb_flush_valid_s1[bank] = |flush_request[bank];
     end
   end
 
-  // eviction reads
+  // eviction reads, selected in stage 1 and read in stage 2
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < Entries; entry++) begin
@@ -161,14 +170,27 @@ module orw_rfc
             (wb_rfc_evict_index_s1[bank].slot == SlotWidth'(entry / Ways) &&
              wb_rfc_evict_index_s1[bank].way == WayWidth'(entry % Ways));
       end
-      rfc_wb_evict_row_s1[bank]  = '0;
-      rfc_wb_evict_mask_s1[bank] = '0;
-      rfc_wb_evict_data_s1[bank] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_select_q <= '0;
+    end else begin
+      evict_select_q <= evict_select;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      rfc_wb_evict_row_s2[bank]  = '0;
+      rfc_wb_evict_mask_s2[bank] = '0;
+      rfc_wb_evict_data_s2[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
-        if (evict_select[bank][entry]) begin
-          rfc_wb_evict_row_s1[bank]  = rfc_wb_evict_row_s1[bank] | flat_row[entry];
-          rfc_wb_evict_mask_s1[bank] = rfc_wb_evict_mask_s1[bank] | flat_lanes[entry];
-          rfc_wb_evict_data_s1[bank] = rfc_wb_evict_data_s1[bank] | flat_data[entry];
+        if (evict_select_q[bank][entry]) begin
+          rfc_wb_evict_row_s2[bank]  = rfc_wb_evict_row_s2[bank] | flat_row[entry];
+          rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | flat_lanes[entry];
+          rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | flat_data[entry];
         end
       end
     end
@@ -353,14 +375,10 @@ module orw_rfc
   // second choice without it is kept ready.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      logic [3:0] best_rank;
-      logic [3:0] other_rank;
-      best_rank = '0;
-      other_rank = '0;
-      victim_all[slot] = '0;
-      victim_other[slot] = '0;
+      logic [Ways-1:0][3:0] rank;
+      logic [Ways-1:0] best;
+      logic [Ways-1:0] other;
       for (int way = 0; way < Ways; way++) begin
-        logic [3:0] rank;
         hint_t distance;
         if (write_alloc[slot][way] || write_hit[slot][way]) begin
           distance = write_hint[slot][way];
@@ -370,19 +388,42 @@ module orw_rfc
           distance = entry_distance_q[slot][way];
         end
         if (!entry_valid_q[slot][way] && !write_alloc[slot][way]) begin
-          rank = 4'd9;
+          rank[way] = 4'd9;
         end else if (distance == DistanceDead) begin
-          rank = 4'd8;
+          rank[way] = 4'd8;
         end else begin
-          rank = {1'b0, distance};
+          rank[way] = {1'b0, distance};
         end
-        if (rank > best_rank) begin
-          best_rank = rank;
-          victim_all[slot] = WayWidth'(way);
+      end
+
+      // the lowest way of the highest rank, compared in pairs
+      for (int way = 0; way < Ways; way++) begin
+        best[way]  = 1'b1;
+        other[way] = WayWidth'(way) != slot_victim_q[slot];
+        for (int rival = 0; rival < Ways; rival++) begin
+          if (rival < way && rank[rival] >= rank[way]) begin
+            best[way] = 1'b0;
+            if (WayWidth'(rival) != slot_victim_q[slot]) begin
+              other[way] = 1'b0;
+            end
+          end
+          if (rival > way && rank[rival] > rank[way]) begin
+            best[way] = 1'b0;
+            if (WayWidth'(rival) != slot_victim_q[slot]) begin
+              other[way] = 1'b0;
+            end
+          end
         end
-        if (rank > other_rank && WayWidth'(way) != slot_victim_q[slot]) begin
-          other_rank = rank;
-          victim_other[slot] = WayWidth'(way);
+      end
+
+      victim_all[slot]   = '0;
+      victim_other[slot] = '0;
+      for (int way = 0; way < Ways; way++) begin
+        if (best[way]) begin
+          victim_all[slot] = victim_all[slot] | WayWidth'(way);
+        end
+        if (other[way]) begin
+          victim_other[slot] = victim_other[slot] | WayWidth'(way);
         end
       end
     end
@@ -402,7 +443,17 @@ module orw_rfc
     end
   end
 
-  // events
+  // events, counted a cycle late from at most one eviction per bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_lock_q  <= '0;
+      evict_flush_q <= '0;
+    end else begin
+      evict_lock_q  <= wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q;
+      evict_flush_q <= rfc_wb_flush_valid_s1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rfc_event_allocation <= '0;
@@ -410,6 +461,7 @@ module orw_rfc
     end else begin
       logic [2:0] allocations;
       logic [2:0] evictions;
+      logic [NumBanks-1:0] bank_evicted;
       allocations = '0;
       evictions   = '0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
@@ -417,17 +469,16 @@ module orw_rfc
           allocations = allocations + 1'b1;
         end
       end
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (rfc_wb_flush_valid_s1[bank]) begin
-          evictions = evictions + 1'b1;
-        end
-      end
+      bank_evicted = evict_flush_q;
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
-          if (wb_rfc_lock_s1[slot][way] && entry_valid_q[slot][way] && entry_dirty_q[slot][way]) begin
-            evictions = evictions + 1'b1;
+          if (evict_lock_q[slot][way]) begin
+            bank_evicted[row_bank(entry_row_q[slot][way])] = 1'b1;
           end
         end
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        evictions = evictions + 3'(bank_evicted[bank]);
       end
       rfc_event_allocation <= allocations;
       rfc_event_evictions  <= evictions;
