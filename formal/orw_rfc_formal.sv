@@ -48,9 +48,9 @@ module orw_rfc_formal
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
   way_t             [ActiveSlots-1:0]               rfc_wb_victim;
   logic             [NumBanks-1:0]                  rfc_wb_flush_valid_s1;
-  row_addr_t        [NumBanks-1:0]                  rfc_wb_evict_row_s1;
-  lane_mask_t       [NumBanks-1:0]                  rfc_wb_evict_mask_s1;
-  row_data_t        [NumBanks-1:0]                  rfc_wb_evict_data_s1;
+  row_addr_t        [NumBanks-1:0]                  rfc_wb_evict_row_s2;
+  lane_mask_t       [NumBanks-1:0]                  rfc_wb_evict_mask_s2;
+  row_data_t        [NumBanks-1:0]                  rfc_wb_evict_data_s2;
   logic             [2:0]                           rfc_event_allocation;
   logic             [2:0]                           rfc_event_evictions;
 

@@ -112,9 +112,9 @@ module tb_rfc;
   way_t [ActiveSlots-1:0] rfc_wb_victim;
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
-  row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s1;
-  lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s1;
-  row_data_t [NumBanks-1:0] rfc_wb_evict_data_s1;
+  row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
+  lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
+  row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1;
   rfc_write_t [ResultBuses-1:0] wb_rfc_write_s2;
@@ -153,9 +153,9 @@ module tb_rfc;
       .rfc_wb_victim           (rfc_wb_victim),
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
-      .rfc_wb_evict_row_s1     (rfc_wb_evict_row_s1),
-      .rfc_wb_evict_mask_s1    (rfc_wb_evict_mask_s1),
-      .rfc_wb_evict_data_s1    (rfc_wb_evict_data_s1),
+      .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
+      .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
+      .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
       .wb_rfc_lock_s1          (wb_rfc_lock_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
@@ -204,9 +204,9 @@ module tb_rfc;
       .rfc_wb_victim             (rfc_wb_victim),
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
-      .rfc_wb_evict_row_s1       (rfc_wb_evict_row_s1),
-      .rfc_wb_evict_mask_s1      (rfc_wb_evict_mask_s1),
-      .rfc_wb_evict_data_s1      (rfc_wb_evict_data_s1),
+      .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
+      .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
+      .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
       .wb_rfc_lock_s1            (wb_rfc_lock_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
