@@ -1,51 +1,51 @@
 module orw_trap
   import orw_pkg::*;
 #(
-  parameter bit HalfRate = 1'b0
+    parameter bit HalfRate = 1'b0
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // apb4 completer
-  input  logic                                    apb_psel,
-  input  logic                                    apb_penable,
-  input  logic                                    apb_pwrite,
-  input  logic [ApbAddrWidth-1:0]                 apb_paddr,
-  input  logic [ApbDataWidth-1:0]                 apb_pwdata,
-  input  logic [ApbDataWidth/8-1:0]               apb_pstrb,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // protection attributes are ignored by this completer
-  input  logic [2:0]                              apb_pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [ApbDataWidth-1:0]                 apb_prdata,
-  output logic                                    apb_pready,
-  output logic                                    apb_pslverr,
-  output logic                                    irq,
+    // apb4 completer
+    input  logic                      apb_psel,
+    input  logic                      apb_penable,
+    input  logic                      apb_pwrite,
+    input  logic [  ApbAddrWidth-1:0] apb_paddr,
+    input  logic [  ApbDataWidth-1:0] apb_pwdata,
+    input  logic [ApbDataWidth/8-1:0] apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // protection attributes are ignored by this completer
+    input  logic [               2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [  ApbDataWidth-1:0] apb_prdata,
+    output logic                      apb_pready,
+    output logic                      apb_pslverr,
+    output logic                      irq,
 
-  // control registers
-  output ctrl_t                                   ctrl,
+    // control registers
+    output ctrl_t ctrl,
 
-  // trap sources
-  input  logic [NumPartitions-1:0]                sb_trap_event_valid,
-  input  trap_event_t [NumPartitions-1:0]         sb_trap_event,
-  input  logic                                    warpctl_trap_error_valid,
-  input  error_record_t                           warpctl_trap_error,
-  input  warp_info_t [NumWarps-1:0]               warp_info,
+    // trap sources
+    input logic          [NumPartitions-1:0] sb_trap_event_valid,
+    input trap_event_t   [NumPartitions-1:0] sb_trap_event,
+    input logic                              warpctl_trap_error_valid,
+    input error_record_t                     warpctl_trap_error,
+    input warp_info_t    [     NumWarps-1:0] warp_info,
 
-  // watchdog inputs
-  input  logic [NumWarps-1:0]                     warpctl_trap_resident,
-  input  logic [NumWarps-1:0]                     warpctl_trap_bar_wait,
-  input  logic [NumWarps-1:0]                     warpctl_trap_draining,
-  input  logic [NumWarps-1:0]                     part_trap_issued,
+    // watchdog inputs
+    input logic [NumWarps-1:0] warpctl_trap_resident,
+    input logic [NumWarps-1:0] warpctl_trap_bar_wait,
+    input logic [NumWarps-1:0] warpctl_trap_draining,
+    input logic [NumWarps-1:0] part_trap_issued,
 
-  // events
-  input  part_events_t [NumPartitions-1:0]        part_events,
-  input  logic                                    arb_event_wait,
+    // events
+    input part_events_t [NumPartitions-1:0] part_events,
+    input logic                             arb_event_wait,
 
-  // trapped warps
-  output logic [NumWarps-1:0]                     trap_warp_kill,
-  output cause_e [NumWarps-1:0]                   trap_warpctl_cause,
-  output logic [NumWarps-1:0]                     trap_sb_watchdog
+    // trapped warps
+    output logic   [NumWarps-1:0] trap_warp_kill,
+    output cause_e [NumWarps-1:0] trap_warpctl_cause,
+    output logic   [NumWarps-1:0] trap_sb_watchdog
 );
 
   localparam int QueueWidth = $clog2(ErrorQueueDepth);
@@ -119,8 +119,7 @@ module orw_trap
     apb_writable = 1'b1;
     apb_readable = 1'b1;
     case (apb_paddr)
-      RegCtrl, RegQuantum, RegCodeBase, RegCodeLimit, RegBarTimeout, RegWatchdog,
-      RegErrqStatus: ;
+      RegCtrl, RegQuantum, RegCodeBase, RegCodeLimit, RegBarTimeout, RegWatchdog, RegErrqStatus: ;
       RegErrqLost, RegErrqInfo, RegErrqPc, RegErrqMask, RegId: apb_writable = 1'b0;
       RegErrqPop, RegCounterClear: apb_readable = 1'b0;
       default: begin
@@ -224,8 +223,8 @@ module orw_trap
 
   // records that fit take consecutive slots; the rest are lost
   always_comb begin
-    push_count = '0;
-    lost_count = '0;
+    push_count  = '0;
+    lost_count  = '0;
     record_push = '0;
     record_slot = '0;
     for (int s = 0; s < Sources; s++) begin
@@ -257,7 +256,7 @@ module orw_trap
       overflow_q <= 1'b0;
       lost_q <= '0;
     end else begin
-      queue_tail_q <= queue_tail_q + push_count[QueueWidth-1:0];
+      queue_tail_q  <= queue_tail_q + push_count[QueueWidth-1:0];
       queue_count_q <= queue_count_q + push_count - (QueueWidth + 1)'(queue_pop);
       if (queue_pop) begin
         queue_head_q <= queue_head_q + 1'b1;
@@ -279,12 +278,12 @@ module orw_trap
   assign irq = (irq_en_not_empty_q && queue_count_q != '0) || (irq_en_overflow_q && overflow_q);
 
   // trapped warps
-  logic [NumWarps-1:0] kill_q;
+  logic   [NumWarps-1:0] kill_q;
   cause_e [NumWarps-1:0] cause_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kill_q <= '0;
+      kill_q  <= '0;
       cause_q <= '{default: CauseNone};
     end else begin
       for (int w = 0; w < NumWarps; w++) begin
@@ -294,7 +293,7 @@ module orw_trap
       end
       for (int p = 0; p < NumPartitions; p++) begin
         if (sb_trap_event_valid[p] && !kill_q[record_in[p].warp]) begin
-          kill_q[record_in[p].warp] <= 1'b1;
+          kill_q[record_in[p].warp]  <= 1'b1;
           cause_q[record_in[p].warp] <= record_in[p].cause;
         end
       end

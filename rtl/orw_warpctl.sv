@@ -1,46 +1,46 @@
 module orw_warpctl
   import orw_pkg::*;
 (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the barrier timeout is read here
-  input  ctrl_t                                          ctrl,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic  clk,
+    input logic  rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the barrier timeout is read here
+    input ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // cta dispatcher
-  input  logic                                           launch_valid,
-  output logic                                           launch_ready,
-  input  launch_t                                        launch,
-  output logic                                           exit_valid,
-  input  logic                                           exit_ready,
-  output exit_t                                          exit,
-  output logic [NumWarps-1:0]                            warp_free,
-  output logic [NumBarriers-1:0]                         barrier_free,
+    // cta dispatcher
+    input  logic                      launch_valid,
+    output logic                      launch_ready,
+    input  launch_t                   launch,
+    output logic                      exit_valid,
+    input  logic                      exit_ready,
+    output exit_t                     exit,
+    output logic    [   NumWarps-1:0] warp_free,
+    output logic    [NumBarriers-1:0] barrier_free,
 
-  // accepted launch and per-warp state
-  output logic                                           warpctl_launch_valid,
-  output launch_t                                        warpctl_launch,
-  output warp_info_t [NumWarps-1:0]                      warp_info,
-  output logic [NumWarps-1:0]                            warpctl_part_ended,
+    // accepted launch and per-warp state
+    output logic                      warpctl_launch_valid,
+    output launch_t                   warpctl_launch,
+    output warp_info_t [NumWarps-1:0] warp_info,
+    output logic       [NumWarps-1:0] warpctl_part_ended,
 
-  // partitions
-  input  logic [NumPartitions-1:0]                       simt_warpctl_bar_arrive_valid,
-  input  warp_id_t [NumPartitions-1:0]                   simt_warpctl_bar_arrive_warp,
-  input  logic [NumPartitions-1:0]                       simt_warpctl_exit_valid,
-  input  warp_id_t [NumPartitions-1:0]                   simt_warpctl_exit_warp,
-  input  logic [NumWarps-1:0]                            part_warpctl_drained,
-  output logic [NumWarps-1:0]                            warpctl_simt_bar_release,
-  output logic [NumWarps-1:0]                            warpctl_simt_bar_timeout,
+    // partitions
+    input  logic     [NumPartitions-1:0] simt_warpctl_bar_arrive_valid,
+    input  warp_id_t [NumPartitions-1:0] simt_warpctl_bar_arrive_warp,
+    input  logic     [NumPartitions-1:0] simt_warpctl_exit_valid,
+    input  warp_id_t [NumPartitions-1:0] simt_warpctl_exit_warp,
+    input  logic     [     NumWarps-1:0] part_warpctl_drained,
+    output logic     [     NumWarps-1:0] warpctl_simt_bar_release,
+    output logic     [     NumWarps-1:0] warpctl_simt_bar_timeout,
 
-  // trap unit
-  input  logic [NumWarps-1:0]                            trap_warpctl_kill,
-  input  cause_e [NumWarps-1:0]                          trap_warpctl_cause,
-  output logic                                           warpctl_trap_error_valid,
-  output error_record_t                                  warpctl_trap_error,
-  output logic [NumWarps-1:0]                            warpctl_trap_resident,
-  output logic [NumWarps-1:0]                            warpctl_trap_bar_wait,
-  output logic [NumWarps-1:0]                            warpctl_trap_draining
+    // trap unit
+    input  logic          [NumWarps-1:0] trap_warpctl_kill,
+    input  cause_e        [NumWarps-1:0] trap_warpctl_cause,
+    output logic                         warpctl_trap_error_valid,
+    output error_record_t                warpctl_trap_error,
+    output logic          [NumWarps-1:0] warpctl_trap_resident,
+    output logic          [NumWarps-1:0] warpctl_trap_bar_wait,
+    output logic          [NumWarps-1:0] warpctl_trap_draining
 );
 
   localparam int DrainConfirm = 3;
@@ -158,7 +158,7 @@ module orw_warpctl
   logic [NumWarps-1:0] arrive_event;
 
   always_comb begin
-    exit_event = '0;
+    exit_event   = '0;
     arrive_event = '0;
     for (int p = 0; p < NumPartitions; p++) begin
       if (simt_warpctl_exit_valid[p]) begin
@@ -220,7 +220,7 @@ module orw_warpctl
         // arrivals of the previous cycle already hold their flags and are released or timed out too
         if (bar_release[b] || bar_timeout[b]) begin
           bar_arrived_q[b] <= '0;
-          bar_timer_q[b] <= '0;
+          bar_timer_q[b]   <= '0;
         end else begin
           bar_arrived_q[b] <= bar_arrived_q[b] + bar_arrive_add_q[b] - bar_arrive_sub_q[b];
           if (bar_arrived_q[b] != '0) begin
