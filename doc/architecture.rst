@@ -542,9 +542,12 @@ largest distance. A second choice without the current victim is kept for the
 cycle in which the current victim is locked.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
-RFC_EN falls. Each bank takes the lowest dirty, unlocked entry of a flushing
-slot in that bank into its eviction register each cycle and clears its dirty
-bit. The flush ends in a cycle in which the slot has no dirty or locked entry,
+RFC_EN falls. Each bank selects the lowest dirty, unlocked entry of a flushing
+slot in that bank each cycle, registers the entry index as its eviction select
+and clears the dirty bit. The entry's data is read through that select in the
+next cycle, which is the cycle of the bank write. The eviction event counter is
+taken from a registered lock-and-dirty vector and lags the eviction by one
+cycle. The flush ends in a cycle in which the slot has no dirty or locked entry,
 no stage-1 hit and no stage-2 write, and the entries are then dropped. A
 demotion flush also unbinds the slot. ``rfc_sched_slot_clean`` is low while the
 slot flushes or holds a dirty or locked entry.
@@ -556,7 +559,10 @@ Write-back
 (``orw_skid``), whose ready is a register. The SFU and media buffers share one
 bus with SFU first, so a partition has four result buses: ALU, FMA, SFU and
 media, and LSU. Stage 2 keeps one register set per bus and one bank write
-register per bank, which is the eviction register of that bank.
+register per bank. A bank write that evicts an RFC entry takes its row, mask
+and data in stage 2 from the RFC eviction port, whose entry select was
+registered at the end of stage 1. The locked entry does not change until its
+install at the end of stage 2.
 
 .. list-table::
    :header-rows: 1
@@ -582,11 +588,13 @@ A register result that misses allocates only if the warp is bound and active
 in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
 not 0 and the new value's next use is not farther than the victim's. The
 victim must not be locked, hit or written in this cycle, and one allocation per
-slot is made per cycle. A dirty victim also needs its bank's eviction port and
-a bank claim. A result that neither hits nor allocates writes its bank. Bank
-claims are taken in a rotating bus order each cycle, after the flush evictions.
-A result that finds its bank claimed waits in stage 1, and its bus waits in the
-skid buffer. Predicates are written only from the ALU and FMA buses, through
+slot is made per cycle, chosen among the buses in rotation. Each bus requests
+at most one bank, the bank of its victim for a dirty eviction and its own bank
+otherwise, and each bank grants one request per cycle in bus rotation after a
+flush eviction, which always wins. A result that neither hits nor allocates
+writes its bank. A result whose request is not granted, including an
+allocation whose dirty victim needs a busy bank, waits in stage 1, and its bus
+waits in the skid buffer. Predicates are written only from the ALU and FMA buses, through
 two channels into ``orw_simt_pred``. At half rate a half is placed in its half
 of the row and the entry is released with the second half, which also carries
 the poison of the first.

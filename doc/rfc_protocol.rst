@@ -81,17 +81,23 @@ with the second one.
        nor an entry that stage 2 writes in this cycle (in place or by an
        install), nor a locked entry.
    * - W7
-     - A dirty victim is copied in stage 1 into the eviction register of the
+     - A dirty victim is selected in stage 1 for the eviction port of the
        bank of its own register, and the entry is locked with its dirty bit
-       cleared. In stage 2 the bank is written from the eviction register and
-       the entry is overwritten with the new register, lane-valid set to the
-       result's mask and dirty set. A clean or empty victim needs no bank
-       write but is locked in the same way.
+       cleared. In stage 2 the bank is written with the locked entry's data,
+       read through the registered select, and the entry is overwritten with
+       the new register, lane-valid set to the result's mask and dirty set. A
+       clean or empty victim needs no bank write but is locked in the same
+       way. The RTL registers the entry select rather than a copy of the data,
+       which is equivalent because a locked entry does not change before its
+       install.
    * - W8
      - In stage 1 each bank grants one write for the next cycle, to a result
        that writes the bank, to the eviction of a dirty victim or to a flush
        eviction, with flush evictions last. A result that is not granted waits
-       in stage 1 and its bus waits in the skid buffer.
+       in stage 1 and its bus waits in the skid buffer. The RTL grants flush
+       evictions first instead, so that each eviction port can pick its entry
+       before the scoreboard lookup and a flush ends in bounded time. The model
+       checks the order of this rule only.
    * - W9
      - A scoreboard entry is released exactly once, in the stage-2 cycle (or
        stage-1 drop) that completes its last lanes.
