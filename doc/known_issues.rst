@@ -11,6 +11,12 @@ listed here with its reason. A failing test is named by its make target in doubl
 
    * - Item
      - Reason
+   * - ``dv-top-targets``
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.07
+       warp-instructions per cycle over the whole run, between 1.3 and 1.45 in the compute phases
+       and about 0.8 while warps wait on loads, against the required 1.5. The bank-read target of
+       the same test is met (56% fewer reads with the RFC on). The latencies below and the demotion
+       of warps on every long wait limit the rate.
    * - Pipeline latency above the plan
      - Issue to dispatch takes 3 cycles when every operand comes from the RFC and 5 with a bank
        read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
