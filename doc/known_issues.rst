@@ -13,8 +13,9 @@ listed here with its reason. A failing test is named by its make target in doubl
      - Reason
    * - ``dv-top-targets``
      - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.07
-       warp-instructions per cycle over the whole run, between 1.3 and 1.45 in the compute phases
-       and about 0.8 while warps wait on loads, against the required 1.5. The bank-read target of
+       warp-instructions per cycle over the whole run against the required 1.5. ``dv-top-mix``
+       prints the rate per 2,000-cycle window, which stays between 1.29 and 1.45 in the compute
+       phases and falls to about 0.8 while warps wait on loads. The bank-read target of
        the same test is met (56% fewer reads with the RFC on). The latencies below and the demotion
        of warps on every long wait limit the rate.
    * - Pipeline latency above the plan

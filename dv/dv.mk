@@ -64,7 +64,7 @@ dv-model-directed: $(DV_BUILD)/orw_run $(DV_IMAGES)
 
 # the top level in simulation
 dv-top-mix: $(DV_SIM_FULL) $(DV_IMAGES)
-	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 $(DV_COV) --dump $(DV_BUILD)/top_mix.dump
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 --rate-window 2000 $(DV_COV) --dump $(DV_BUILD)/top_mix.dump
 	$(DV_CHECK) $(DV_BUILD)/top_mix.dump
 
 dv-top-mix-rfc-off: $(DV_SIM_FULL) $(DV_IMAGES)

@@ -45,6 +45,7 @@ struct Options {
   int stall_percent = 20;
   uint64_t max_cycles = 2000000;
   uint64_t watchdog_cycles = 20000;
+  uint64_t rate_window = 0;
   int rfc = -1;
   uint64_t reset_at = 0;
   bool half_rate = ORW_HALF_RATE != 0;
@@ -242,6 +243,7 @@ class Harness {
   uint64_t last_progress_ = 0;
   uint64_t fetches_ = 0;
   uint64_t issued_ = 0;
+  uint64_t window_issued_ = 0;
   uint64_t retired_ = 0;
   uint64_t run_start_ = 0;
   bool in_reset_ = false;
@@ -1318,6 +1320,16 @@ void Harness::clock_edge() {
   ++cycle;
   top_->clk = 0;
   top_->eval();
+
+  // issue rate per window, to tell the phases of a run apart
+  if (options.rate_window && cycle % options.rate_window == 0) {
+    uint32_t resident = 0;
+    for (uint32_t warp = 0; warp < kWarps; ++warp) resident += warps_[warp].resident;
+    std::printf("window ending at cycle %llu: %.3f warp-instructions per cycle, %u warps resident\n",
+                static_cast<unsigned long long>(cycle),
+                static_cast<double>(issued_ - window_issued_) / static_cast<double>(options.rate_window), resident);
+    window_issued_ = issued_;
+  }
 }
 
 bool Harness::finished() const {
@@ -1402,7 +1414,7 @@ int Harness::run() {
       reset(3);
       configure(rfc);
       run_start_ = cycle;
-      issued_ = retired_ = 0;
+      issued_ = retired_ = window_issued_ = 0;
       continue;
     }
 
@@ -1490,6 +1502,7 @@ int main(int argc, char **argv) {
     else if (arg == "--dump") options.dump = value();
     else if (arg == "--seed") options.seed = static_cast<uint32_t>(std::stoul(value(), nullptr, 0));
     else if (arg == "--stall") options.stall_percent = std::stoi(value());
+    else if (arg == "--rate-window") options.rate_window = std::stoull(value());
     else if (arg == "--max-cycles") options.max_cycles = std::stoull(value());
     else if (arg == "--watchdog") options.watchdog_cycles = std::stoull(value());
     else if (arg == "--rfc") options.rfc = std::stoi(value());
