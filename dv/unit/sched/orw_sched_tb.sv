@@ -77,6 +77,7 @@ module orw_sched_tb;
   warp_id_t                                              sched_decode_pop_warp;
   logic          [             W-1:0]                    sched_fetch_eligible;
   logic                                                  sched_arb_sfu_take;
+  logic                                                  sched_arb_sfu_cancel;
   logic          [   ActiveSlots-1:0]                    sched_slot_valid;
   warp_id_t      [   ActiveSlots-1:0]                    sched_slot_warp;
   logic          [             W-1:0]                    sched_warp_active;
@@ -167,6 +168,7 @@ module orw_sched_tb;
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
       .sched_arb_sfu_take       (sched_arb_sfu_take),
+      .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
       .rfc_sched_slot_clean     (rfc_sched_slot_clean),
       .rfc_sched_slot_flushing  ('0),
       .sched_slot_valid         (sched_slot_valid),
