@@ -217,7 +217,19 @@ module orw_trap
   logic [QueueWidth:0] push_count;
   logic [$clog2(Sources+1)-1:0] lost_count;
 
-  assign queue_pop = apb_write && apb_paddr == RegErrqPop && queue_count_q != '0;
+  // the pop is registered, so the apb address never reaches the queue write enables; the next
+  // access phase comes two cycles later and already sees the new head
+  logic queue_pop_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_pop_request_q <= 1'b0;
+    end else begin
+      queue_pop_request_q <= apb_write && apb_paddr == RegErrqPop;
+    end
+  end
+
+  assign queue_pop = queue_pop_request_q && queue_count_q != '0;
   assign queue_clear_overflow = apb_write && apb_paddr == RegErrqStatus && apb_pwdata[8];
   assign queue_space = (QueueWidth + 1)'(ErrorQueueDepth) - queue_count_q + (QueueWidth + 1)'(queue_pop);
 
