@@ -106,3 +106,9 @@ listed here with its reason. A failing test is named by its make target in doubl
      - Forcing the reservation-table update enable high changes nothing, because the register
        keeps its value when the enable is low. Proved equivalent for the two-requester ports;
        the four-requester LSU proof timed out at 120 seconds.
+   * - Coverage and mutants outside CI
+     - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
+       with coverage, and each mutant rebuilds its unit test, so CI runs lint, elab, test and
+       formal only. Coverage was last measured at 99.6% of lines and 99.0% of branches with all
+       42 cover points hit. Of the 30 mutants, the rows of the warp-control and trap units name
+       the whole test suite and have not been run.
