@@ -112,3 +112,16 @@ listed here with its reason. A failing test is named by its make target in doubl
        formal only. Coverage was last measured at 99.6% of lines and 99.0% of branches with all
        42 cover points hit. Of the 30 mutants, the rows of the warp-control and trap units name
        the whole test suite and have not been run.
+   * - Timing at the slow corner
+     - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
+       -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
+       the address pins of the 32 macros of a register-file bank, driven by one gate from the
+       collectors' bank arbiter with no buffering (about 1.15 ns of logic and 1.66 ns on the
+       unbuffered net). The layout flow's repair was not run on the full design, and the address
+       is not yet registered. An earlier run, before the barrier counters, write-back, RFC, fetch,
+       decode, stack, scoreboard and error-queue paths were restructured, missed by 10.6 ns.
+   * - Layout not run on the full design
+     - The router has placed and routed the trap unit alone from the project's configuration
+       (no DRC violation, positive setup and hold slack). The full design (1.9 million cells) and
+       the equivalence check of routed netlists have not been run, and the gate-level run from
+       unknown values has not been done.
