@@ -106,6 +106,18 @@ listed here with its reason. A failing test is named by its make target in doubl
      - Forcing the reservation-table update enable high changes nothing, because the register
        keeps its value when the enable is low. Proved equivalent for the two-requester ports;
        the four-requester LSU proof timed out at 120 seconds.
+   * - Mutants m10, m11 and m12 survive
+     - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
+       order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
+       after reset, so these survive. They need a directed test of the first picks after reset,
+       or a proof of equivalence, which have not been written.
+   * - Mutant m14 cannot be applied
+     - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
+       applies and has not been replaced by a new draw.
+   * - Mutants not run
+     - m23 to m28 (trap and warp-control rows, which name the whole suite) and m30 have not been
+       run. Of the 30 rows, 18 were killed, 4 survived (m07, m10, m11, m12) and m14 no longer
+       applies.
    * - Coverage and mutants outside CI
      - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
        with coverage, and each mutant rebuilds its unit test, so CI runs lint, elab, test and
@@ -121,7 +133,7 @@ listed here with its reason. A failing test is named by its make target in doubl
        is not yet registered. An earlier run, before the barrier counters, write-back, RFC, fetch,
        decode, stack, scoreboard and error-queue paths were restructured, missed by 10.6 ns.
    * - Layout not run on the full design
-     - The router has placed and routed the trap unit alone from the project's configuration
+     - The router has placed and routed an earlier version of the trap unit alone from the project's configuration
        (no DRC violation, positive setup and hold slack). The full design (1.9 million cells) and
        the equivalence check of routed netlists have not been run, and the gate-level run from
        unknown values has not been done.
