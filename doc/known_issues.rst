@@ -102,21 +102,21 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The arbiter proof of the half-rate SFU assumes that only one partition holds an SFU request,
        which the shared credit in the schedulers provides. Two simultaneous SFU requests wait up to
        8 busy cycles plus the occupancy.
-   * - Mutant m07 survives
+   * - Mutant ``m07`` survives
      - Forcing the reservation-table update enable high changes nothing, because the register
        keeps its value when the enable is low. Proved equivalent for the two-requester ports;
        the four-requester LSU proof timed out at 120 seconds.
-   * - Mutants m10, m11 and m12 survive
+   * - Mutants ``m10``, ``m11`` and ``m12`` survive
      - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
        order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
        after reset, so these survive. They need a directed test of the first picks after reset,
        or a proof of equivalence, which have not been written.
-   * - Mutant m14 cannot be applied
+   * - Mutant ``m14`` cannot be applied
      - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
        applies and has not been replaced by a new draw.
    * - Mutants not run
-     - m23 to m28 (trap and warp-control rows, which name the whole suite) and m30 have not been
-       run. Of the 30 rows, 18 were killed, 4 survived (m07, m10, m11, m12) and m14 no longer
+     - ``m23`` to ``m28`` (trap and warp-control rows, which name the whole suite) have not been
+       run. Of the 30 rows, 19 were killed, 4 survived (m07, m10, m11, m12) and m14 no longer
        applies.
    * - Coverage and mutants outside CI
      - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
