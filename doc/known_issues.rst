@@ -115,10 +115,9 @@ listed here with its reason. A failing test is named by its make target in doubl
      - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
        applies and has not been replaced by a new draw.
    * - Mutants not run
-     - ``m23``, ``m24``, ``m25``, ``m26``, ``m27`` and ``m28`` (trap and warp-control rows, which name
-       the whole suite) have not been
-       run. Of the 30 rows, 19 were killed, 4 survived (m07, m10, m11, m12) and m14 no longer
-       applies.
+     - ``m23``, ``m24``, ``m25``, ``m26``, ``m27`` and ``m28`` (trap and warp-control rows, which
+       name the whole suite) have not been run. Of the 30 rows, 19 were killed, 4 survived (m07,
+       m10, m11, m12) and m14 no longer applies.
    * - Coverage and mutants outside CI
      - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
        with coverage, and each mutant rebuilds its unit test, so CI runs lint, elab, test and
