@@ -355,7 +355,6 @@ module orw_partition
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
       .collect_sched_free_count (collect_sched_free_count),
-      .collect_sched_credit_drop('0),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
       .sched_arb_sfu_take       (sched_arb_sfu_take),

@@ -38,7 +38,6 @@ module orw_sched
 
     // collectors and shared ports
     input  logic [FreeCountWidth-1:0] collect_sched_free_count,
-    input  logic [NumSharedPorts-1:0] collect_sched_credit_drop,
     input  logic [NumSharedPorts-1:0] arb_sched_grant,
     input  logic                      arb_sched_sfu_credit_turn,
     output logic                      sched_arb_sfu_take,
@@ -210,7 +209,7 @@ module orw_sched
   logic     [W-1:0]                     eligible;
 
   // a warp whose slot flushes must not write it again, or the flush may never end
-  logic [W-1:0] warp_flushing;
+  logic     [W-1:0]                     warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
@@ -384,10 +383,10 @@ module orw_sched
   end
 
   // the shared sfu credit of the half-rate variant is taken in the cycle it is offered
-  assign sched_arb_sfu_take = pick_any & need_port_q[pick_warp][SharedSfu];
+  assign sched_arb_sfu_take   = pick_any & need_port_q[pick_warp][SharedSfu];
   assign sched_arb_sfu_cancel = pick_valid_q & ~select_ok & pick_port_q[SharedSfu];
 
-  // credits are taken at the pick and given back at grant, drop or a cancelled select
+  // credits are taken at the pick and given back at grant (which includes a drop) or a cancelled select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '1;
@@ -395,8 +394,7 @@ module orw_sched
       for (int p = 0; p < NumSharedPorts; p++) begin
         if (pick_any && need_port_q[pick_warp][p]) begin
           credit_q[p] <= 1'b0;
-        end else if (arb_sched_grant[p] || collect_sched_credit_drop[p]
-                     || (pick_valid_q && !select_ok && pick_port_q[p])) begin
+        end else if (arb_sched_grant[p] || (pick_valid_q && !select_ok && pick_port_q[p])) begin
           credit_q[p] <= 1'b1;
         end
       end

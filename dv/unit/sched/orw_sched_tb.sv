@@ -37,7 +37,6 @@ module orw_sched_tb;
   warp_id_t      [             C-1:0]                    collect_sb_drop_warp;
   entry_id_t     [             C-1:0]                    collect_sb_drop_entry;
   logic          [FreeCountWidth-1:0]                    collect_sched_free_count;
-  logic          [NumSharedPorts-1:0]                    collect_sched_credit_drop;
   tag_t          [   ResultBuses-1:0]                    wb_sb_lookup_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
   tag_t          [   ResultBuses-1:0]                    wb_sb_release_tag;
@@ -164,7 +163,6 @@ module orw_sched_tb;
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
       .collect_sched_free_count (collect_sched_free_count),
-      .collect_sched_credit_drop(collect_sched_credit_drop),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
       .sched_arb_sfu_take       (sched_arb_sfu_take),
@@ -587,7 +585,6 @@ module orw_sched_tb;
     collect_sb_drop_warp <= '0;
     collect_sb_drop_entry <= '0;
     collect_sched_free_count <= FreeCountWidth'(C);
-    collect_sched_credit_drop <= '0;
     wb_sb_lookup_tag <= '0;
     wb_sb_release_valid <= '0;
     wb_sb_release_tag <= '0;
@@ -868,8 +865,8 @@ module orw_sched_tb;
         if (waiting > 1) fail($sformatf("two ungranted requests on shared port %0d", p));
       end
       collect_sb_drop_valid <= drop_valid;
-      collect_sched_credit_drop <= credit_drop;
-      arb_sched_grant <= grant;
+      // the arbiter returns a dropped instruction's credit with its grants
+      arb_sched_grant <= grant | credit_drop;
       free = 0;
       for (int c = 0; c < C; c++) begin
         collect_sb_war_valid[c] <= coll_valid[c] && !drop_valid[c];
