@@ -1,7 +1,11 @@
 module orw_rfc
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
-(
+#(
+    parameter int Lanes = NumLanes,
+    parameter int Slots = ActiveSlots,
+    parameter int Ways  = RfcEntries
+) (
     input logic  clk,
     input logic  rst_n,
     // only rfc_enable of the control registers and the sources of an issue are used
@@ -16,25 +20,25 @@ module orw_rfc
     output row_data_t  [NumSources-1:0] rfc_collect_data,
 
     // slot binding
-    input  logic                       sched_rfc_bind_valid,
-    input  slot_id_t                   sched_rfc_bind_slot,
-    input  warp_id_t                   sched_rfc_bind_warp,
-    input  logic                       sched_rfc_flush_valid,
-    input  slot_id_t                   sched_rfc_flush_slot,
-    input  logic     [ActiveSlots-1:0] sched_slot_valid,
-    input  warp_id_t [ActiveSlots-1:0] sched_slot_warp,
-    input  logic                       sched_issue_valid,
-    input  issue_t                     sched_issue,
+    input  logic                 sched_rfc_bind_valid,
+    input  slot_id_t             sched_rfc_bind_slot,
+    input  warp_id_t             sched_rfc_bind_warp,
+    input  logic                 sched_rfc_flush_valid,
+    input  slot_id_t             sched_rfc_flush_slot,
+    input  logic     [Slots-1:0] sched_slot_valid,
+    input  warp_id_t [Slots-1:0] sched_slot_warp,
+    input  logic                 sched_issue_valid,
+    input  issue_t               sched_issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     [ActiveSlots-1:0] rfc_sched_slot_clean,
-    output logic     [ActiveSlots-1:0] rfc_sched_slot_flushing,
+    output logic     [Slots-1:0] rfc_sched_slot_clean,
+    output logic     [Slots-1:0] rfc_sched_slot_flushing,
 
     // state seen by write-back stage 1
-    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_bound,
-    output warp_id_t         [ActiveSlots-1:0]                 rfc_wb_slot_warp,
-    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_alloc_ok,
-    output rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry,
-    output way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
+    output logic             [Slots-1:0]           rfc_wb_slot_bound,
+    output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp,
+    output logic             [Slots-1:0]           rfc_wb_slot_alloc_ok,
+    output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
+    output way_t             [Slots-1:0]           rfc_wb_victim,
 
     // eviction read ports, one per bank
     input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
@@ -44,19 +48,21 @@ module orw_rfc
     output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
 
     // stage-1 marks and stage-2 writes from write-back
-    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
-    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
-    input rfc_write_t [ResultBuses-1:0]                 wb_rfc_write_s2,
-    input row_data_t  [ResultBuses-1:0]                 wb_rfc_write_data_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
+    input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
+    input row_data_t  [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
     // events
     output logic [2:0] rfc_event_allocation,
     output logic [2:0] rfc_event_evictions
 );
 
-  localparam int Slots = ActiveSlots;
-  localparam int Ways = RfcEntries;
   localparam int Entries = Slots * Ways;
+  localparam int RowBits = Lanes * DataWidth;
+
+  typedef logic [Lanes-1:0] lanes_t;
+  typedef logic [RowBits-1:0] cache_row_t;
 
   // entry state
   logic       [   Slots-1:0][     Ways-1:0]                                 entry_valid_q;
@@ -65,8 +71,8 @@ module orw_rfc
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 entry_reg_q;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 entry_row_q;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 entry_distance_q;
-  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
-  logic       [   Slots-1:0][     Ways-1:0][   NumLanes-1:0][DataWidth-1:0] entry_data_q;
+  lanes_t     [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
+  logic       [   Slots-1:0][     Ways-1:0][      Lanes-1:0][DataWidth-1:0] entry_data_q;
 
   // slot state
   logic       [   Slots-1:0]                                                slot_bound_q;
@@ -81,7 +87,7 @@ module orw_rfc
   // per-entry views of this cycle
   logic       [   Slots-1:0][     Ways-1:0]                                 write_hit;
   logic       [   Slots-1:0][     Ways-1:0]                                 write_alloc;
-  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 write_mask;
+  lanes_t     [   Slots-1:0][     Ways-1:0]                                 write_mask;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 write_hint;
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 write_reg;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 write_row;
@@ -110,8 +116,8 @@ module orw_rfc
   logic       [ Entries-1:0][SlotWidth-1:0]                                 flat_slot;
   reg_idx_t   [ Entries-1:0]                                                flat_reg;
   row_addr_t  [ Entries-1:0]                                                flat_row;
-  lane_mask_t [ Entries-1:0]                                                flat_lanes;
-  row_data_t  [ Entries-1:0]                                                flat_data;
+  lanes_t     [ Entries-1:0]                                                flat_lanes;
+  cache_row_t [ Entries-1:0]                                                flat_data;
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
@@ -138,8 +144,8 @@ module orw_rfc
         if (collect_rfc_lookup_valid[port] && flat_valid[entry] &&
             flat_slot[entry] == collect_rfc_lookup_slot[port] &&
             flat_reg[entry] == collect_rfc_lookup_reg[port]) begin
-          rfc_collect_hit_mask[port] = rfc_collect_hit_mask[port] | flat_lanes[entry];
-          rfc_collect_data[port] = rfc_collect_data[port] | flat_data[entry];
+          rfc_collect_hit_mask[port] = rfc_collect_hit_mask[port] | lane_mask_t'(flat_lanes[entry]);
+          rfc_collect_data[port] = rfc_collect_data[port] | row_data_t'(flat_data[entry]);
         end
       end
     end
@@ -188,9 +194,9 @@ module orw_rfc
       rfc_wb_evict_data_s2[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (evict_select_q[bank][entry]) begin
-          rfc_wb_evict_row_s2[bank]  = rfc_wb_evict_row_s2[bank] | flat_row[entry];
-          rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | flat_lanes[entry];
-          rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | flat_data[entry];
+          rfc_wb_evict_row_s2[bank] = rfc_wb_evict_row_s2[bank] | flat_row[entry];
+          rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | lane_mask_t'(flat_lanes[entry]);
+          rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | row_data_t'(flat_data[entry]);
         end
       end
     end
@@ -213,7 +219,7 @@ module orw_rfc
             write_bus[slot][way][bus] = 1'b1;
             write_hit[slot][way]      = write_hit[slot][way] | !wb_rfc_write_s2[bus].alloc;
             write_alloc[slot][way]    = write_alloc[slot][way] | wb_rfc_write_s2[bus].alloc;
-            write_mask[slot][way]     = write_mask[slot][way] | wb_rfc_write_s2[bus].mask;
+            write_mask[slot][way]     = write_mask[slot][way] | lanes_t'(wb_rfc_write_s2[bus].mask);
             write_hint[slot][way]     = write_hint[slot][way] | wb_rfc_write_s2[bus].hint;
             write_reg[slot][way]      = write_reg[slot][way] | wb_rfc_write_s2[bus].register_index;
             write_row[slot][way]      = write_row[slot][way] | wb_rfc_write_s2[bus].row;
@@ -312,17 +318,17 @@ module orw_rfc
   // entry data, merged lane by lane under the write mask
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     for (genvar way = 0; way < Ways; way++) begin : g_way
-      row_data_t write_data;
-      row_data_t write_bits;
+      cache_row_t write_data;
+      cache_row_t write_bits;
 
       always_comb begin
         write_data = '0;
         for (int bus = 0; bus < ResultBuses; bus++) begin
           if (write_bus[slot][way][bus]) begin
-            write_data = write_data | wb_rfc_write_data_s2[bus];
+            write_data = write_data | cache_row_t'(wb_rfc_write_data_s2[bus]);
           end
         end
-        for (int lane = 0; lane < NumLanes; lane++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
           write_bits[lane*DataWidth+:DataWidth] = {DataWidth{write_mask[slot][way][lane]}};
         end
       end

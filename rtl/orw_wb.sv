@@ -2,7 +2,11 @@ module orw_wb
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
 #(
-    parameter bit HalfRate = 1'b0
+    parameter bit HalfRate = 1'b0,
+    parameter int Lanes    = NumLanes,
+    parameter int Warps    = WarpsPerPartition,
+    parameter int Slots    = ActiveSlots,
+    parameter int Ways     = RfcEntries
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,37 +29,37 @@ module orw_wb
     input  result_t lsu_result,
 
     // scoreboard
-    output tag_t     [      ResultBuses-1:0]                     wb_sb_lookup_tag,
-    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_dst_valid,
-    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_dst_predicate,
-    input  reg_idx_t [      ResultBuses-1:0]                     sb_wb_lookup_dst,
-    input  hint_t    [      ResultBuses-1:0]                     sb_wb_lookup_hint,
-    input  logic     [      ResultBuses-1:0]                     sb_wb_lookup_squashed,
-    input  logic     [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
-    output logic     [      ResultBuses-1:0]                     wb_sb_release_valid,
-    output tag_t     [      ResultBuses-1:0]                     wb_sb_release_tag,
-    output logic     [      ResultBuses-1:0]                     wb_sb_release_poison,
+    output tag_t     [ResultBuses-1:0]                     wb_sb_lookup_tag,
+    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_dst_valid,
+    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_dst_predicate,
+    input  reg_idx_t [ResultBuses-1:0]                     sb_wb_lookup_dst,
+    input  hint_t    [ResultBuses-1:0]                     sb_wb_lookup_hint,
+    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_squashed,
+    input  logic     [      Warps-1:0][PendingEntries-1:0] sb_squash,
+    output logic     [ResultBuses-1:0]                     wb_sb_release_valid,
+    output tag_t     [ResultBuses-1:0]                     wb_sb_release_tag,
+    output logic     [ResultBuses-1:0]                     wb_sb_release_poison,
 
     // warps
-    input logic       [WarpsPerPartition-1:0] sched_warp_active,
-    input slot_id_t   [WarpsPerPartition-1:0] sched_warp_slot,
-    input warp_info_t [WarpsPerPartition-1:0] warp_info,
+    input logic       [Warps-1:0] sched_warp_active,
+    input slot_id_t   [Warps-1:0] sched_warp_slot,
+    input warp_info_t [Warps-1:0] warp_info,
 
     // register-file cache
-    input  logic             [ActiveSlots-1:0]                 rfc_wb_slot_bound,
-    input  warp_id_t         [ActiveSlots-1:0]                 rfc_wb_slot_warp,
-    input  logic             [ActiveSlots-1:0]                 rfc_wb_slot_alloc_ok,
-    input  rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry,
-    input  way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
-    output rfc_index_t       [   NumBanks-1:0]                 wb_rfc_evict_index_s1,
-    input  logic             [   NumBanks-1:0]                 rfc_wb_flush_valid_s1,
-    input  row_addr_t        [   NumBanks-1:0]                 rfc_wb_evict_row_s2,
-    input  lane_mask_t       [   NumBanks-1:0]                 rfc_wb_evict_mask_s2,
-    input  row_data_t        [   NumBanks-1:0]                 rfc_wb_evict_data_s2,
-    output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
-    output logic             [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
-    output rfc_write_t       [ResultBuses-1:0]                 wb_rfc_write_s2,
-    output row_data_t        [ResultBuses-1:0]                 wb_rfc_write_data_s2,
+    input  logic             [      Slots-1:0]           rfc_wb_slot_bound,
+    input  warp_id_t         [      Slots-1:0]           rfc_wb_slot_warp,
+    input  logic             [      Slots-1:0]           rfc_wb_slot_alloc_ok,
+    input  rfc_entry_state_t [      Slots-1:0][Ways-1:0] rfc_wb_entry,
+    input  way_t             [      Slots-1:0]           rfc_wb_victim,
+    output rfc_index_t       [   NumBanks-1:0]           wb_rfc_evict_index_s1,
+    input  logic             [   NumBanks-1:0]           rfc_wb_flush_valid_s1,
+    input  row_addr_t        [   NumBanks-1:0]           rfc_wb_evict_row_s2,
+    input  lane_mask_t       [   NumBanks-1:0]           rfc_wb_evict_mask_s2,
+    input  row_data_t        [   NumBanks-1:0]           rfc_wb_evict_data_s2,
+    output logic             [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
+    output logic             [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
+    output rfc_write_t       [ResultBuses-1:0]           wb_rfc_write_s2,
+    output row_data_t        [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
     // register banks
     output logic       [NumBanks-1:0] wb_rf_write_valid,
@@ -76,10 +80,7 @@ module orw_wb
     output logic [2:0] wb_event_bank_writes
 );
 
-  localparam int W = WarpsPerPartition;
-  localparam int Slots = ActiveSlots;
-  localparam int Ways = RfcEntries;
-  localparam int HalfLanes = NumLanes / 2;
+  localparam int HalfLanes = Lanes / 2;
   localparam int HalfBits = HalfLanes * DataWidth;
 
   // input queues, the sfu and media queues share one bus
@@ -476,8 +477,8 @@ module orw_wb
 
   // release after both halves in half rate
   if (HalfRate) begin : g_half
-    logic [W-1:0][PendingEntries-1:0] half_seen_q;
-    logic [W-1:0][PendingEntries-1:0] half_poison_q;
+    logic [Warps-1:0][PendingEntries-1:0] half_seen_q;
+    logic [Warps-1:0][PendingEntries-1:0] half_poison_q;
 
     always_comb begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
