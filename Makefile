@@ -8,6 +8,9 @@ CHK_F := rtl/orw_chk.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := doc/known_issues.rst
 
+# true when the first column of a known-issues row is exactly the name in double back quotes
+known_issue = grep -Eq "^ *\* - \`\`$(1)\`\` *$$" $(KNOWN_ISSUES)
+
 MACROS := fakeram7_256x32 fakeram_256x128 fakeram_256x64
 MACRO_MODELS := $(foreach macro,$(MACROS),rtl/models/$(macro).sv)
 
@@ -51,7 +54,8 @@ elab: $(addprefix elab-,$(VARIANTS))
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	$(SYNTH_LINT) --top $(TOP) -G HalfRate=$* -f $(RTL_F)
 
-# A failed test named in the known-issues list is counted and reported but does not fail the run.
+# A failed test whose name is the first column of a known-issues row is counted and reported but
+# does not fail the run.
 test:
 	@pass=0; fail=0; unknown=0; \
 	if [ -z "$(strip $(TESTS))" ]; then echo "test: no test target is registered"; exit 1; fi; \
@@ -60,7 +64,7 @@ test:
 	    pass=$$((pass + 1)); \
 	  else \
 	    fail=$$((fail + 1)); \
-	    if grep -q "\`\`$$name\`\`" $(KNOWN_ISSUES); then \
+	    if $(call known_issue,$$name); then \
 	      echo "known failure: $$name"; \
 	    else \
 	      echo "failure: $$name"; unknown=$$((unknown + 1)); \
