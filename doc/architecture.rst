@@ -616,6 +616,16 @@ ready is locked until the port accepts it, so the payload stays stable. A grant
 is the cycle of the transfer. ``arb_event_wait`` counts cycles in which any
 ready request was not granted.
 
+``arb_collect_hold`` is high for the collector request that is on the port in
+the current cycle, with or without a transfer. A collector can withdraw a
+request whose instruction is squashed, but only at a clock edge after a cycle in
+which its hold was low. Once held, the request stays valid and unchanged until
+its grant. A request that is not granted either keeps its payload or falls, and
+it stays low for at least one cycle before the next request, which the arbiter
+takes as a new arrival with a cleared wait count. The credit of a withdrawn
+instruction comes back through ``collect_arb_credit_return`` no earlier than
+the edge at which its request falls. The stack units never withdraw a request.
+
 Warp control
 ------------
 

@@ -10,6 +10,7 @@ module orw_port_arb
     input  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid,
     input  dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
+    output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
     input  logic      [NumPartitions-1:0]                     simt_arb_req_valid,
     input  dispatch_t [NumPartitions-1:0]                     simt_arb_req,
     output logic      [NumPartitions-1:0]                     arb_simt_grant,
@@ -42,12 +43,15 @@ module orw_port_arb
   logic      [ NumPartitions-1:0] sfu_valid;
   dispatch_t [ NumPartitions-1:0] sfu_request;
   logic      [ NumPartitions-1:0] sfu_grant;
+  logic      [ NumPartitions-1:0] sfu_hold;
   logic      [ LsuRequesters-1:0] lsu_valid;
   dispatch_t [ LsuRequesters-1:0] lsu_request;
   logic      [ LsuRequesters-1:0] lsu_grant;
+  logic      [ LsuRequesters-1:0] lsu_hold;
   logic      [ NumPartitions-1:0] media_valid;
   dispatch_t [ NumPartitions-1:0] media_request;
   logic      [ NumPartitions-1:0] media_grant;
+  logic      [ NumPartitions-1:0] media_hold;
   logic      [NumSharedPorts-1:0] port_waiting;
 
   // requesters of each port, collectors first
@@ -65,6 +69,10 @@ module orw_port_arb
     assign arb_collect_grant[partition][SharedLsu] = lsu_grant[partition];
     assign arb_collect_grant[partition][SharedMedia] = media_grant[partition];
     assign arb_simt_grant[partition] = lsu_grant[NumPartitions+partition];
+
+    assign arb_collect_hold[partition][SharedSfu] = sfu_hold[partition];
+    assign arb_collect_hold[partition][SharedLsu] = lsu_hold[partition];
+    assign arb_collect_hold[partition][SharedMedia] = media_hold[partition];
   end
 
   orw_port_arb_port #(
@@ -79,6 +87,7 @@ module orw_port_arb
       .port_valid   (sfu_dispatch_valid),
       .port_payload (sfu_dispatch),
       .grant        (sfu_grant),
+      .hold         (sfu_hold),
       .waiting      (port_waiting[SharedSfu])
   );
 
@@ -94,6 +103,7 @@ module orw_port_arb
       .port_valid   (lsu_dispatch_valid),
       .port_payload (lsu_dispatch),
       .grant        (lsu_grant),
+      .hold         (lsu_hold),
       .waiting      (port_waiting[SharedLsu])
   );
 
@@ -109,10 +119,15 @@ module orw_port_arb
       .port_valid   (media_dispatch_valid),
       .port_payload (media_dispatch),
       .grant        (media_grant),
+      .hold         (media_hold),
       .waiting      (port_waiting[SharedMedia])
   );
 
   assign arb_event_wait = |port_waiting;
+
+  // the stack units never withdraw a request, so they take no hold
+  logic unused_simt_hold;
+  assign unused_simt_hold = |lsu_hold[LsuRequesters-1:NumPartitions];
 
   // a credit comes back with the last transfer of an instruction or with its drop
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_credit

@@ -15,6 +15,7 @@ module orw_port_arb_port
     output dispatch_t port_payload,
 
     output logic [Requesters-1:0] grant,
+    output logic [Requesters-1:0] hold,
     output logic                  waiting
 );
 
@@ -37,6 +38,8 @@ module orw_port_arb_port
   logic                                  accept;
 
   // age order, requests arriving together rank by index
+  // A request that falls before it is chosen is forgotten. Its wait count clears while it is low,
+  // and its next rise is a new arrival, so it ranks behind every request already waiting.
   assign arrival = request_valid & ~pending_q;
 
   always_comb begin
@@ -141,6 +144,9 @@ module orw_port_arb_port
       end
     end
   end
+
+  // the chosen request is on the port and its requester must keep it until the grant
+  assign hold = choice;
 
   assign port_valid = |choice;
   assign waiting    = |(request_valid & ~grant);

@@ -122,6 +122,7 @@ module orw_top
   logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
+  logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
   logic [NumPartitions-1:0] simt_arb_req_valid;
   dispatch_t [NumPartitions-1:0] simt_arb_req;
   logic [NumPartitions-1:0] arb_simt_grant;
@@ -243,6 +244,7 @@ module orw_top
       .media_dispatch_ready     (media_dispatch_ready),
       .media_dispatch           (media_dispatch),
       .arb_collect_grant        (arb_collect_grant),
+      .arb_collect_hold         (arb_collect_hold),
       .arb_simt_grant           (arb_simt_grant),
       .collect_arb_credit_return(collect_arb_credit_return),
       .sched_arb_sfu_issue      (sched_arb_sfu_take),

@@ -9,6 +9,7 @@ module orw_port_arb_chk
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid,
     input dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
     input logic      [NumPartitions-1:0]                     simt_arb_req_valid,
     input dispatch_t [NumPartitions-1:0]                     simt_arb_req,
     input logic      [NumPartitions-1:0]                     arb_simt_grant,
@@ -87,13 +88,32 @@ module orw_port_arb_chk
       arb_bound_a :
       assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= SharedPortBound);
 
+      // a request on the port stays until its grant, any other may be withdrawn but not changed
       arb_request_hold_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          collect_arb_req_valid[partition][port] && !arb_collect_grant[partition][port] |=>
+          arb_collect_hold[partition][port] && !arb_collect_grant[partition][port] |=>
           collect_arb_req_valid[partition][port] &&
           $stable(
           collect_arb_req[partition][port]
       ));
+
+      arb_request_stable_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          collect_arb_req_valid[partition][port] && !arb_collect_grant[partition][port] |=>
+          !collect_arb_req_valid[partition][port] ||
+          $stable(
+          collect_arb_req[partition][port]
+      ));
+
+      arb_hold_valid_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_hold[partition][port] |-> collect_arb_req_valid[partition][port] &&
+          port_valid[port] && port_payload[port] == collect_arb_req[partition][port]);
+
+      arb_withdraw_c :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          collect_arb_req_valid[partition][port] && !arb_collect_hold[partition][port] ##1
+          !collect_arb_req_valid[partition][port]);
     end
   end
 
@@ -132,6 +152,7 @@ bind orw_port_arb orw_port_arb_chk #(
     .collect_arb_req_valid    (collect_arb_req_valid),
     .collect_arb_req          (collect_arb_req),
     .arb_collect_grant        (arb_collect_grant),
+    .arb_collect_hold         (arb_collect_hold),
     .simt_arb_req_valid       (simt_arb_req_valid),
     .simt_arb_req             (simt_arb_req),
     .arb_simt_grant           (arb_simt_grant),

@@ -14,6 +14,7 @@ module tb_port_arb;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
   logic      [NumPartitions-1:0]                     simt_arb_req_valid;
   dispatch_t [NumPartitions-1:0]                     simt_arb_req;
   logic      [NumPartitions-1:0]                     arb_simt_grant;
@@ -44,6 +45,7 @@ module tb_port_arb;
       .collect_arb_req_valid    (collect_arb_req_valid),
       .collect_arb_req          (collect_arb_req),
       .arb_collect_grant        (arb_collect_grant),
+      .arb_collect_hold         (arb_collect_hold),
       .simt_arb_req_valid       (simt_arb_req_valid),
       .simt_arb_req             (simt_arb_req),
       .arb_simt_grant           (arb_simt_grant),
@@ -84,6 +86,7 @@ module tb_port_arb;
   int     errors;
   int     serial;
   int     drops;
+  int     withdrawals;
   int     request_rate;
   int     ready_rate;
   bit     running;
@@ -128,6 +131,11 @@ module tb_port_arb;
   function automatic dispatch_t get_request(int requester);
     return (requester < CollectRequesters) ? collect_arb_req[partition_of(requester)][
         port_of(requester)] : simt_arb_req[partition_of(requester)];
+  endfunction
+
+  function automatic logic get_hold(int requester);
+    return (requester < CollectRequesters) ?
+        arb_collect_hold[partition_of(requester)][port_of(requester)] : 1'b1;
   endfunction
 
   function automatic logic get_grant(int requester);
@@ -197,6 +205,24 @@ module tb_port_arb;
       if (granted[port] >= 0) grants[port]++;
     end
 
+    // a held request is the one on its port
+    for (int requester = 0; requester < CollectRequesters; requester++) begin
+      int port;
+      port = port_of(requester);
+      if (get_hold(
+              requester
+          ) && (!get_valid(
+              requester
+          ) || !port_valid[port] || port_payload[port] != get_request(
+              requester
+          ))) begin
+        fail($sformatf("requester %0d held but not on port %0d", requester, port));
+      end
+      if (get_grant(requester) && !get_hold(requester)) begin
+        fail($sformatf("requester %0d granted without a hold", requester));
+      end
+    end
+
     // waits, leaving out cycles with the port's ready low
     for (int requester = 0; requester < Requesters; requester++) begin
       int port;
@@ -263,6 +289,17 @@ module tb_port_arb;
               state[requester] = Idle;
               set_request(requester, 1'b0, '0);
             end
+          end else if (requester < CollectRequesters && transfer[requester] == 0 && !get_hold(
+                  requester
+              ) && $urandom_range(
+                  0, 29
+              ) == 0) begin
+            // squashed before it reached the port: withdrawn, and its credit comes back
+            collect_arb_credit_return[partition][port] <= 1'b1;
+            if (shared_sfu) sfu_credit_held = 1'b0;
+            state[requester] = Idle;
+            set_request(requester, 1'b0, '0);
+            withdrawals++;
           end
         end
         Delay: begin
@@ -359,11 +396,12 @@ module tb_port_arb;
     repeat (100) @(negedge clk);
 
     $display(
-        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops",
+        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops, %0d withdrawals",
         HalfRate, seed, grants[SharedSfu], grants[SharedLsu], grants[SharedMedia],
-        max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops);
+        max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops,
+        withdrawals);
     if (errors != 0 || grants[SharedSfu] == 0 || grants[SharedLsu] == 0 ||
-        grants[SharedMedia] == 0) begin
+        grants[SharedMedia] == 0 || withdrawals == 0) begin
       $display("tb_port_arb: FAIL with %0d errors", errors);
       $fatal(1);
     end
