@@ -626,6 +626,14 @@ takes as a new arrival with a cleared wait count. The credit of a withdrawn
 instruction comes back through ``collect_arb_credit_return`` no earlier than
 the edge at which its request falls. The stack units never withdraw a request.
 
+At half rate the arbiter keeps the SFU credit that both partitions share, so
+at most one SFU instruction exists, from the pick that takes the credit until
+the grant of its high half. The credit is then free in the next cycle. A credit
+that comes back with a drop or a cancelled select is held until neither
+partition presents an SFU request, so a half that is still on the port when its
+instruction is dropped never waits beside the next SFU instruction. A free
+credit is offered to one partition per cycle, the partitions taking turns.
+
 Warp control
 ------------
 

@@ -50,10 +50,6 @@ listed here with its reason. A failing test is named by its make target in doubl
        squashed is still sent, and write-back drops its result. A store squashed by the watchdog
        after that point still reaches memory. At half rate the high half of an instruction whose
        low half was sent is still sent.
-   * - Half-rate SFU credit after a drop
-     - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
-       credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
-       Not tested.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3

@@ -142,28 +142,41 @@ module orw_port_arb
   if (HalfRate) begin : g_sfu_turn
     logic credit_free_q;
     logic offer_q;
+    logic return_held_q;
     logic take;
-    logic give_back;
+    logic last_half_sent;
+    logic drop_return;
+    logic sfu_idle;
 
     assign take = |sched_arb_sfu_issue;
-    assign give_back = arb_sched_grant[0][SharedSfu] | arb_sched_grant[1][SharedSfu] | (|sched_arb_sfu_cancel);
+    assign last_half_sent = |(sfu_grant &{sfu_request[1].tag.half, sfu_request[0].tag.half});
+    assign drop_return = collect_arb_credit_return[0][SharedSfu] |
+        collect_arb_credit_return[1][SharedSfu] | (|sched_arb_sfu_cancel);
+    assign sfu_idle = ~|sfu_valid;
 
-    // an unused offer passes to the other partition, and a returned credit goes first to the
-    // partition that did not hold it
+    // A credit that comes back with a drop or a cancel is held until no sfu request is left, so
+    // a half still at the port of a dropped instruction never meets the next instruction's.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_free_q <= 1'b1;
         offer_q       <= 1'b0;
+        return_held_q <= 1'b0;
       end else if (take) begin
         credit_free_q <= 1'b0;
         offer_q       <= ~sched_arb_sfu_issue[1];
+        return_held_q <= 1'b0;
       end else if (credit_free_q) begin
         offer_q <= ~offer_q;
-      end else if (give_back) begin
+      end else if (last_half_sent | ((drop_return | return_held_q) & sfu_idle)) begin
         credit_free_q <= 1'b1;
+        return_held_q <= 1'b0;
+      end else if (drop_return) begin
+        return_held_q <= 1'b1;
       end
     end
 
+    // an unused offer passes to the other partition, and a returned credit goes first to the
+    // partition that did not hold it
     assign arb_sched_sfu_credit_turn[0] = credit_free_q & ~offer_q;
     assign arb_sched_sfu_credit_turn[1] = credit_free_q & offer_q;
   end else begin : g_sfu_free

@@ -128,12 +128,26 @@ module orw_port_arb_chk
 
   // the shared sfu credit is offered to one partition at a time and taken only when offered
   if (HalfRate) begin : g_turn
+    logic [NumPartitions-1:0] sfu_request_valid;
+
+    for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_sfu
+      assign sfu_request_valid[partition] = collect_arb_req_valid[partition][SharedSfu];
+    end
+
     arb_turn_onehot_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_sched_sfu_credit_turn));
 
     arb_turn_take_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(sched_arb_sfu_issue & ~arb_sched_sfu_credit_turn)));
+
+    // one sfu instruction in both partitions, and its credit is free only once it has left
+    arb_sfu_single_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sfu_request_valid));
+
+    arb_turn_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |arb_sched_sfu_credit_turn |-> !(|sfu_request_valid));
   end else begin : g_no_turn
     logic unused_issue;
     assign unused_issue = |sched_arb_sfu_issue;

@@ -87,6 +87,8 @@ module tb_port_arb;
   int     serial;
   int     drops;
   int     withdrawals;
+  int     late_drops;
+  bit     returned_early       [    Requesters];
   int     request_rate;
   int     ready_rate;
   bit     running;
@@ -223,6 +225,11 @@ module tb_port_arb;
       end
     end
 
+    // one sfu instruction at half rate, whatever its collector does with the credit
+    if (HalfRate && collect_arb_req_valid[0][SharedSfu] && collect_arb_req_valid[1][SharedSfu]) begin
+      fail("two sfu requests at half rate");
+    end
+
     // waits, leaving out cycles with the port's ready low
     for (int requester = 0; requester < Requesters; requester++) begin
       int port;
@@ -282,10 +289,12 @@ module tb_port_arb;
         Requesting: begin
           if (get_grant(requester)) begin
             transfer[requester]++;
-            if (requester < CollectRequesters && transfer[requester] < Transfers) begin
+            if (requester < CollectRequesters && transfer[requester] < Transfers &&
+                !returned_early[requester]) begin
               set_request(requester, 1'b1, new_request(requester, transfer[requester]));
             end else begin
               if (shared_sfu) sfu_credit_held = 1'b0;
+              returned_early[requester] = 1'b0;
               state[requester] = Idle;
               set_request(requester, 1'b0, '0);
             end
@@ -297,9 +306,20 @@ module tb_port_arb;
             // squashed before it reached the port: withdrawn, and its credit comes back
             collect_arb_credit_return[partition][port] <= 1'b1;
             if (shared_sfu) sfu_credit_held = 1'b0;
+            returned_early[requester] = 1'b0;
             state[requester] = Idle;
             set_request(requester, 1'b0, '0);
             withdrawals++;
+          end else if (shared_sfu && transfer[requester] == 0 && get_hold(
+                  requester
+              ) && !returned_early[requester] && $urandom_range(
+                  0, 29
+              ) == 0) begin
+            // squashed on the port: the low half is still sent, the high half is not, and the
+            // credit comes back before the low half has left
+            collect_arb_credit_return[partition][port] <= 1'b1;
+            returned_early[requester] = 1'b1;
+            late_drops++;
           end
         end
         Delay: begin
@@ -349,6 +369,7 @@ module tb_port_arb;
     for (int requester = 0; requester < Requesters; requester++) begin
       state[requester] = Idle;
       wait_cycles[requester] = 0;
+      returned_early[requester] = 1'b0;
     end
     sfu_credit_held = 1'b0;
     turn_wait = 0;
@@ -396,12 +417,12 @@ module tb_port_arb;
     repeat (100) @(negedge clk);
 
     $display(
-        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops, %0d withdrawals",
+        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops, %0d withdrawals, %0d sfu drops on the port",
         HalfRate, seed, grants[SharedSfu], grants[SharedLsu], grants[SharedMedia],
         max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops,
-        withdrawals);
+        withdrawals, late_drops);
     if (errors != 0 || grants[SharedSfu] == 0 || grants[SharedLsu] == 0 ||
-        grants[SharedMedia] == 0 || withdrawals == 0) begin
+        grants[SharedMedia] == 0 || withdrawals == 0 || (HalfRate && late_drops == 0)) begin
       $display("tb_port_arb: FAIL with %0d errors", errors);
       $fatal(1);
     end
