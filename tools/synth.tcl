@@ -1,5 +1,5 @@
-# arguments
-lassign $argv out_dir top half_rate file_list sdc dont_use
+# arguments, parameters as a list of name=value
+lassign $argv out_dir top parameters file_list sdc dont_use
 set libs [lrange $argv 6 end]
 
 foreach lib $libs {
@@ -23,7 +23,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top $top -parameter HalfRate=$half_rate -ignore_assertions {*}$files
+set parameter_args {}
+foreach parameter $parameters {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_args -ignore_assertions {*}$files
 read_sdc $sdc
 synthesize -stages $out_dir/stages
 
