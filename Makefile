@@ -24,6 +24,15 @@ SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(addsuffix .lib,$(MACRO
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/orw_top.sdc
 
+# layout, one unit at a time from syn/config.mk
+PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb
+PNR_HALF_RATE_UNITS := orw_trap orw_port_arb
+PNR_UNIT ?= orw_trap
+PNR_HALF_RATE ?= 0
+PNR_SDC := syn/orw_unit.sdc
+PNR_CONFIG := syn/config.mk
+PNR_REPORT := python3 syn/pnr_report.py
+
 TESTS :=
 
 include tools/tools.mk
@@ -34,7 +43,7 @@ include dv/coverage.mk
 include dv/mutants/mutants.mk
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: lint elab test synth clean
+.PHONY: lint elab test synth pnr clean
 .PHONY: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
 .PHONY: $(addprefix elab-,$(VARIANTS)) $(addprefix synth-,$(VARIANTS))
 
@@ -75,7 +84,24 @@ synth: $(addprefix synth-,$(VARIANTS))
 $(addprefix synth-,$(VARIANTS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(BUILD)/synth/halfrate$*
-	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) $* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" $(SYN_LIBS)
+	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" $(SYN_LIBS)
+
+pnr: pnr-$(PNR_UNIT)
+
+# synthesis of the unit, the stock flow on its netlist, then the figures of the flow's reports
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)
+	mkdir -p $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth
+	$(SYNTH) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth $* \
+	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
+	  $(RTL_F) $(PNR_SDC) \
+	  "$(SYN_DONT_USE)" $(SYN_LIBS)
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) ORW_UNIT=$* HALF_RATE=$(PNR_HALF_RATE) \
+	  WORK_HOME=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)) NUM_CORES=2 \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth/$*.v)
+	$(PNR_REPORT) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/reports/asap7/$*_halfrate$(PNR_HALF_RATE)/base \
+	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/logs/asap7/$*_halfrate$(PNR_HALF_RATE)/base
 
 clean:
 	rm -rf $(BUILD)

@@ -1,15 +1,17 @@
 ORW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 HALF_RATE ?= 0
+ORW_UNIT ?= orw_top
 
 export PLATFORM = asap7
-export DESIGN_NAME = orw_top
-export DESIGN_NICKNAME = orw_top_halfrate$(HALF_RATE)
+export DESIGN_NAME = $(ORW_UNIT)
+export DESIGN_NICKNAME = $(ORW_UNIT)_halfrate$(HALF_RATE)
 
-# sources
+# sources, and the parameters of the units that have HalfRate
+ORW_HALF_RATE_UNITS = orw_top orw_trap orw_port_arb
 export VERILOG_FILES = $(addprefix $(ORW_ROOT)/,$(shell grep -v '^//' $(ORW_ROOT)/rtl/orw.f))
-export VERILOG_TOP_PARAMS = HalfRate $(HALF_RATE)
+export VERILOG_TOP_PARAMS = $(if $(filter $(ORW_UNIT),$(ORW_HALF_RATE_UNITS)),HalfRate $(HALF_RATE))
 export SYNTH_HDL_FRONTEND = slang
-export SDC_FILE = $(ORW_ROOT)/syn/orw_top.sdc
+export SDC_FILE = $(ORW_ROOT)/syn/$(if $(filter orw_top,$(ORW_UNIT)),orw_top,orw_unit).sdc
 
 # register-file, stack and I-cache macros
 ORW_MACROS = fakeram7_256x32 fakeram_256x128 fakeram_256x64
@@ -24,7 +26,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan and placement
+# floorplan and placement, with pins on every track of two layers each way because a unit has
+# thousands of ports on a small die
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export SYNTH_HIERARCHICAL = 1
+
+# routed nets and the worst slack of each corner, written after the final report
+export POST_FINAL_REPORT_TCL = $(ORW_ROOT)/syn/signoff_report.tcl
