@@ -180,9 +180,19 @@ Misses
 ``orw_fetch_miss`` has two miss registers, each with the line address, the
 chosen way, a beat count, an error bit and a bitmap of waiting warps. A miss to
 a line that a register is already fetching joins that register. A miss that
-finds neither a matching nor a free register is dropped and retried. The victim
-is an invalid way first, then the LRU way, and a way that is being refilled or
-still holds a line whose waiters have not looked it up is never chosen.
+finds neither a matching nor a free register is refused, and its warp joins a
+queue of refused misses in arrival order. While the queue holds a warp, a free
+register is given only to the warp at its head, which fetches first while a
+register is free. The other queued warps keep fetching, so a queued warp can
+still hit or join a refill, and it leaves the queue at its first lookup that is
+not refused or when it stops fetching. A refused miss is therefore given a
+register after at most 23 other misses, those of the other warps of the
+partition that were refused before it, and no miss that arrives later is given
+a register first.
+
+The victim is an invalid way first, then the LRU way, and a way that is being
+refilled or still holds a line whose waiters have not looked it up is never
+chosen.
 
 The AR channel sends one 4-beat INCR burst of 16-byte beats per register with
 the register number as ARID. Read data is accepted every cycle and registered

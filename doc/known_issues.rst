@@ -54,9 +54,6 @@ listed here with its reason. A failing test is named by its make target in doubl
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
        block stores in flight.
-   * - Miss-register allocation not ordered
-     - A miss refused because both miss registers are busy is retried in round-robin order, so its
-       wait is bounded only in probability (longest seen 1,477 cycles in ``test-fetch``).
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down

@@ -80,6 +80,13 @@ module orw_fetch_miss
   logic        [  MissIdWidth-1:0]               merge_id;
   logic        [            W-1:0]               miss_warp_bit;
 
+  logic        [            W-1:0]               queued_q;
+  logic        [            W-1:0][       W-1:0] queue_older_q;
+  logic        [            W-1:0]               queue_head;
+  logic                                          queue_empty;
+  logic                                          lookup_is_head;
+  logic                                          miss_refused;
+
   logic                                          ar_load;
   logic        [  MissIdWidth-1:0]               ar_pick_id;
   logic                                          ar_pick_valid;
@@ -140,9 +147,50 @@ module orw_fetch_miss
     end
   end
 
-  assign miss_alloc_valid = lookup_miss_valid && !merge_valid && free_valid && |way_open;
-  assign miss_alloc_way   = victim_way;
-  assign miss_warp_bit    = W'(1) << lookup_miss_warp;
+  // Misses refused for want of a register queue in arrival order. While the queue holds a warp,
+  // a free register goes only to the head, so a later miss can never overtake a refused one.
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      queue_head[w] = queued_q[w];
+      for (int other = 0; other < W; other++) begin
+        if (other != w && queued_q[other] && queue_older_q[other][w]) queue_head[w] = 1'b0;
+      end
+    end
+  end
+
+  assign queue_empty = queued_q == '0;
+  assign lookup_is_head = queue_head[lookup_miss_warp];
+  assign miss_alloc_valid = lookup_miss_valid && !merge_valid && free_valid && |way_open &&
+                            (queue_empty || lookup_is_head);
+  assign miss_refused = lookup_miss_valid && !merge_valid && !miss_alloc_valid;
+  assign miss_alloc_way = victim_way;
+  assign miss_warp_bit = W'(1) << lookup_miss_warp;
+
+  // a queued warp leaves on a lookup that is not refused again, or when it stops fetching
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      queued_q <= (queued_q & ~waiter_release) | (miss_refused ? miss_warp_bit : '0);
+    end
+  end
+
+  // age order, a set bit marks the row warp as queued earlier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_older_q <= '0;
+    end else if (miss_refused && !queued_q[lookup_miss_warp]) begin
+      for (int row = 0; row < W; row++) begin
+        for (int column = 0; column < W; column++) begin
+          if (column == int'(lookup_miss_warp) && row != column) begin
+            queue_older_q[row][column] <= 1'b1;
+          end else if (row == int'(lookup_miss_warp)) begin
+            queue_older_q[row][column] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   // address channel
   always_comb begin
@@ -307,10 +355,11 @@ module orw_fetch_miss
     end
   end
 
-  // waiting warps
+  // Waiting warps. A queued warp keeps fetching, so it can still hit or join a refill, and the
+  // queue head goes first while a register is free.
   always_comb begin
     miss_warp_waiting  = '0;
-    miss_warp_priority = '0;
+    miss_warp_priority = free_valid ? queue_head : '0;
     miss_warp_error    = '0;
     for (int m = 0; m < MissRegisters; m++) begin
       miss_warp_waiting = miss_warp_waiting | waiter_q[m];

@@ -29,6 +29,7 @@ module orw_fetch_chk
     input logic     [WarpsPerPartition-1:0]                       warp_run_q,
     input logic     [WarpsPerPartition-1:0][BufferCountWidth-1:0] warp_used_q,
     input logic                                                   lookup_valid_l,
+    input warp_id_t                                               lookup_warp_l,
     input logic                                                   lookup_hit_l,
     input logic                                                   lookup_miss_l,
     input logic                                                   lookup_drop_l,
@@ -56,6 +57,9 @@ module orw_fetch_chk
   /* verilator lint_off SYNCASYNCNET */
   localparam logic [1:0] PhaseIdle = 2'd0;
   localparam logic [1:0] PhaseFill = 2'd2;
+
+  // a refused miss waits behind at most the misses of the other warps
+  localparam int MissQueueBound = W - 1;
 
   // a waiter with priority is looked up within one round over the warps, plus the refill beats
   // of both miss registers that can take the macro from it
@@ -138,6 +142,71 @@ module orw_fetch_chk
       miss_warp_priority[w] |-> ##[0:PriorityBound] !miss_warp_priority[w]);
   end
 
+  // Refused misses are served in arrival order. Each refused warp keeps the cycle of its refusal
+  // until its next lookup or until it stops fetching, and every allocation must go to the earliest
+  // of the waiting warps.
+  logic   [W-1:0] refused_wait_q;
+  longint         refused_at_q    [W];
+  int             overtaken_q     [W];
+  longint         cycle_q;
+  logic           lookup_refused;
+  logic   [W-1:0] refused_leave;
+  logic   [W-1:0] refused_earlier;
+
+  assign lookup_refused = lookup_miss_l && !merge_valid && !miss_alloc_valid;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      refused_leave[w] = flush[w] || !sched_fetch_eligible[w] ||
+          (simt_fetch_redirect_valid && simt_fetch_redirect_warp == warp_id_t'(w)) ||
+          (lookup_valid_l && lookup_warp_l == warp_id_t'(w) && !lookup_drop_l &&
+           (lookup_hit_l || lookup_fault_l || lookup_miss_l) && !lookup_refused);
+      refused_earlier[w] = refused_wait_q[w] && lookup_warp_l != warp_id_t'(w) &&
+          (!refused_wait_q[lookup_warp_l] || refused_at_q[w] < refused_at_q[lookup_warp_l]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q        <= 0;
+      refused_wait_q <= '0;
+      for (int w = 0; w < W; w++) begin
+        refused_at_q[w] <= 0;
+        overtaken_q[w]  <= 0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+      for (int w = 0; w < W; w++) begin
+        if (lookup_refused && lookup_warp_l == warp_id_t'(w)) begin
+          refused_wait_q[w] <= 1'b1;
+          if (!refused_wait_q[w]) begin
+            refused_at_q[w] <= cycle_q;
+            overtaken_q[w]  <= 0;
+          end
+        end else if (refused_leave[w]) begin
+          refused_wait_q[w] <= 1'b0;
+        end else if (refused_wait_q[w] && miss_alloc_valid) begin
+          overtaken_q[w] <= overtaken_q[w] + 1;
+        end
+      end
+    end
+  end
+
+  miss_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_alloc_valid |-> refused_earlier == '0);
+
+  for (genvar w = 0; w < W; w++) begin : g_refused
+    miss_queue_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) overtaken_q[w] <= MissQueueBound);
+  end
+
+  miss_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_refused);
+
+  miss_queue_served_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    miss_alloc_valid && refused_wait_q[lookup_warp_l]);
+
   // redirects only reach a stopped warp with nothing in flight
   redirect_stopped_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +269,7 @@ bind orw_fetch orw_fetch_chk u_orw_fetch_chk (
     .warp_run_q               (warp_run_q),
     .warp_used_q              (warp_used_q),
     .lookup_valid_l           (lookup_valid_l),
+    .lookup_warp_l            (lookup_warp_l),
     .lookup_hit_l             (lookup_hit_l),
     .lookup_miss_l            (lookup_miss_l),
     .lookup_drop_l            (lookup_drop_l),

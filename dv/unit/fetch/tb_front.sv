@@ -501,6 +501,8 @@ module tb_front;
   logic [31:0] ar_offer_addr;
   bit r_offer;
   bit invalidate_request;
+  bit record_ar;
+  logic [31:0] ar_log[$];
 
   // stimulus knobs
   int pop_rate;
@@ -693,6 +695,7 @@ module tb_front;
     if (ar_offer) begin
       ar_offer_id   = int'(icache_arid);
       ar_offer_addr = icache_araddr;
+      if (record_ar) ar_log.push_back(icache_araddr);
       if (icache_araddr[5:0] != 0 || icache_arlen != 3 || icache_arsize != 4 ||
           icache_arburst != 1) begin
         fail("bad burst format");
@@ -856,6 +859,81 @@ module tb_front;
     settle();
   endtask
 
+  // misses refused while both registers are busy get their lines in the order they were refused
+  task automatic misses_in_order();
+    localparam int Lines = 10;
+    localparam int Busy = 2;
+    int order[Lines] = '{10, 11, 20, 13, 18, 12, 22, 15, 17, 14};
+    logic [31:0] line_addr[Lines];
+    int first_request[Lines];
+    int waited[Lines];
+    int longest;
+    int next;
+    bit done;
+    longint start;
+    int saved_latency_min;
+    int saved_latency_max;
+    int saved_pop_rate;
+
+    saved_latency_min = latency_min;
+    saved_latency_max = latency_max;
+    saved_pop_rate = pop_rate;
+    for (int i = 0; i < Lines; i++) begin
+      line_addr[i] = 32'h9000 + 32'(i * LineBytes);
+      fill_straight(line_addr[i], 7);
+      first_request[i] = -1;
+      waited[i] = -1;
+    end
+    latency_min = 100;
+    latency_max = 100;
+    pop_rate = 1000;
+    invalidate_request = 1'b1;
+    tick();
+    ar_log.delete();
+    record_ar = 1'b1;
+    start = cycle;
+    for (int i = 0; i < Lines; i++) begin
+      steer(order[i], line_addr[i]);
+      for (int t = 0; t < (i < Busy ? 6 : 4); t++) tick();
+    end
+    done = 1'b0;
+    while (cycle < start + 6000 && !done) begin
+      done = 1'b1;
+      for (int i = 0; i < Lines; i++) begin
+        if (waited[i] < 0 && decode_sched_head_valid[order[i]]) waited[i] = int'(cycle - start);
+        if (state[order[i]] != WarpRedirect) done = 1'b0;
+      end
+      tick();
+    end
+    record_ar = 1'b0;
+
+    // the first request of each line, in the order the lines were steered
+    for (int r = 0; r < ar_log.size(); r++) begin
+      for (int i = 0; i < Lines; i++) begin
+        if (ar_log[r] == line_addr[i] && first_request[i] < 0) first_request[i] = r;
+      end
+    end
+    next = -1;
+    longest = 0;
+    for (int i = 0; i < Lines; i++) begin
+      if (first_request[i] < 0) begin
+        fail($sformatf("line %h of warp %0d never requested", line_addr[i], order[i]));
+      end else if (first_request[i] < next) begin
+        fail($sformatf("line %h of warp %0d requested out of arrival order", line_addr[i], order[i]
+             ));
+      end
+      if (first_request[i] > next) next = first_request[i];
+      if (waited[i] > longest) longest = waited[i];
+    end
+    $display("refused misses in arrival order: %0d lines, longest first delivery %0d cycles",
+             Lines, longest);
+    if (!done) fail("warps stalled behind refused misses");
+    latency_min = saved_latency_min;
+    latency_max = saved_latency_max;
+    pop_rate = saved_pop_rate;
+    settle();
+  endtask
+
   function automatic bit refill_outstanding(logic [31:0] addr);
     for (int m = 0; m < MissRegisters; m++) begin
       if (ar_busy[m] && ar_addr[m] == addr) return 1'b1;
@@ -913,6 +991,7 @@ module tb_front;
     ar_offer = 1'b0;
     r_offer = 1'b0;
     invalidate_request = 1'b0;
+    record_ar = 1'b0;
     random_targets = 0;
     random_mode = 1'b0;
     pop_rate = 700;
@@ -960,6 +1039,7 @@ module tb_front;
     three_lines();
     trapped_waiters();
     invalidate_checks();
+    misses_in_order();
 
     // random traffic with resets in the middle
     fill_memory();
