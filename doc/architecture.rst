@@ -180,9 +180,19 @@ Misses
 ``orw_fetch_miss`` has two miss registers, each with the line address, the
 chosen way, a beat count, an error bit and a bitmap of waiting warps. A miss to
 a line that a register is already fetching joins that register. A miss that
-finds neither a matching nor a free register is dropped and retried. The victim
-is an invalid way first, then the LRU way, and a way that is being refilled or
-still holds a line whose waiters have not looked it up is never chosen.
+finds neither a matching nor a free register is refused, and its warp joins a
+queue of refused misses in arrival order. While the queue holds a warp, a free
+register is given only to the warp at its head, which fetches first while a
+register is free. The other queued warps keep fetching, so a queued warp can
+still hit or join a refill, and it leaves the queue at its first lookup that is
+not refused or when it stops fetching. A refused miss is therefore given a
+register after at most 23 other misses, those of the other warps of the
+partition that were refused before it, and no miss that arrives later is given
+a register first.
+
+The victim is an invalid way first, then the LRU way, and a way that is being
+refilled or still holds a line whose waiters have not looked it up is never
+chosen.
 
 The AR channel sends one 4-beat INCR burst of 16-byte beats per register with
 the register number as ARID. Read data is accepted every cycle and registered
@@ -615,6 +625,24 @@ cycles blocks grants after each transfer. A choice that finds the port not
 ready is locked until the port accepts it, so the payload stays stable. A grant
 is the cycle of the transfer. ``arb_event_wait`` counts cycles in which any
 ready request was not granted.
+
+``arb_collect_hold`` is high for the collector request that is on the port in
+the current cycle, with or without a transfer. A collector can withdraw a
+request whose instruction is squashed, but only at a clock edge after a cycle in
+which its hold was low. Once held, the request stays valid and unchanged until
+its grant. A request that is not granted either keeps its payload or falls, and
+it stays low for at least one cycle before the next request, which the arbiter
+takes as a new arrival with a cleared wait count. The credit of a withdrawn
+instruction comes back through ``collect_arb_credit_return`` no earlier than
+the edge at which its request falls. The stack units never withdraw a request.
+
+At half rate the arbiter keeps the SFU credit that both partitions share, so
+at most one SFU instruction exists, from the pick that takes the credit until
+the grant of its high half. The credit is then free in the next cycle. A credit
+that comes back with a drop or a cancelled select is held until neither
+partition presents an SFU request, so a half that is still on the port when its
+instruction is dropped never waits beside the next SFU instruction. A free
+credit is offered to one partition per cycle, the partitions taking turns.
 
 Warp control
 ------------

@@ -9,6 +9,7 @@ module orw_port_arb_chk
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid,
     input dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
     input logic      [NumPartitions-1:0]                     simt_arb_req_valid,
     input dispatch_t [NumPartitions-1:0]                     simt_arb_req,
     input logic      [NumPartitions-1:0]                     arb_simt_grant,
@@ -87,13 +88,32 @@ module orw_port_arb_chk
       arb_bound_a :
       assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= SharedPortBound);
 
+      // a request on the port stays until its grant, any other may be withdrawn but not changed
       arb_request_hold_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          collect_arb_req_valid[partition][port] && !arb_collect_grant[partition][port] |=>
+          arb_collect_hold[partition][port] && !arb_collect_grant[partition][port] |=>
           collect_arb_req_valid[partition][port] &&
           $stable(
           collect_arb_req[partition][port]
       ));
+
+      arb_request_stable_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          collect_arb_req_valid[partition][port] && !arb_collect_grant[partition][port] |=>
+          !collect_arb_req_valid[partition][port] ||
+          $stable(
+          collect_arb_req[partition][port]
+      ));
+
+      arb_hold_valid_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_hold[partition][port] |-> collect_arb_req_valid[partition][port] &&
+          port_valid[port] && port_payload[port] == collect_arb_req[partition][port]);
+
+      arb_withdraw_c :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          collect_arb_req_valid[partition][port] && !arb_collect_hold[partition][port] ##1
+          !collect_arb_req_valid[partition][port]);
     end
   end
 
@@ -108,12 +128,26 @@ module orw_port_arb_chk
 
   // the shared sfu credit is offered to one partition at a time and taken only when offered
   if (HalfRate) begin : g_turn
+    logic [NumPartitions-1:0] sfu_request_valid;
+
+    for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_sfu
+      assign sfu_request_valid[partition] = collect_arb_req_valid[partition][SharedSfu];
+    end
+
     arb_turn_onehot_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_sched_sfu_credit_turn));
 
     arb_turn_take_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(sched_arb_sfu_issue & ~arb_sched_sfu_credit_turn)));
+
+    // one sfu instruction in both partitions, and its credit is free only once it has left
+    arb_sfu_single_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sfu_request_valid));
+
+    arb_turn_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |arb_sched_sfu_credit_turn |-> !(|sfu_request_valid));
   end else begin : g_no_turn
     logic unused_issue;
     assign unused_issue = |sched_arb_sfu_issue;
@@ -132,6 +166,7 @@ bind orw_port_arb orw_port_arb_chk #(
     .collect_arb_req_valid    (collect_arb_req_valid),
     .collect_arb_req          (collect_arb_req),
     .arb_collect_grant        (arb_collect_grant),
+    .arb_collect_hold         (arb_collect_hold),
     .simt_arb_req_valid       (simt_arb_req_valid),
     .simt_arb_req             (simt_arb_req),
     .arb_simt_grant           (arb_simt_grant),
