@@ -86,7 +86,8 @@ Pipeline overview
 
 An instruction of one warp passes the units below in order. Cycle numbers are
 counted from the issue cycle I, the cycle in which ``sched_issue_valid`` and
-the issue trace record are high.
+the issue trace record are high, and from the cycle R in which write-back
+accepts the instruction's result.
 
 .. list-table::
    :header-rows: 1
@@ -99,37 +100,38 @@ the issue trace record are high.
      - pick
    * - I-1
      - ``orw_sched``
-     - select, pop of the instruction buffer
+     - select, pop of the instruction buffer, predicate read
    * - I
-     - ``orw_sched``
-     - issue, scoreboard entry and collector allocated
+     - ``orw_sched``, ``orw_scoreboard``, ``orw_collect``, ``orw_rfc``
+     - issue, scoreboard entry and collector allocated, RFC lookup and
+       capture, bank arbitration
    * - I+1
-     - ``orw_collect``
-     - RFC lookup and capture
+     - ``orw_rf``
+     - bank read from the registered bank address
    * - I+2
      - ``orw_collect``
-     - bank read issued
+     - bank lanes merged into the dispatch register
    * - I+3
-     - ``orw_collect``
-     - bank lanes merged
-   * - I+4
-     - ``orw_collect``
-     - port selection, dispatch register loaded
-   * - I+5
      - port
      - dispatch valid
    * - R
      - ``orw_wb``
-     - result accepted into the skid buffer
+     - result accepted into the skid buffer, early wake-up
    * - R+1
      - ``orw_wb``
      - stage 1
    * - R+2
      - ``orw_wb``
-     - stage 2, register or RFC write and scoreboard release
+     - stage 2, register, RFC or predicate write and scoreboard release
+   * - R+3
+     - ``orw_sched``
+     - earliest issue of a dependent instruction
 
 An instruction whose operands all hit the RFC, or which has no register
-source, skips the bank read and the merge, so its dispatch is valid at I+3.
+source, needs no bank read. Its dispatch register is loaded at the end of I+1
+and its dispatch is valid at I+2. A warp can issue in consecutive cycles. The
+rules that let a dependent issue before its producer's write are given under
+Wake-up and operand timing.
 
 Fetch
 -----
@@ -200,7 +202,7 @@ Differences from the plan
 * BAR stops fetch like BRA, BRX, SYNC and EXIT.
 * Fetch eligibility comes from the scheduler (running, not killed, head not
   in a long wait). A fill or barrier wait is not part of it, but such a warp is
-  demoted after eight cycles of SIMT wait and then loses eligibility.
+  demoted at once and then loses eligibility.
 
 Decode and instruction buffer
 -----------------------------
@@ -215,11 +217,13 @@ warp's register count. An illegal word or an out-of-range register makes a
 fault entry with its cause and PC, which takes the place of the instruction in
 program order. A fetch fault replaces the first slot.
 
-The head and its valid bit go to the scheduler and the scoreboard.
-``decode_sb_next_pc`` is the PC of the oldest unissued instruction (the head,
-else a packet arriving this cycle, else the fetch PC), used for watchdog
-records. A kill or a launch of the warp empties its buffer, and a pop of a
-buffer that is being emptied is ignored.
+The head and the entry behind it (``decode_sched_next``), each with its valid
+bit, go to the scheduler and the scoreboard. The scheduler pops at most one
+entry per cycle, in its select stage, and only when the select is not
+cancelled. ``decode_sb_next_pc`` is the PC of the oldest unissued instruction
+(the head, else a packet arriving this cycle, else the fetch PC), used for
+watchdog records. A kill or a launch of the warp empties its buffer, and a pop
+of a buffer that is being emptied is ignored.
 
 Scoreboard
 ----------
@@ -227,10 +231,10 @@ Scoreboard
 ``orw_scoreboard`` keeps, for each warp, eight pending entries in a circular
 table with head and tail pointers. Every issued instruction takes the tail
 entry, including control instructions, NOPs and fault entries. An entry holds
-valid, done, fault and cause bits, the destination (register or predicate),
-its next-use hint, the port, load and store flags, the PC, the lane mask and a
-squash bit. The entry number is the ``tag.entry`` of the dispatch, so
-write-back reads the destination by tag without a search.
+valid, woken, done, fault and cause bits, the destination (register or
+predicate), its next-use hint, the port, load and store flags, the PC, the lane
+mask and a squash bit. The entry number is the ``tag.entry`` of the dispatch,
+so write-back reads the destination by tag without a search.
 
 .. list-table::
    :header-rows: 1
@@ -239,10 +243,13 @@ write-back reads the destination by tag without a search.
      - What happens
      - Registers at its end
    * - Issue (I)
-     - The issuing instruction is written into the tail entry. The hazard
-       check of every head runs against the eight entries plus the issuing
-       instruction as a ninth.
-     - entry table, ``sb_sched_ready``, ``sb_sched_wait_long``
+     - The issuing instruction is written into the tail entry.
+     - entry table
+   * - Hazard check
+     - Every cycle, the head of each warp is checked against the eight entries
+       and the issuing instruction, and the entry behind the head against the
+       same set and the head.
+     - ``sb_sched_ready``, ``sb_sched_depend``, ``sb_sched_wait_long``
    * - Retire
      - One warp per cycle, round robin, whose head entry is done retires it.
      - ``sb_trace_retire``
@@ -254,28 +261,44 @@ write-back reads the destination by tag without a search.
      - The PC, cause and lane mask of the head entry are read.
      - ``sb_trap_event``
 
-A head is ready (``orw_scoreboard_hazard``) when a free entry exists and none of
-the following holds against an entry that is not done:
+An entry that is valid and not done is pending. It is woken when write-back
+sends a wake-up for its tag (``wb_sb_wake_*``) and done when write-back
+releases it, when the stack unit completes it or when a collector drops it. A
+stall report for its tag (``wb_sb_stall_*``) clears the woken bit again. The
+hazard check of a cycle already counts the wake-ups, stall reports and releases
+of that cycle, so that the ready registered at its end reflects them. An
+instruction is ready (``orw_scoreboard_hazard``) when a free entry exists and
+none of the following holds:
 
 * a register source, the guard predicate or the SEL predicate is the
-  destination of the entry (RAW),
-* the head writes the same register or predicate (WAW),
-* the head is a load and the entry is a store.
+  destination of a pending entry that is not woken (RAW),
+* it writes the destination of a pending entry (WAW),
+* it is a load and a pending entry is a store.
 
 In addition a register destination must not be an unread source of an older
-instruction. The sources come from every collector that has not yet read them,
-from the issuing instruction and from two shadow stages that hold the
-instructions issued in the last two cycles, which the collectors do not report
-yet. A store or a BAR is ready only when the warp has no valid entry at all. A
-fault entry needs only a free entry.
+instruction. The sources come from every collector that has not yet read them
+and from the issuing instruction. A store or a BAR is ready only when the warp
+has no valid entry at all. A fault entry needs only a free entry.
 
-``sb_sched_wait_long`` marks a head that is blocked by a pending load or SFU
-result. Entries complete through ``wb_sb_release_*`` (at half rate after both
-halves), through ``simt_sb_complete_*`` for control instructions, and through
-the collector drop of a squashed instruction. Fault entries are done at issue.
+The check of the entry behind the head assumes that the head issues first. The
+head counts as one more pending entry that is not woken, its sources count as
+unread, and two free entries are needed. The entry behind the head is not ready
+when the head is a control instruction or a fault entry. ``sb_sched_ready`` has
+one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
+for each of the two, the woken entries that it reads, which the scheduler checks
+again at select (see Wake-up and operand timing).
 
-A poisoned result or a faulting control instruction sets the fault bit of its
-entry and stops the warp. Every entry younger than the oldest fault is marked
+``sb_sched_wait_long`` marks a head that is blocked by a pending load. Entries
+complete through ``wb_sb_release_*`` (at half rate after both halves), through
+``simt_sb_complete_*`` for control instructions, and through the collector drop
+of a squashed instruction, one per cycle. Fault entries are done at issue.
+
+A warp's fault is seen in the cycle in which a poisoned result of it is
+released, one of its control instructions completes with a fault, one of its
+fault entries issues, its watchdog pulses or its kill rises. In that cycle
+``sb_sched_fault`` is high for the warp, and from the next cycle on
+``sb_sched_stopped`` is high. The scheduler then issues nothing more of the
+warp (see Scheduler). Every entry younger than the oldest fault is marked
 squashed. When the fault entry reaches the head, a trap event is sent, the warp
 is marked trapped, and from then on every entry retires as squashed. The
 watchdog pulse from ``orw_trap`` traps the warp at once, squashes every entry
@@ -295,57 +318,96 @@ active slot, and issues at most one instruction per cycle.
      - What happens
      - Registers at its end
    * - Pick (I-2)
-     - A warp is a candidate when the scoreboard and the local state say ready,
-       it is running, it is not in the select or issue stage nor in the cycle
-       after issuing a control instruction, it is not being demoted, a collector is
-       free after the picks in flight, and the credit of its shared port is
-       free. A starved candidate wins first, then the greedy warp, then the
-       oldest by launch order.
+     - One candidate is chosen. A starved candidate wins first, then the greedy
+       warp, then the oldest by launch order.
      - ``pick_*_q``, credit taken
    * - Select (I-1)
-     - The head is read, the lane mask (active mask and guard) and the SEL
-       predicate lanes are formed, and the buffer is popped.
-     - ``sched_issue``, ``sched_trace_issue``
+     - The head of the picked warp is read, the lane mask (active mask and
+       guard) and the SEL predicate lanes are formed, and the buffer is
+       popped, unless the select is cancelled.
+     - ``sched_issue``, ``sched_trace_issue``, ``sched_trace_stall``
    * - Issue (I)
      - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``.
-     - ``post_*_q``
+     -
 
-The local ready bits (head valid, no SIMT wait, not killed, not stopped) are
-registered like the scoreboard ready, so one warp issues at most once every
-three cycles. The greedy warp keeps priority while it stays a candidate or is
-in flight. A candidate that has waited 16 cycles without being picked is
-starved and goes ahead of the greedy warp.
+The instruction that a warp would issue next is its head when no instruction of
+the warp is in the pick or select stage, the entry behind the head when one is,
+and none when two are. An instruction whose select was cancelled no longer
+counts as in the stage. A warp is a candidate when that instruction exists and
+is ready in the scoreboard, the warp is running, not stopped, not killed, not
+held by the stack unit and not being demoted, its RFC slot is not flushing, a
+collector is free after the picks in flight when the instruction needs one, and
+the credit of its shared port is free when it uses one. The scoreboard ready
+and the local state (buffer valid bits, stack-unit wait, kill, stop) are
+registered, so the pick of a cycle uses the state of the cycle before. A warp
+can thus be picked in consecutive cycles, for its head and then for the entry
+behind it.
+
+The select is cancelled, and the warp does not issue in the next cycle, when:
+
+* the warp's fault is seen in this cycle or was seen before (``sb_sched_fault``,
+  ``sb_sched_stopped``), or the warp is killed,
+* its buffer has no head, because a kill or launch emptied it,
+* a woken entry that the instruction reads (its ``sb_sched_depend`` bits,
+  registered at the pick) is neither done nor released in this cycle,
+* the select of the same warp in the previous cycle was cancelled, since the
+  pick assumed that instruction would issue first.
+
+A cancelled select does not pop the buffer, returns the shared-port credit, and
+releases the collector reserved at the pick. Once a warp's fault is seen, its
+pick and select stages are thus cancelled in that cycle (the instruction picked
+in that cycle is cancelled at its select), and nothing more of the warp issues.
+An instruction that is in the issue stage in the cycle the fault is seen has
+already issued. It is younger than the fault, so its entry is squashed.
+
+The select takes the entry number and sequence number at the warp's tail, plus
+one when an instruction of the same warp issues in the same cycle. It reads
+predicates P0 to P6 from the stack unit. Lanes that write-back writes into the
+same predicate in this cycle (``wb_simt_pred_*``, stage 2) are taken from
+write-back instead, so a predicate released in the select cycle is seen.
+
+The greedy warp keeps priority while it stays a candidate or has an
+instruction in the pick or select stage. A candidate that has waited 16 cycles
+without being picked is starved and goes ahead of the greedy warp.
 
 Each partition holds one credit per shared port. It is taken at pick and given
-back at the grant of the last transfer, at the drop of a squashed instruction
-in a collector, or when the select stage finds no head or the warp killed. At half rate
-the SFU credit is shared by both partitions and offered to them alternately by
-the port arbiter.
+back at the grant of the last transfer, at the drop or withdrawal of a squashed
+instruction in a collector, or when the select is cancelled. At half rate the
+SFU credit is shared by both partitions and offered to them alternately by the
+port arbiter.
+
+Every cycle in which nothing issues has a stall record (``trace_stall``), whose
+reasons and selection rule are given in the Trace section of the Interface
+specification. The reason is found at the pick and registered with the pick
+and select stages, so it is aligned with the issue trace.
 
 Promotion and demotion
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A slot is Free, Run or Flush. A live warp that is not bound, not in a SIMT wait
-and not in a long scoreboard wait is promoted into a free slot whose RFC slot
-is clean, one per cycle, longest pending first. Promotion binds the RFC slot
-(``sched_rfc_bind_*``).
+A slot is Free, Run or Flush. A live warp that is not bound and not in a long
+wait is promoted into a free slot whose RFC slot is clean, one per cycle,
+longest pending first. Promotion binds the RFC slot (``sched_rfc_bind_*``).
+
+A warp is in a long wait when its head waits for a pending load
+(``sb_sched_wait_long``) or when the stack unit waits for a fill or at a
+barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for any
+other result or for a short control instruction in the stack unit is not long
+and never demotes the warp.
 
 A demotion is chosen in one cycle and committed in the next. Killed and ended
-warps, warps in a long scoreboard wait and warps whose SIMT wait has lasted
-eight cycles are demoted first. When a promotable warp exists and no slot is
-free or flushing, a quantum counter runs, and when it reaches QUANTUM the warp
-that has been bound longest is demoted. Demotion stops issue and fetch at once,
-starts the RFC flush (``sched_rfc_flush_*``) and puts the slot in Flush. The
-slot returns to Free once the RFC reports it clean, no earlier than three
-cycles after the demotion is committed, and the warp stays bound
-(``sched_warp_active``) until then. A demoted
-warp goes to the back of the pending order.
+warps and warps in a long wait are demoted first, provided no instruction of
+the warp is in the pick, select or issue stage. When a promotable warp exists
+and no slot is free or flushing, a quantum counter runs, and when it reaches
+QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
+and fetch at once, starts the RFC flush (``sched_rfc_flush_*``) and puts the
+slot in Flush. The slot returns to Free once the RFC reports it clean, no
+earlier than three cycles after the demotion is committed, and the warp stays
+bound (``sched_warp_active``) until then. A demoted warp goes to the back of
+the pending order.
 
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A warp is also demoted on a long wait for an SFU result and after eight
-  cycles of any SIMT wait (control instruction in progress, fill or barrier).
 * The quantum demotes the warp bound longest, not the one that issued least
   recently.
 * A 16-cycle issue-starvation rule overrides greedy-then-oldest.
@@ -362,7 +424,9 @@ the backing-store address of the next block, and one pending control
 operation. The stack RAM is one 256x64 single-port macro per partition with
 eight levels per warp. Control instructions, including NOP and SSY, run
 through a short pipeline, and the warp issues nothing else until its operation
-completes (``simt_sched_wait``).
+completes (``simt_sched_wait``). ``simt_sched_wait_long`` marks a warp whose
+operation waits for a fill (requested, outstanding or being written) or at a
+barrier, which the scheduler treats as a long wait.
 
 .. list-table::
    :header-rows: 1
@@ -454,30 +518,38 @@ unit.
    * - Stage
      - What happens
      - Registers at its end
-   * - Allocate (I)
-     - The unit is taken and the sources are marked pending.
-     - unit fields, ``lookup_*_q``
-   * - Lookup (I+1)
-     - The three sources are looked up in the warp's RFC slot. Hit lanes are
-       captured. A source whose lane mask is not fully covered stays pending
-       for a bank read, and its bank and row (base plus register) are stored.
-     - operand rows, pending bits
-   * - Bank read (I+2)
-     - Each bank grants the oldest unit with a pending source in it, lowest
-       source first, unless write-back writes that bank in this cycle.
-     - bank read address, in-flight bits
-   * - Merge (I+3)
-     - The bank row is merged into the operand under the inverse of the RFC
-       hit mask.
-     - operand rows
-   * - Dispatch (I+4)
-     - Per port, the oldest ready unit is loaded into the port's dispatch
-       register and the unit is freed.
+   * - Issue (I)
+     - The unit is taken. The three sources are looked up in the warp's RFC
+       slot and hit lanes are captured. A source whose lane mask is not fully
+       covered is pending, with its bank and row (base plus register). Each
+       bank grants the oldest unit with a pending source in it, lowest source
+       first, with the issuing instruction as the youngest. A source named
+       twice is read once for both.
+     - unit fields, operand rows, bank read row and enable
+   * - Bank read (I+1)
+     - Each bank reads the registered row, unless write-back writes that bank
+       in this cycle. Such a read is void, and its source stays pending and
+       requests again.
+     - macro output
+   * - Merge and dispatch (I+2)
+     - The bank row is merged under the inverse of the RFC hit mask. Per port,
+       the oldest ready unit, counting a unit whose last read returns in this
+       cycle, is loaded into the port's dispatch register with the merged
+       lanes, and the unit is freed.
      - dispatch register
-   * - Port (I+5)
+   * - Port (I+3)
      - The dispatch register drives the ALU or FMA port or requests the
        shared port.
      -
+
+A unit whose sources are all captured at I is ready at I+1, so its dispatch is
+valid at I+2. The bank read row and enable are held in flops placed for their
+fan-out, one copy per group of eight macros, because one gate of the arbiter
+cannot drive the 32 macros of a bank within the clock. The arbitration moves
+into the issue cycle to pay for that register, so the issuing instruction's
+request comes from the RFC lookup of the same cycle and its grant only
+requires that no older unit requests the same bank. A void read is not counted
+in BANK_READS.
 
 Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
 It loads when it is empty or its transfer happens in the same cycle. At half
@@ -485,18 +557,29 @@ rate a unit sends the low 16 lanes and then the high 16 lanes, and the second
 half goes ahead of older units. A ready BRX is sent whole to the stack unit,
 one per cycle, through a register.
 
-A unit whose instruction is squashed no longer requests banks or ports, except
-that a second half follows a first half that was already sent. Squashed units
-are dropped one per cycle, lowest first. The drop completes the scoreboard
-entry and returns the shared-port credit. The scoreboard sees every unread
-source through ``collect_sb_war_*``. The free count given to the scheduler is
-registered and counts the allocations and releases of the current cycle.
+The scoreboard sees every unread source through ``collect_sb_war_*``, from the
+cycle after issue until the source is read. The free count given to the
+scheduler is registered and counts the allocations and releases of the current
+cycle.
 
-Difference from the plan
-~~~~~~~~~~~~~~~~~~~~~~~~
+Squashed instructions
+~~~~~~~~~~~~~~~~~~~~~
 
-* The RFC lookup and capture take place in the cycle after allocation, not in
-  the allocation cycle.
+A unit whose instruction is squashed requests no bank and no port. Squashed
+units are dropped one per cycle, lowest first. The drop completes the
+scoreboard entry and returns the shared-port credit.
+
+A squashed instruction that has not been presented at an execution port is
+withdrawn. An instruction is presented from the cycle its valid is high at the
+ALU or FMA port, or from the cycle the port arbiter shows its request on the
+shared port (``arb_collect_hold``). A dispatch register whose instruction is
+squashed before that is emptied, its shared-port request falls, and the
+instruction is dropped like a squashed unit, which completes its entry and
+returns its credit, at the earliest one cycle after the request fell. A
+presented instruction is never withdrawn, since a valid stays high until its
+transfer. It is sent, its result returns and write-back drops it. At half rate
+the high half of an instruction whose low half was presented is sent as well,
+and the credit returns with its grant. Both rates follow the same rules.
 
 Register file
 -------------
@@ -506,8 +589,8 @@ Each bank is 32 macros of 256x32, one per lane, so that a write enables only
 its lanes. Register r of a warp with base b is in partition row b + r, bank
 (b + r) mod 4, bank row (b + r) div 4. A bank does one access per cycle. A
 write wins over a read, and write-back tells the collectors which banks it
-writes (``wb_collect_bank_busy``) so that no read is granted there. Read data
-appears in the cycle after the read.
+writes in the current cycle (``wb_collect_bank_busy``), so that a read of such
+a bank is treated as void. Read data appears in the cycle after the read.
 
 Register-file cache
 -------------------
@@ -525,7 +608,7 @@ promotion, can be flushing, and keeps a precomputed victim way.
      - User
    * - operand read
      - 3
-     - collector lookup stage, one issued instruction per cycle
+     - collector issue stage, one issued instruction per cycle
    * - eviction read
      - 4, one per bank
      - dirty victims and flushes
@@ -542,7 +625,9 @@ largest distance. A second choice without the current victim is kept for the
 cycle in which the current victim is locked.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
-RFC_EN falls. Each bank selects the lowest dirty, unlocked entry of a flushing
+RFC_EN falls. When the warp was demoted because all its lanes exited
+(``sched_rfc_flush_drop``), its entries are dropped without write-back, since
+nothing reads them again. Each bank selects the lowest dirty, unlocked entry of a flushing
 slot in that bank each cycle, registers the entry index as its eviction select
 and clears the dirty bit. The entry's data is read through that select in the
 next cycle, which is the cycle of the bank write. The eviction event counter is
@@ -571,18 +656,27 @@ install at the end of stage 2.
      - What happens
      - Registers at its end
    * - Skid (R)
-     - The result is accepted.
+     - The result is accepted. When its skid buffer is empty (for the SFU and
+       media bus, when both buffers are empty), a wake-up for its tag goes to
+       the scoreboard (``wb_sb_wake_*``). At half rate only the high half
+       wakes. Stack fill results never wake.
      - skid buffer
    * - Stage 1 (R+1)
      - Scoreboard lookup by tag, drop of a squashed result, slot match of the
        result warp, RFC hit with forwarding of a stage-2 allocation, victim
        check, eviction-port and bank claims, and the decision: predicate,
        release only, hit, allocation, bank write or fill.
-     - stage-2 registers, bank write registers, RFC lock
+     - stage-2 registers, bank write registers, RFC lock, stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
      -
+
+The wake-up depends only on the result port's handshake and on registered
+state of write-back, so no logic of stage 1 lies on the path into the
+scoreboard. A result that entered a buffer that was not empty sends no
+wake-up and is released in stage 2 as usual. A head that does not leave
+stage 1 in a cycle is reported in the next cycle (``wb_sb_stall_*``).
 
 A register result that misses allocates only if the warp is bound and active
 in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
@@ -590,14 +684,80 @@ not 0 and the new value's next use is not farther than the victim's. The
 victim must not be locked, hit or written in this cycle, and one allocation per
 slot is made per cycle, chosen among the buses in rotation. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
-otherwise, and each bank grants one request per cycle in bus rotation after a
-flush eviction, which always wins. A result that neither hits nor allocates
-writes its bank. A result whose request is not granted, including an
-allocation whose dirty victim needs a busy bank, waits in stage 1, and its bus
-waits in the skid buffer. Predicates are written only from the ALU and FMA buses, through
-two channels into ``orw_simt_pred``. At half rate a half is placed in its half
-of the row and the entry is released with the second half, which also carries
-the poison of the first.
+otherwise. Each bank grants one request per cycle in bus rotation, and a flush
+eviction takes a bank only when no result requests it. A result that neither
+hits nor allocates writes its bank. A result whose request is not granted,
+including an allocation whose dirty victim needs a busy bank, waits in stage 1,
+and its bus waits in the skid buffer. Predicates are written only from the ALU
+and FMA buses, through two channels into ``orw_simt_pred``. At half rate a half
+is placed in its half of the row and the entry is released with the second
+half, which also carries the poison of the first.
+
+Wake-up and operand timing
+--------------------------
+
+A dependent instruction may be picked before its producer's result is written,
+so the order of the write and the dependent's reads is set by the following
+rules.
+
+1. Write-back sends a wake-up in the cycle R in which it accepts a result into
+   an empty skid buffer. The scoreboard's hazard check of cycle R counts the
+   entry as woken, so a RAW dependent is ready at the end of R, picked at R+1,
+   selected at R+2 and issued at R+3.
+2. A result that waits neither in the skid buffer nor in stage 1 is written
+   (RFC, bank or predicate) and released in stage 2, at R+2.
+3. A dependent reads its predicates at its select (I-1), its RFC operands at
+   its issue (I) and its bank operands at I+1 or later. Its select is
+   cancelled unless every woken entry that it reads is done or is released in
+   that select cycle. A predicate released in the select cycle is taken from
+   write-back. A register released in the select cycle is in the RFC or bank
+   before the issue cycle.
+4. No operand is read before the write it depends on. By rule 3 a register
+   read comes at least one cycle after the write, and a predicate read in the
+   cycle of the write takes the written lanes. No forwarding path from
+   write-back into the collectors is needed.
+5. A result that waits in stage 1 is reported as stalled in the next cycle, and
+   the scoreboard clears its woken bit, so its dependents are no longer picked
+   until its release. A dependent that was picked in the meantime is cancelled
+   at its select by rule 3.
+6. WAW, a load after a store, the wait of a store or BAR for older
+   instructions, the long wait of a load and the retire of an entry all use
+   done, never woken.
+
+Cases that meet in one cycle are resolved as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a result is written in the cycle its dependent would read it
+     - cannot happen for registers, since the dependent's select in the write
+       cycle passes and its first read is a cycle later. A predicate read in
+       that cycle takes the forwarded lanes.
+   * - the result waits in write-back after its wake-up
+     - the dependent's select is cancelled until the release, and the stall
+       report stops further picks.
+   * - the producer or the dependent is squashed, or the warp traps, between
+       wake-up and read
+     - the dependent is younger than the producer, so it is squashed with it.
+       A fault seen before its select cancels the select. A squashed result is
+       dropped in stage 1 and still released, so no select waits on it.
+   * - the warp is demoted, or its RFC slot flushes, between wake-up and read
+     - the dependent issues only while the warp runs. A result for a flushing
+       slot writes its bank, and a flushing entry stays valid and readable
+       until the flush ends, so the read returns the written value from either.
+   * - both buffer entries of one warp are picked in consecutive cycles
+     - the second is checked against the first as a pending entry that is not
+       woken, and the first's sources count as unread. If the first's select is
+       cancelled, so is the second's.
+
+The scoreboard checker asserts at every issue that the producer of each
+register source, guard and SEL predicate is done, and the scheduler checker
+asserts that no select passes with a woken entry of its depend set that is
+neither done nor released. The collector checker asserts that no source is
+captured from the RFC or read from a bank while the scoreboard holds an older
+entry of the warp for that register that is not done.
 
 Port arbitration
 ----------------
@@ -670,18 +830,20 @@ Ordering rules
 
 The six ordering rules of the plan are kept by the RTL as follows.
 
-1. Issue hazards. The scoreboard checks the head against every entry that is
-   not done, including the instruction issuing in the same cycle, for RAW and
-   WAW on registers and predicates. WAR is checked against every source not
-   yet read by a collector and against the sources of the two instructions
-   issued before, which the collectors do not yet report. A load waits for an
-   older store, and a store or BAR waits until the warp has no valid entry.
-2. RFC and banks. The lookup and capture happen in one cycle, the collector's
-   lookup stage. A victim is locked in stage 1 and stays valid and visible to
-   lookups, and in stage 2 its bank is written from the eviction register in
-   the cycle its entry is overwritten. A flushed entry is copied with its dirty
-   bit cleared and stays valid and clean until the flush ends. No bank read is
-   granted in a cycle in which that bank is written.
+1. Issue hazards. The scoreboard checks the head, and the entry behind it,
+   against every pending entry, the instruction issuing in the same cycle and,
+   for the entry behind the head, the head itself, for RAW and WAW on registers
+   and predicates. A woken entry does not block RAW, and the select then checks
+   that the write has happened (see Wake-up and operand timing). WAR is checked
+   against every source not yet read by a collector and against the sources of
+   the issuing instruction and of the head. A load waits for an older store,
+   and a store or BAR waits until the warp has no valid entry.
+2. RFC and banks. The lookup and capture happen in one cycle, the issue cycle.
+   A victim is locked in stage 1 and stays valid and visible to lookups, and in
+   stage 2 its bank is written from the eviction register in the cycle its
+   entry is overwritten. A flushed entry is copied with its dirty bit cleared
+   and stays valid and clean until the flush ends. A bank read in a cycle in
+   which that bank is written is void and repeated.
 3. Slot binding. A slot is bound to its warp from promotion until its flush
    ends, and write-back finds a result's slot by matching the bound warp. The
    scheduler reuses the slot only after the flush has ended and the slot has
@@ -698,23 +860,24 @@ The six ordering rules of the plan are kept by the RTL as follows.
 Budgets
 -------
 
-Capacities per partition, taken from the RTL.
+Capacities per partition, taken from the design.
 
 .. list-table::
    :header-rows: 1
 
    * - Resource
      - Capacity
-     - Source in the RTL
+     - Source
    * - issue
-     - 1 per cycle at both rates, one warp at most every 3 cycles
+     - 1 per cycle at both rates, one warp in consecutive cycles, at most two
+       in a row from its two buffer entries
      - pick, select and issue stages of ``orw_sched``
    * - bank accesses
      - 4 per cycle, one read or one write per bank
      - ``orw_rf``, write wins
    * - collectors
-     - 8, each held 2 cycles without bank reads and 4 cycles with them,
-       one more at half rate
+     - 8, each held 1 cycle without bank reads and 2 cycles with them before
+       its dispatch register loads, one more at half rate
      - ``orw_collect_unit`` allocation to dispatch register
    * - RFC ports
      - 3 operand reads, 4 eviction reads, 4 writes per cycle
@@ -726,9 +889,12 @@ Capacities per partition, taken from the RTL.
 Latencies
 ---------
 
-The figures below were counted from the register stages of the RTL. They were
-not measured in simulation. L is the latency of the execution unit, counted
-from the dispatch transfer to the result transfer.
+The figures below are counted from the register stages of the design. L is the
+latency of the execution unit, counted from the dispatch transfer to the result
+transfer. The figures hold for a result that enters an empty skid buffer and
+leaves stage 1 at once, and for operands that find their banks free. Each cycle
+an operand waits for a bank adds one. A result that waits in write-back is
+released later and its dependent issues 3 cycles after the release.
 
 .. list-table::
    :header-rows: 1
@@ -737,29 +903,22 @@ from the dispatch transfer to the result transfer.
      - Cycles
    * - pick to issue
      - 2
+   * - issue of one warp to its next issue
+     - 1
    * - issue to dispatch valid, operands from the RFC or no register source
-     - 3
+     - 2
    * - issue to dispatch valid, bank reads without conflict
-     - 5, plus one per cycle lost to a bank conflict
+     - 3
    * - result transfer to release (write-back stage 2)
      - 2
    * - result transfer to issue of a dependent instruction
-     - 6
+     - 3
    * - dependent issue after its producer's issue
-     - 11 + L with bank reads, 9 + L from the RFC
+     - 6 + L with bank reads, 5 + L from the RFC
    * - control instruction issue to fetch redirect
      - 4
    * - taken branch issue to issue of its target, L0 hit
      - 12
 
-With L = 4 for the ALU and 6 for the FMA, a dependent ALU instruction issues 15
-cycles after its producer (13 with RFC operands) and an FMA dependent 17 (15).
-
-Differences from the plan
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-* Issue to dispatch takes 5 cycles when a bank is read, against 3 in the plan,
-  because the RFC lookup, the bank read and the merge each take a cycle.
-* A result reaches a dependent issue in 6 cycles, against 3 in the plan,
-  because the skid buffer, both write-back stages, the registered scoreboard
-  ready and the pick and select stages lie on the path.
+With L = 4 for the ALU and 6 for the FMA, a dependent ALU instruction issues 10
+cycles after its producer (9 with RFC operands) and an FMA dependent 12 (11).

@@ -301,18 +301,20 @@ progress.
 Trace
 -----
 
-Each partition has a trace port with two records per cycle, both without
+Each partition has a trace port with three records per cycle, all without
 ready.
 
-=========================  =====  ==============  =============================================
-Port                       Dir    Type            Description
-=========================  =====  ==============  =============================================
-trace_issue_valid          out    [P]             an instruction issued
-trace_issue                out    trace_issue_t   warp slot, entry, sequence, PC, lane mask,
-                                                  opcode
-trace_retire_valid         out    [P]             an instruction retired
-trace_retire               out    trace_retire_t  warp slot, sequence, squashed
-=========================  =====  ==============  =============================================
+=========================  =====  ===============  =============================================
+Port                       Dir    Type             Description
+=========================  =====  ===============  =============================================
+trace_issue_valid          out    [P]              an instruction issued
+trace_issue                out    trace_issue_t    warp slot, entry, sequence, PC, lane mask,
+                                                   opcode
+trace_stall_valid          out    [P]              nothing issued in this cycle
+trace_stall                out    stall_reason_e   reason why nothing issued
+trace_retire_valid         out    [P]              an instruction retired
+trace_retire               out    trace_retire_t   warp slot, sequence, squashed
+=========================  =====  ===============  =============================================
 
 Every issued instruction has an issue record, including control instructions,
 NOPs and instructions that carry a fetch or decode fault. Sequence numbers count
@@ -324,6 +326,65 @@ field of the issue record is the ``tag.entry`` of its dispatch, so results can b
 matched to issue records by warp and entry. An entry is reused only after its
 retire record.
 
+From the first rising edge of ``clk`` after the release of ``rst_n``, exactly
+one of ``trace_issue_valid`` and ``trace_stall_valid`` of a partition is high in
+every cycle. ``trace_stall`` is valid with ``trace_stall_valid``. A record in
+cycle C describes the scheduler's pick in cycle C-2 and its select in C-1, the
+two cycles that lead to an issue in C.
+
+==============  =====  ==============================================================
+stall_reason_e  Value  Meaning
+==============  =====  ==============================================================
+NoWarp          0      no warp was running in an active slot
+Stack           1      the stack unit held the warp: a control instruction of the warp
+                       was in progress (from its select until it completed), or a
+                       spill, fill or barrier wait
+Buffer          2      the warp had no instruction left to pick: its instruction
+                       buffer was empty, or both entries were already in the pick or
+                       select stage
+Scoreboard      3      the instruction had a hazard: RAW, WAW or WAR, a load behind a
+                       store, a store or BAR behind older instructions, or no free
+                       pending-write entry
+Credit          4      the shared port of the instruction had no free credit in the
+                       partition (at half rate, for the SFU, also when the SFU credit
+                       was not offered to the partition)
+Collector       5      the instruction needed a collector and none was free after the
+                       picks in flight
+Cancel          6      a warp was picked, and its select was cancelled
+Other           7      the warp was killed, stopped by a fault, chosen for demotion,
+                       launched in that cycle, or its RFC slot was flushing
+==============  =====  ==============================================================
+
+The reason is chosen as follows. If the pick of cycle C-2 chose a warp, the
+reason is Cancel. Otherwise, if no warp was running in an active slot, it is
+NoWarp. Otherwise each running warp is given the first reason of the order
+Other, Stack, Buffer, Scoreboard, Credit, Collector that applies to it, judged
+on the instruction it would issue next and on the state that the pick of cycle
+C-2 used. The record carries the reason that comes last in that order among all
+running warps, which names the obstacle that the most advanced warp met.
+
+Traps and squashed instructions
+-------------------------------
+
+Once a fault of a warp is seen (a poisoned result, a faulting control
+instruction, a fetch or decode fault reaching issue, the watchdog or a kill),
+no further instruction of the warp issues. An instruction that issues in the
+same cycle as the fault is seen has an issue record and retires squashed.
+
+A squashed instruction that has not yet been presented at an execution port is
+withdrawn and never appears there. An instruction is presented once its
+dispatch valid is high at its port, and from then on it is sent, as the
+handshake rules require, and its result must be returned. Write-back accepts
+and drops that result, and the retire record is squashed. At half rate, when
+the low half of an instruction has been presented, the high half follows and
+both results must be returned. A store is issued only after every older
+instruction of its warp has completed, so only a watchdog trap can squash a
+store that was already presented. Such a store is performed by the memory
+system although its retire record is squashed. The trap record of the watchdog
+names the next instruction that the warp would have issued, which is younger
+than any presented store. A testbench that checks memory must therefore accept
+the writes of a store that was presented before its warp's watchdog record.
+
 Ordering where requests meet
 ----------------------------
 
@@ -332,8 +393,9 @@ Case                                            Outcome
 ==============================================  =================================================
 two results of one warp in one cycle            both are written, in any order; they never name
                                                 the same register (the scoreboard holds WAW)
-a result and a read of the same register        impossible: the reader does not issue while
-                                                the write is pending
+a result and a read of the same register        the reader can issue from the third cycle after
+                                                the result is accepted, and reads the register
+                                                only after it is written, so it sees the result
 a store and a later load of the same warp       the load issues only after the store's result
 a store or BAR and older instructions           the store or BAR issues after every older
                                                 instruction has completed

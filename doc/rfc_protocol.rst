@@ -120,8 +120,8 @@ A collector looks up its sources in the slot in its allocation cycle and
 captures the hit lanes. A locked entry still hits for a collector, because its
 old contents are exactly what the eviction register writes to the bank. The
 remaining lanes are read from the bank in a later cycle and merged under the
-captured lane mask. A bank read is not granted in a cycle in which that bank
-is written, so it sees every eviction that left the RFC before it. Issue never
+captured lane mask. A bank read in a cycle in which that bank is written is
+void and repeated, so it sees every eviction that left the RFC before it. Issue never
 allocates a collector for a register with a pending write, and a register that
 a collector has still to read is not the destination of a younger issue, so
 the bank row a collector reads is stable except for evictions of lanes it has
