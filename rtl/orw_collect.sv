@@ -84,6 +84,8 @@ module orw_collect
   row_addr_t                                                               lookup_base;
   lane_mask_t      [     NumSources-1:0]                                   lookup_hit_mask;
   logic            [     NumSources-1:0]                                   lookup_read;
+  logic            [     NumSources-1:0]                                   lookup_request;
+  logic            [     NumSources-1:0][   NumSources-1:0]                lookup_follow;
   logic            [     NumSources-1:0]                                   lookup_rfc_served;
   logic            [     NumSources-1:0][    BankWidth-1:0]                lookup_bank;
   bank_row_t       [     NumSources-1:0]                                   lookup_row;
@@ -212,6 +214,22 @@ module orw_collect
     end
   end
 
+  // a register named again takes its lanes from the first source that names it
+  always_comb begin
+    lookup_follow = '0;
+    for (int source = 1; source < NumSources; source++) begin
+      for (int first = source - 1; first >= 0; first--) begin
+        if (lookup_src_valid_q[first] && lookup_src_q[first] == lookup_src_q[source]) begin
+          lookup_follow[source]        = '0;
+          lookup_follow[source][first] = 1'b1;
+        end
+      end
+    end
+    for (int source = 0; source < NumSources; source++) begin
+      lookup_request[source] = lookup_read[source] & ~|lookup_follow[source];
+    end
+  end
+
   // collector units
   for (genvar collector = 0; collector < NumCollectors; collector++) begin : g_unit
     assign unit_squash[collector] =
@@ -227,7 +245,8 @@ module orw_collect
         .alloc_squash   (alloc_squash),
         .lookup_hit_mask(lookup_hit_mask),
         .lookup_data    (rfc_collect_data),
-        .lookup_read    (lookup_read),
+        .lookup_request (lookup_request),
+        .lookup_follow  (lookup_follow),
         .lookup_bank    (lookup_bank),
         .lookup_row     (lookup_row),
         .read_grant     (read_grant[collector]),

@@ -11,11 +11,12 @@ module orw_collect_unit
     input reg_idx_t        [NumSources-1:0] alloc_src,
     input logic                             alloc_squash,
 
-    input lane_mask_t [NumSources-1:0]                lookup_hit_mask,
-    input row_data_t  [NumSources-1:0]                lookup_data,
-    input logic       [NumSources-1:0]                lookup_read,
-    input logic       [NumSources-1:0][BankWidth-1:0] lookup_bank,
-    input bank_row_t  [NumSources-1:0]                lookup_row,
+    input lane_mask_t [NumSources-1:0]                 lookup_hit_mask,
+    input row_data_t  [NumSources-1:0]                 lookup_data,
+    input logic       [NumSources-1:0]                 lookup_request,
+    input logic       [NumSources-1:0][NumSources-1:0] lookup_follow,
+    input logic       [NumSources-1:0][ BankWidth-1:0] lookup_bank,
+    input bank_row_t  [NumSources-1:0]                 lookup_row,
 
     input logic      [NumSources-1:0] read_grant,
     input row_data_t [  NumBanks-1:0] read_data,
@@ -38,19 +39,20 @@ module orw_collect_unit
     output row_data_t       [NumSources-1:0]                operand
 );
 
-  logic                                            valid_q;
-  logic                                            squashed_q;
-  logic                                            lookup_q;
-  logic                                            half_sent_q;
-  collector_info_t                                 info_q;
-  reg_idx_t        [NumSources-1:0]                src_q;
-  logic            [NumSources-1:0]                pending_q;
-  logic            [NumSources-1:0]                inflight_q;
-  lane_mask_t      [NumSources-1:0]                hit_mask_q;
-  logic            [NumSources-1:0][BankWidth-1:0] bank_q;
-  bank_row_t       [NumSources-1:0]                row_q;
-  row_data_t       [NumSources-1:0]                data_q;
-  logic                                            release_en;
+  logic                                             valid_q;
+  logic                                             squashed_q;
+  logic                                             lookup_q;
+  logic                                             half_sent_q;
+  collector_info_t                                  info_q;
+  reg_idx_t        [NumSources-1:0]                 src_q;
+  logic            [NumSources-1:0]                 pending_q;
+  logic            [NumSources-1:0]                 inflight_q;
+  logic            [NumSources-1:0][NumSources-1:0] follow_q;
+  lane_mask_t      [NumSources-1:0]                 hit_mask_q;
+  logic            [NumSources-1:0][ BankWidth-1:0] bank_q;
+  bank_row_t       [NumSources-1:0]                 row_q;
+  row_data_t       [NumSources-1:0]                 data_q;
+  logic                                             release_en;
 
   assign release_en = send_final | drop;
 
@@ -105,7 +107,7 @@ module orw_collect_unit
       end else if (alloc_valid) begin
         pending_q[source] <= alloc_src_valid[source];
       end else if (lookup_q) begin
-        pending_q[source] <= lookup_read[source];
+        pending_q[source] <= lookup_request[source];
       end else if (read_grant[source]) begin
         pending_q[source] <= 1'b0;
       end
@@ -123,6 +125,7 @@ module orw_collect_unit
     always_ff @(posedge clk) begin
       if (lookup_q) begin
         hit_mask_q[source] <= lookup_hit_mask[source];
+        follow_q[source]   <= lookup_follow[source];
         bank_q[source]     <= lookup_bank[source];
         row_q[source]      <= lookup_row[source];
       end
@@ -132,7 +135,8 @@ module orw_collect_unit
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
       logic bank_en;
 
-      assign bank_en = inflight_q[source] & ~hit_mask_q[source][lane];
+      assign bank_en = (inflight_q[source] | (|(follow_q[source] & inflight_q))) &
+          ~hit_mask_q[source][lane];
 
       always_ff @(posedge clk) begin
         if (lookup_q) begin

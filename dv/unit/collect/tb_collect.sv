@@ -197,6 +197,7 @@ module tb_collect;
   int     bank_writes;
   int     rfc_served;
   int     conflicts;
+  int     shared_reads;
   int     squashes;
   int     issue_rate;
   int     write_rate;
@@ -402,7 +403,8 @@ module tb_collect;
               collect_rfc_lookup_reg[source] != inflight[lookup_record].src[source]))) begin
           fail($sformatf("lookup of source %0d", source));
         end
-        if (expect_lookup && !inflight[lookup_record].needs_read[source] &&
+        if (expect_lookup &&
+            (inflight[lookup_record].mask & ~rfc_collect_hit_mask[source]) == '0 &&
             (inflight[lookup_record].mask & rfc_collect_hit_mask[source]) != '0) begin
           expected_rfc_hits++;
           rfc_served++;
@@ -605,6 +607,14 @@ module tb_collect;
         inflight[issue_record].row[source] = row_in_bank(row);
         inflight[issue_record].needs_read[source] = inflight[issue_record].src_valid[source] &&
             ((inflight[issue_record].mask & ~hit_lanes) != '0);
+        // a register named by an earlier source is read from its bank once
+        for (int first = 0; first < source; first++) begin
+          if (inflight[issue_record].src_valid[first] &&
+              inflight[issue_record].src[first] == inflight[issue_record].src[source]) begin
+            if (inflight[issue_record].needs_read[source]) shared_reads++;
+            inflight[issue_record].needs_read[source] = 1'b0;
+          end
+        end
       end
     end
     rfc_collect_hit_mask <= hit;
@@ -810,10 +820,11 @@ module tb_collect;
            ));
     end
     $display(
-        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d conflict cycles",
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d conflict cycles",
         HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
-        conflicts);
-    if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0) begin
+        shared_reads, conflicts);
+    if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0 ||
+        shared_reads == 0) begin
       $display("tb_collect: FAIL with %0d errors", errors);
       $fatal(1);
     end
