@@ -61,6 +61,7 @@ module orw_partition
     output logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     output dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input  logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input  logic      [NumSharedPorts-1:0] arb_collect_hold,
     output logic                           simt_arb_req_valid,
     output dispatch_t                      simt_arb_req,
     input  logic                           arb_simt_grant,
@@ -89,6 +90,8 @@ module orw_partition
     // trace
     output logic          trace_issue_valid,
     output trace_issue_t  trace_issue,
+    output logic          trace_stall_valid,
+    output stall_reason_e trace_stall,
     output logic          trace_retire_valid,
     output trace_retire_t trace_retire
 );
@@ -139,6 +142,8 @@ module orw_partition
   slot_id_t sched_rfc_flush_slot;
   logic sched_trace_issue_valid;
   trace_issue_t sched_trace_issue;
+  logic sched_trace_stall_valid;
+  stall_reason_e sched_trace_stall;
   logic sched_event_issued;
 
   // simt
@@ -175,9 +180,6 @@ module orw_partition
   logic collect_sb_drop_valid;
   warp_id_t collect_sb_drop_warp;
   entry_id_t collect_sb_drop_entry;
-  logic [NumCollectors-1:0] sb_drop_valid;
-  warp_id_t [NumCollectors-1:0] sb_drop_warp;
-  entry_id_t [NumCollectors-1:0] sb_drop_entry;
   logic [CollectorWidth:0] collect_sched_free_count;
   logic [2:0] collect_event_bank_reads;
   logic [1:0] collect_event_rfc_hits;
@@ -300,9 +302,9 @@ module orw_partition
       .collect_sb_war_warp       (collect_sb_war_warp),
       .collect_sb_war_reg        (collect_sb_war_reg),
       .collect_sb_war_pending    (collect_sb_war_pending),
-      .collect_sb_drop_valid     (sb_drop_valid),
-      .collect_sb_drop_warp      (sb_drop_warp),
-      .collect_sb_drop_entry     (sb_drop_entry),
+      .collect_sb_drop_valid     (collect_sb_drop_valid),
+      .collect_sb_drop_warp      (collect_sb_drop_warp),
+      .collect_sb_drop_entry     (collect_sb_drop_entry),
       .wb_sb_lookup_tag          (wb_sb_lookup_tag),
       .sb_wb_lookup_dst_valid    (sb_wb_lookup_dst_valid),
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
@@ -374,6 +376,8 @@ module orw_partition
       .sched_issue              (sched_issue),
       .sched_trace_issue_valid  (sched_trace_issue_valid),
       .sched_trace_issue        (sched_trace_issue),
+      .sched_trace_stall_valid  (sched_trace_stall_valid),
+      .sched_trace_stall        (sched_trace_stall),
       .sched_event_issued       (sched_event_issued)
   );
 
@@ -453,6 +457,7 @@ module orw_partition
       .collect_arb_req_valid      (collect_arb_req_valid),
       .collect_arb_req            (collect_arb_req),
       .arb_collect_grant          (arb_collect_grant),
+      .arb_collect_hold           (arb_collect_hold),
       .collect_simt_brx_valid     (collect_simt_brx_valid),
       .collect_simt_brx_warp      (collect_simt_brx_warp),
       .collect_simt_brx_entry     (collect_simt_brx_entry),
@@ -584,16 +589,6 @@ module orw_partition
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
 
-  // collectors drop at most one squashed instruction per cycle
-  always_comb begin
-    sb_drop_valid = '0;
-    sb_drop_warp = '0;
-    sb_drop_entry = '0;
-    sb_drop_valid[0] = collect_sb_drop_valid;
-    sb_drop_warp[0] = collect_sb_drop_warp;
-    sb_drop_entry[0] = collect_sb_drop_entry;
-  end
-
   // a warp has drained when nothing of it is pending, spilling or held in the cache
   logic [W-1:0] rfc_warp_held;
 
@@ -634,6 +629,8 @@ module orw_partition
   // trace records already carry the global warp number
   assign trace_issue_valid = sched_trace_issue_valid;
   assign trace_issue = sched_trace_issue;
+  assign trace_stall_valid = sched_trace_stall_valid;
+  assign trace_stall = sched_trace_stall;
   assign trace_retire_valid = sb_trace_retire_valid;
   assign trace_retire = sb_trace_retire;
 endmodule

@@ -362,6 +362,18 @@ package orw_pkg;
     logic squashed;
   } trace_retire_t;
 
+  // why a scheduler cycle issued nothing
+  typedef enum logic [2:0] {
+    StallNoWarp     = 3'd0,
+    StallStack      = 3'd1,
+    StallBuffer     = 3'd2,
+    StallScoreboard = 3'd3,
+    StallCredit     = 3'd4,
+    StallCollector  = 3'd5,
+    StallCancel     = 3'd6,
+    StallOther      = 3'd7
+  } stall_reason_e;
+
   // trap taken, from a partition to the trap unit
   typedef struct packed {
     warp_id_t warp;

@@ -57,11 +57,13 @@ module orw_sched
     output slot_id_t                         sched_rfc_flush_slot,
 
     // issue
-    output logic         sched_issue_valid,
-    output issue_t       sched_issue,
-    output logic         sched_trace_issue_valid,
-    output trace_issue_t sched_trace_issue,
-    output logic         sched_event_issued
+    output logic          sched_issue_valid,
+    output issue_t        sched_issue,
+    output logic          sched_trace_issue_valid,
+    output trace_issue_t  sched_trace_issue,
+    output logic          sched_trace_stall_valid,
+    output stall_reason_e sched_trace_stall,
+    output logic          sched_event_issued
 );
 
   localparam int W = WarpsPerPartition;
@@ -137,35 +139,47 @@ module orw_sched
   logic                                              post_valid_q;
   warp_id_t                                          post_warp_q;
   logic                                              post_control_q;
+  logic        [             W-1:0]                  in_flight;
+  logic        [             W-1:0]                  control_barred;
   logic        [             W-1:0]                  barred;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      barred[w] = (pick_valid_q && pick_warp_q == warp_id_t'(w))
-                | (sched_issue_valid && sched_issue.warp == warp_id_t'(w))
-                | (post_valid_q && post_control_q && post_warp_q == warp_id_t'(w));
+      in_flight[w] = (pick_valid_q && pick_warp_q == warp_id_t'(w))
+                   | (sched_issue_valid && sched_issue.warp == warp_id_t'(w));
+      control_barred[w] = post_valid_q && post_control_q && post_warp_q == warp_id_t'(w);
     end
   end
 
+  assign barred = in_flight | control_barred;
+
   // readiness seen by the pick, registered with the scoreboard's
-  logic [W-1:0]                     local_ready_q;
+  logic [W-1:0]                     head_valid_q;
+  logic [W-1:0]                     stack_wait_q;
+  logic [W-1:0]                     held_q;
+  logic [W-1:0]                     local_ready;
   logic [W-1:0]                     need_collector_q;
   logic [W-1:0][NumSharedPorts-1:0] need_port_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_ready_q <= '0;
+      head_valid_q <= '0;
+      stack_wait_q <= '0;
+      held_q <= '0;
       need_collector_q <= '0;
       need_port_q <= '0;
     end else begin
+      head_valid_q <= decode_sched_head_valid;
+      stack_wait_q <= simt_sched_wait;
+      held_q <= warp_kill | sb_sched_stopped | launch_hit;
       for (int w = 0; w < W; w++) begin
-        local_ready_q[w] <= decode_sched_head_valid[w] & ~simt_sched_wait[w] & ~warp_kill[w]
-                          & ~sb_sched_stopped[w] & ~launch_hit[w];
         need_collector_q[w] <= inst_needs_collector(decode_sched_head[w]);
         need_port_q[w] <= inst_shared_port(decode_sched_head[w]);
       end
     end
   end
+
+  assign local_ready = head_valid_q & ~stack_wait_q & ~held_q;
 
   // shared-port credits and collectors
   logic [NumSharedPorts-1:0] credit_q;
@@ -217,7 +231,7 @@ module orw_sched
     end
   end
 
-  assign eligible = sb_sched_ready & local_ready_q & warp_run_q & ~barred & ~demote_block & ~warp_flushing;
+  assign eligible = sb_sched_ready & local_ready & warp_run_q & ~barred & ~demote_block & ~warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
@@ -260,6 +274,51 @@ module orw_sched
     end
   end
 
+  // stall reason of a pick that finds no candidate, the furthest warp's obstacle
+  logic          [W-1:0] stall_other;
+  logic          [W-1:0] stall_stack;
+  logic          [W-1:0] stall_buffer;
+  logic          [W-1:0] stall_scoreboard;
+  logic          [W-1:0] stall_credit;
+  logic          [W-1:0] reach_stack;
+  logic          [W-1:0] reach_buffer;
+  logic          [W-1:0] reach_scoreboard;
+  logic          [W-1:0] reach_credit;
+  logic          [W-1:0] reach_collector;
+  stall_reason_e         pick_stall;
+
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      stall_other[w] = held_q[w] | demote_block[w] | warp_flushing[w];
+      stall_stack[w] = stack_wait_q[w] | control_barred[w];
+      stall_buffer[w] = ~head_valid_q[w] | in_flight[w];
+      stall_scoreboard[w] = ~sb_sched_ready[w];
+      stall_credit[w] = |(need_port_q[w] & ~credit_free);
+    end
+
+    reach_stack = warp_run_q & ~stall_other;
+    reach_buffer = reach_stack & ~stall_stack;
+    reach_scoreboard = reach_buffer & ~stall_buffer;
+    reach_credit = reach_scoreboard & ~stall_scoreboard;
+    reach_collector = reach_credit & ~stall_credit;
+
+    if (warp_run_q == '0) begin
+      pick_stall = StallNoWarp;
+    end else if (|reach_collector) begin
+      pick_stall = StallCollector;
+    end else if (|reach_credit) begin
+      pick_stall = StallCredit;
+    end else if (|reach_scoreboard) begin
+      pick_stall = StallScoreboard;
+    end else if (|reach_buffer) begin
+      pick_stall = StallBuffer;
+    end else if (|reach_stack) begin
+      pick_stall = StallStack;
+    end else begin
+      pick_stall = StallOther;
+    end
+  end
+
   // greedy warp and ready-wait counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,14 +347,18 @@ module orw_sched
   end
 
   // pick stage
+  stall_reason_e pick_stall_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
       pick_warp_q <= '0;
       pick_collector_q <= 1'b0;
       pick_port_q <= '0;
+      pick_stall_q <= StallNoWarp;
     end else begin
       pick_valid_q <= pick_any;
+      pick_stall_q <= pick_stall;
       if (pick_any) begin
         pick_warp_q <= pick_warp;
         pick_collector_q <= need_collector_q[pick_warp];
@@ -357,6 +420,8 @@ module orw_sched
       issue_collector_q <= 1'b0;
       sched_trace_issue_valid <= 1'b0;
       sched_trace_issue <= '0;
+      sched_trace_stall_valid <= 1'b0;
+      sched_trace_stall <= StallNoWarp;
       sched_event_issued <= 1'b0;
       post_valid_q <= 1'b0;
       post_warp_q <= '0;
@@ -364,6 +429,8 @@ module orw_sched
     end else begin
       sched_issue_valid <= select_ok;
       sched_trace_issue_valid <= select_ok;
+      sched_trace_stall_valid <= !select_ok;
+      sched_trace_stall <= pick_valid_q ? StallCancel : pick_stall_q;
       sched_event_issued <= select_ok;
       issue_collector_q <= select_ok & pick_collector_q;
       if (select_ok) begin

@@ -30,9 +30,9 @@ module orw_scoreboard
     input warp_id_t  [NumCollectors-1:0]                 collect_sb_war_warp,
     input reg_idx_t  [NumCollectors-1:0][NumSources-1:0] collect_sb_war_reg,
     input logic      [NumCollectors-1:0][NumSources-1:0] collect_sb_war_pending,
-    input logic      [NumCollectors-1:0]                 collect_sb_drop_valid,
-    input warp_id_t  [NumCollectors-1:0]                 collect_sb_drop_warp,
-    input entry_id_t [NumCollectors-1:0]                 collect_sb_drop_entry,
+    input logic                                          collect_sb_drop_valid,
+    input warp_id_t                                      collect_sb_drop_warp,
+    input entry_id_t                                     collect_sb_drop_entry,
 
     // write-back
     input  tag_t     [ResultBuses-1:0] wb_sb_lookup_tag,
@@ -144,10 +144,8 @@ module orw_scoreboard
       end
     end
 
-    for (int c = 0; c < NumCollectors; c++) begin
-      if (collect_sb_drop_valid[c]) begin
-        complete_hit[collect_sb_drop_warp[c]][collect_sb_drop_entry[c]] = 1'b1;
-      end
+    if (collect_sb_drop_valid) begin
+      complete_hit[collect_sb_drop_warp][collect_sb_drop_entry] = 1'b1;
     end
   end
 

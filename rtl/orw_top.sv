@@ -80,6 +80,8 @@ module orw_top
     // trace
     output logic          [NumPartitions-1:0] trace_issue_valid,
     output trace_issue_t  [NumPartitions-1:0] trace_issue,
+    output logic          [NumPartitions-1:0] trace_stall_valid,
+    output stall_reason_e [NumPartitions-1:0] trace_stall,
     output logic          [NumPartitions-1:0] trace_retire_valid,
     output trace_retire_t [NumPartitions-1:0] trace_retire,
 
@@ -197,6 +199,8 @@ module orw_top
         .collect_arb_req_valid(collect_arb_req_valid[p]),
         .collect_arb_req(collect_arb_req[p]),
         .arb_collect_grant(arb_collect_grant[p]),
+        // every request counts as shown until the arbiter reports the one on its port
+        .arb_collect_hold(collect_arb_req_valid[p]),
         .simt_arb_req_valid(simt_arb_req_valid[p]),
         .simt_arb_req(simt_arb_req[p]),
         .arb_simt_grant(arb_simt_grant[p]),
@@ -219,6 +223,8 @@ module orw_top
         .part_events(part_events[p]),
         .trace_issue_valid(trace_issue_valid[p]),
         .trace_issue(trace_issue[p]),
+        .trace_stall_valid(trace_stall_valid[p]),
+        .trace_stall(trace_stall[p]),
         .trace_retire_valid(trace_retire_valid[p]),
         .trace_retire(trace_retire[p])
     );

@@ -18,9 +18,9 @@ module orw_scoreboard_chk
     input logic                                                  simt_sb_complete_valid,
     input warp_id_t                                              simt_sb_complete_warp,
     input entry_id_t                                             simt_sb_complete_entry,
-    input logic      [    NumCollectors-1:0]                     collect_sb_drop_valid,
-    input warp_id_t  [    NumCollectors-1:0]                     collect_sb_drop_warp,
-    input entry_id_t [    NumCollectors-1:0]                     collect_sb_drop_entry,
+    input logic                                                  collect_sb_drop_valid,
+    input warp_id_t                                              collect_sb_drop_warp,
+    input entry_id_t                                             collect_sb_drop_entry,
     input logic                                                  sb_trace_retire_valid,
     input logic                                                  sb_trap_event_valid
 );
@@ -54,13 +54,11 @@ module orw_scoreboard_chk
     |-> valid_q[simt_sb_complete_warp][simt_sb_complete_entry]
         && !done_q[simt_sb_complete_warp][simt_sb_complete_entry]);
 
-  for (genvar c = 0; c < NumCollectors; c++) begin : g_drop
-    drop_pending_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      collect_sb_drop_valid[c]
-      |-> valid_q[collect_sb_drop_warp[c]][collect_sb_drop_entry[c]]
-          && !done_q[collect_sb_drop_warp[c]][collect_sb_drop_entry[c]]);
-  end
+  drop_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    collect_sb_drop_valid
+    |-> valid_q[collect_sb_drop_warp][collect_sb_drop_entry]
+        && !done_q[collect_sb_drop_warp][collect_sb_drop_entry]);
 
   // one retire and one trap per cycle, one trap per warp per launch
   retire_onehot_a :

@@ -33,9 +33,9 @@ module orw_sched_tb;
   warp_id_t      [             C-1:0]                    collect_sb_war_warp;
   reg_idx_t      [             C-1:0][   NumSources-1:0] collect_sb_war_reg;
   logic          [             C-1:0][   NumSources-1:0] collect_sb_war_pending;
-  logic          [             C-1:0]                    collect_sb_drop_valid;
-  warp_id_t      [             C-1:0]                    collect_sb_drop_warp;
-  entry_id_t     [             C-1:0]                    collect_sb_drop_entry;
+  logic                                                  collect_sb_drop_valid;
+  warp_id_t                                              collect_sb_drop_warp;
+  entry_id_t                                             collect_sb_drop_entry;
   logic          [FreeCountWidth-1:0]                    collect_sched_free_count;
   tag_t          [   ResultBuses-1:0]                    wb_sb_lookup_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
@@ -88,6 +88,8 @@ module orw_sched_tb;
   slot_id_t                                              sched_rfc_flush_slot;
   logic                                                  sched_trace_issue_valid;
   trace_issue_t                                          sched_trace_issue;
+  logic                                                  sched_trace_stall_valid;
+  stall_reason_e                                         sched_trace_stall;
   logic                                                  sched_event_issued;
 
   orw_scoreboard #(
@@ -182,6 +184,8 @@ module orw_sched_tb;
       .sched_issue              (sched_issue),
       .sched_trace_issue_valid  (sched_trace_issue_valid),
       .sched_trace_issue        (sched_trace_issue),
+      .sched_trace_stall_valid  (sched_trace_stall_valid),
+      .sched_trace_stall        (sched_trace_stall),
       .sched_event_issued       (sched_event_issued)
   );
 
@@ -413,6 +417,8 @@ module orw_sched_tb;
   lane_mask_t  record_mask    [          W] [RecordDepth];
   int          errors;
   int          cycle;
+  int          run_cycles;
+  int          stall_count    [       8];
 
   // collectors
   bit          coll_valid     [          C];
@@ -422,6 +428,7 @@ module orw_sched_tb;
   inst_t       coll_inst      [          C];
   bit          coll_pending   [          C] [ NumSources];
   int          coll_grant_at  [          C];
+  int          drop_seq;
 
   // execution results
   bit          result_valid   [ MaxResults];
@@ -611,6 +618,7 @@ module orw_sched_tb;
     cycle++;
     if (!rst_n) begin
       // the first queued launch is presented in the last reset cycle
+      run_cycles = 0;
       drive_idle();
       if (launch_queue.size() > 0) begin
         launch_valid <= 1'b1;
@@ -622,6 +630,12 @@ module orw_sched_tb;
       logic [NumSharedPorts-1:0] grant;
       int                        free;
       logic [   ResultBuses-1:0] release_valid;
+
+      // exactly one of the issue and stall records from the first edge after reset
+      if (run_cycles > 0 && sched_trace_issue_valid == sched_trace_stall_valid)
+        fail("issue and stall trace records");
+      if (sched_trace_stall_valid) stall_count[int'(sched_trace_stall)]++;
+      run_cycles++;
 
       // launches, one per cycle
       if (launch_valid) begin
@@ -662,10 +676,7 @@ module orw_sched_tb;
       if (simt_sb_complete_valid) begin
         record_done[simt_sb_complete_warp][complete_seq%RecordDepth] = 1'b1;
       end
-      for (int c = 0; c < C; c++) begin
-        if (collect_sb_drop_valid[c])
-          record_done[collect_sb_drop_warp[c]][coll_seq[c]%RecordDepth] = 1'b1;
-      end
+      if (collect_sb_drop_valid) record_done[collect_sb_drop_warp][drop_seq%RecordDepth] = 1'b1;
 
       // issue checks
       if (sched_issue_valid) begin
@@ -817,10 +828,13 @@ module orw_sched_tb;
         if (coll_valid[c]) begin
           int port;
           port = shared_of(coll_inst[c]);
-          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && rnd(2) == 0) begin
+          // one squashed instruction is dropped per cycle, lowest collector first
+          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && drop_valid == '0
+              && rnd(2) == 0) begin
             drop_valid[c] = 1'b1;
-            collect_sb_drop_warp[c]  <= warp_id_t'(coll_warp[c]);
-            collect_sb_drop_entry[c] <= entry_id_t'(coll_seq[c]);
+            drop_seq = coll_seq[c];
+            collect_sb_drop_warp  <= warp_id_t'(coll_warp[c]);
+            collect_sb_drop_entry <= entry_id_t'(coll_seq[c]);
             if (port >= 0) credit_drop[port] = 1'b1;
           end else begin
             bit all_read;
@@ -864,7 +878,7 @@ module orw_sched_tb;
         for (int c = 0; c < C; c++) if (coll_valid[c] && shared_of(coll_inst[c]) == p) waiting++;
         if (waiting > 1) fail($sformatf("two ungranted requests on shared port %0d", p));
       end
-      collect_sb_drop_valid <= drop_valid;
+      collect_sb_drop_valid <= |drop_valid;
       // the arbiter returns a dropped instruction's credit with its grants
       arb_sched_grant <= grant | credit_drop;
       free = 0;
@@ -990,6 +1004,11 @@ module orw_sched_tb;
     end
     repeat (4) @(posedge clk);
     $display("%s: done in %0d cycles", name, cycle - start);
+    $display("  stall cycles: none %0d stack %0d buffer %0d scoreboard %0d credit %0d",
+             stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
+    $display("  stall cycles: collector %0d cancel %0d other %0d", stall_count[5], stall_count[6],
+             stall_count[7]);
+    for (int r = 0; r < 8; r++) stall_count[r] = 0;
   endtask
 
   program_kind_e kinds[W];
@@ -997,6 +1016,7 @@ module orw_sched_tb;
   initial begin
     rnd_state = 64'h0123_4567_89ab_cdef;
     errors = 0;
+    for (int r = 0; r < 8; r++) stall_count[r] = 0;
     cycle = 0;
     watchdog_request = '0;
     ctrl = '0;
