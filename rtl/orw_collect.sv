@@ -39,6 +39,7 @@ module orw_collect
     output logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     output dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input  logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input  logic      [NumSharedPorts-1:0] arb_collect_hold,
 
     // indirect branch
     output logic       collect_simt_brx_valid,
@@ -106,6 +107,7 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_send;
   logic            [  NumCollectors-1:0]                                   unit_send_final;
   logic            [  NumCollectors-1:0]                                   unit_drop;
+  logic            [  NumCollectors-1:0]                                   unit_withdraw;
   logic            [  NumCollectors-1:0]                                   valid_next;
 
   logic            [  NumCollectors-1:0][NumCollectors-1:0]                older_q;
@@ -115,6 +117,13 @@ module orw_collect
   logic            [NumDestinations-1:0]                                   destination_ready;
   logic            [NumDestinations-1:0]                                   destination_valid;
   dispatch_t       [NumDestinations-1:0]                                   destination_payload;
+  logic            [NumDestinations-1:0]                                   destination_hold;
+  logic            [NumDestinations-1:0]                                   destination_squash;
+  logic            [NumDestinations-1:0][NumCollectors-1:0]                destination_owner;
+  logic            [NumDestinations-1:0]                                   destination_drop;
+  warp_id_t        [NumDestinations-1:0]                                   destination_drop_warp;
+  entry_id_t       [NumDestinations-1:0]                                   destination_drop_entry;
+  logic            [NumDestinations-1:0]                                   destination_taken;
 
   logic            [  NumCollectors-1:0]                                   brx_candidate;
   logic            [  NumCollectors-1:0]                                   brx_pick;
@@ -128,6 +137,10 @@ module orw_collect
 
   logic            [  NumCollectors-1:0]                                   drop_pick;
   collector_info_t                                                         drop_info;
+  logic                                                                    drop_any;
+  warp_id_t                                                                drop_warp;
+  entry_id_t                                                               drop_entry;
+  port_e                                                                   drop_port;
   logic                                                                    drop_valid_q;
   warp_id_t                                                                drop_warp_q;
   entry_id_t                                                               drop_entry_q;
@@ -255,6 +268,7 @@ module orw_collect
         .send           (unit_send[collector]),
         .send_final     (unit_send_final[collector]),
         .drop           (unit_drop[collector]),
+        .withdraw       (unit_withdraw[collector]),
         .valid          (unit_valid[collector]),
         .operands_ready (unit_ready[collector]),
         .half_sent      (unit_half_sent[collector]),
@@ -308,8 +322,14 @@ module orw_collect
     alu_dispatch_ready
   };
 
+  // own ports show the dispatch register directly, so it is always held
+  assign destination_hold = {arb_collect_hold, 2'b11};
+
   for (genvar destination = 0; destination < NumDestinations; destination++) begin : g_port
     logic [NumCollectors-1:0] candidate;
+
+    assign destination_squash[destination] =
+        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry];
 
     always_comb begin
       for (int collector = 0; collector < NumCollectors; collector++) begin
@@ -323,18 +343,25 @@ module orw_collect
         .HalfRate (HalfRate),
         .Partition(PartitionId)
     ) u_dispatch (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .candidate   (candidate),
-        .half_sent   (unit_half_sent),
-        .older       (older_q),
-        .info        (unit_info),
-        .operand     (unit_operand),
-        .port_ready  (destination_ready[destination]),
-        .port_valid  (destination_valid[destination]),
-        .port_payload(destination_payload[destination]),
-        .send        (destination_send[destination]),
-        .send_final  (destination_final[destination])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .candidate     (candidate),
+        .half_sent     (unit_half_sent),
+        .older         (older_q),
+        .info          (unit_info),
+        .operand       (unit_operand),
+        .port_ready    (destination_ready[destination]),
+        .port_hold     (destination_hold[destination]),
+        .held_squash   (destination_squash[destination]),
+        .port_valid    (destination_valid[destination]),
+        .port_payload  (destination_payload[destination]),
+        .send          (destination_send[destination]),
+        .send_final    (destination_final[destination]),
+        .withdraw_owner(destination_owner[destination]),
+        .drop_request  (destination_drop[destination]),
+        .drop_warp     (destination_drop_warp[destination]),
+        .drop_entry    (destination_drop_entry[destination]),
+        .drop_taken    (destination_taken[destination])
     );
   end
 
@@ -395,11 +422,26 @@ module orw_collect
   assign collect_simt_brx_mask   = brx_mask_q;
   assign collect_simt_brx_target = brx_target_q;
 
-  // squashed instructions leave one per cycle, lowest collector first
+  // a withdrawn half-rate low half frees its collector, and the dispatch register reports the drop
   always_comb begin
+    unit_withdraw = '0;
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      unit_withdraw |= destination_owner[destination];
+    end
+  end
+
+  // squashed instructions leave one per cycle, withdrawn requests first, then the lowest collector
+  always_comb begin
+    destination_taken = '0;
+    for (int destination = NumDestinations - 1; destination >= 0; destination--) begin
+      if (destination_drop[destination]) begin
+        destination_taken              = '0;
+        destination_taken[destination] = 1'b1;
+      end
+    end
     drop_pick = '0;
     for (int collector = NumCollectors - 1; collector >= 0; collector--) begin
-      if (unit_droppable[collector]) begin
+      if (unit_droppable[collector] && !(|destination_drop)) begin
         drop_pick            = '0;
         drop_pick[collector] = 1'b1;
       end
@@ -408,6 +450,18 @@ module orw_collect
     for (int collector = 0; collector < NumCollectors; collector++) begin
       if (drop_pick[collector]) begin
         drop_info |= unit_info[collector];
+      end
+    end
+    drop_any   = |drop_pick;
+    drop_warp  = drop_info.warp;
+    drop_entry = drop_info.entry;
+    drop_port  = drop_info.port;
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      if (destination_taken[destination]) begin
+        drop_any   = 1'b1;
+        drop_warp  = destination_drop_warp[destination];
+        drop_entry = destination_drop_entry[destination];
+        drop_port  = Destination[destination];
       end
     end
   end
@@ -419,10 +473,10 @@ module orw_collect
       drop_valid_q    <= 1'b0;
       credit_return_q <= '0;
     end else begin
-      drop_valid_q    <= |drop_pick;
+      drop_valid_q    <= drop_any;
       credit_return_q <= '0;
-      if (|drop_pick) begin
-        case (drop_info.port)
+      if (drop_any) begin
+        case (drop_port)
           PortSfu:   credit_return_q[SharedSfu] <= 1'b1;
           PortLsu:   credit_return_q[SharedLsu] <= 1'b1;
           PortMedia: credit_return_q[SharedMedia] <= 1'b1;
@@ -433,9 +487,9 @@ module orw_collect
   end
 
   always_ff @(posedge clk) begin
-    if (|drop_pick) begin
-      drop_warp_q  <= drop_info.warp;
-      drop_entry_q <= drop_info.entry;
+    if (drop_any) begin
+      drop_warp_q  <= drop_warp;
+      drop_entry_q <= drop_entry;
     end
   end
 
@@ -458,7 +512,7 @@ module orw_collect
     unit_send |= brx_pick;
   end
 
-  assign valid_next = (unit_valid | alloc) & ~(unit_send_final | unit_drop);
+  assign valid_next = (unit_valid | alloc) & ~(unit_send_final | unit_drop | unit_withdraw);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

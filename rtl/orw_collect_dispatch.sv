@@ -15,11 +15,20 @@ module orw_collect_dispatch
     input row_data_t       [NumCollectors-1:0][   NumSources-1:0] operand,
 
     input  logic      port_ready,
+    input  logic      port_hold,
+    input  logic      held_squash,
     output logic      port_valid,
     output dispatch_t port_payload,
 
     output logic [NumCollectors-1:0] send,
-    output logic                     send_final
+    output logic                     send_final,
+
+    // withdrawal of a squashed instruction not yet presented
+    output logic      [NumCollectors-1:0] withdraw_owner,
+    output logic                          drop_request,
+    output warp_id_t                      drop_warp,
+    output entry_id_t                     drop_entry,
+    input  logic                          drop_taken
 );
 
   localparam int HalfLanes = NumLanes / 2;
@@ -33,6 +42,11 @@ module orw_collect_dispatch
   dispatch_t                     payload;
   logic                          valid_q;
   dispatch_t                     payload_q;
+  logic      [NumCollectors-1:0] owner_q;
+  logic                          withdraw;
+  logic                          drop_q;
+  warp_id_t                      drop_warp_q;
+  entry_id_t                     drop_entry_q;
 
   // the second half of a split instruction goes ahead of older collectors
   assign continuing = candidate & half_sent;
@@ -49,7 +63,7 @@ module orw_collect_dispatch
     end
   end
 
-  assign load       = |candidate & (~valid_q | port_ready);
+  assign load       = |candidate & ((~valid_q & ~drop_q) | port_ready);
   assign send       = pick & {NumCollectors{load}};
   assign pick_half  = HalfRate & |continuing;
   assign send_final = load & (~HalfRate | pick_half);
@@ -96,11 +110,17 @@ module orw_collect_dispatch
     end
   end
 
+  // a request falls only while the port does not show it, and never once a half went out
+  assign withdraw = valid_q & held_squash & ~payload_q.tag.half & ~port_hold;
+  assign withdraw_owner = owner_q & {NumCollectors{withdraw & HalfRate}};
+
   // dispatch register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
-    end else if (~valid_q | port_ready) begin
+    end else if (withdraw) begin
+      valid_q <= 1'b0;
+    end else if ((~valid_q & ~drop_q) | port_ready) begin
       valid_q <= |candidate;
     end
   end
@@ -108,8 +128,29 @@ module orw_collect_dispatch
   always_ff @(posedge clk) begin
     if (load) begin
       payload_q <= payload;
+      owner_q   <= pick;
     end
   end
+
+  // the withdrawn instruction waits here until the drop channel takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else if (withdraw | drop_taken) begin
+      drop_q <= withdraw;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (withdraw) begin
+      drop_warp_q  <= payload_q.tag.warp;
+      drop_entry_q <= payload_q.tag.entry;
+    end
+  end
+
+  assign drop_request = drop_q;
+  assign drop_warp    = drop_warp_q;
+  assign drop_entry   = drop_entry_q;
 
   assign port_valid   = valid_q;
   assign port_payload = payload_q;

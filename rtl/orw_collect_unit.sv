@@ -25,6 +25,7 @@ module orw_collect_unit
     input logic send,
     input logic send_final,
     input logic drop,
+    input logic withdraw,
 
     output logic                                            valid,
     output logic                                            operands_ready,
@@ -54,7 +55,7 @@ module orw_collect_unit
   row_data_t       [NumSources-1:0]                 data_q;
   logic                                             release_en;
 
-  assign release_en = send_final | drop;
+  assign release_en = send_final | drop | withdraw;
 
   // occupancy and phase
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,8 +87,8 @@ module orw_collect_unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_sent_q <= 1'b0;
-    end else if (alloc_valid | send) begin
-      half_sent_q <= ~alloc_valid & ~send_final;
+    end else if (alloc_valid | send | withdraw) begin
+      half_sent_q <= ~alloc_valid & ~send_final & ~withdraw;
     end
   end
 

@@ -32,6 +32,8 @@ module orw_collect_chk
     input logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     input dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [NumSharedPorts-1:0] arb_collect_hold,
+    input logic      [ NumCollectors-1:0] unit_withdraw,
 
     input logic collect_simt_brx_valid,
     input logic collect_sb_drop_valid
@@ -62,6 +64,10 @@ module orw_collect_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       unit_drop
   ) && !(|(unit_drop & (unit_send | ~unit_valid))));
+
+  collect_withdraw_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(unit_withdraw & (~unit_valid | ~unit_half_sent | ~unit_squash | unit_send))));
 
   collect_drop_output_a :
   assert property (@(posedge clk) disable iff (!rst_n) (|unit_drop) |=> collect_sb_drop_valid);
@@ -115,18 +121,35 @@ module orw_collect_chk
       fma_dispatch.tag
   )));
 
-  // shared requests stay until granted
+  // a presented request stays until granted, an unpresented one stays or falls
   for (genvar port = 0; port < NumSharedPorts; port++) begin : g_shared
     collect_request_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        collect_arb_req_valid[port] && !arb_collect_grant[port] |=>
+        collect_arb_req_valid[port] && arb_collect_hold[port] && !arb_collect_grant[port] |=>
         collect_arb_req_valid[port] && $stable(
         collect_arb_req[port]
     ));
 
+    collect_request_stable_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_grant[port] |=>
+        !collect_arb_req_valid[port] || $stable(
+        collect_arb_req[port]
+    ));
+
+    // a withdrawn request stays low for a cycle before the next one
+    collect_request_gap_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_grant[port] ##1 !collect_arb_req_valid[port] |=>
+        !collect_arb_req_valid[port]);
+
     collect_grant_request_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_collect_grant[port] |-> collect_arb_req_valid[port]);
+        arb_collect_grant[port] |-> collect_arb_req_valid[port] && arb_collect_hold[port]);
+
+    collect_withdraw_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_grant[port] ##1 !collect_arb_req_valid[port]);
 
     collect_request_c :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +231,8 @@ bind orw_collect orw_collect_chk #(
     .collect_arb_req_valid   (collect_arb_req_valid),
     .collect_arb_req         (collect_arb_req),
     .arb_collect_grant       (arb_collect_grant),
+    .arb_collect_hold        (arb_collect_hold),
+    .unit_withdraw           (unit_withdraw),
     .collect_simt_brx_valid  (collect_simt_brx_valid),
     .collect_sb_drop_valid   (collect_sb_drop_valid)
 );

@@ -54,6 +54,9 @@ module tb_collect;
   logic                                                alu_dispatch_ready;
   logic                                                fma_dispatch_ready;
   logic       [NumSharedPorts-1:0]                     grant_enable;
+  logic       [NumSharedPorts-1:0]                     choose_enable;
+  logic       [NumSharedPorts-1:0]                     locked;
+  logic       [NumSharedPorts-1:0]                     arb_collect_hold;
   logic       [NumSharedPorts-1:0]                     arb_collect_grant;
 
   // responses
@@ -87,7 +90,9 @@ module tb_collect;
   logic       [               1:0]                     collect_event_rfc_hits;
   logic                                                collect_event_bank_conflict;
 
-  assign arb_collect_grant = collect_arb_req_valid & grant_enable;
+  // the arbiter stand-in presents a request at random and keeps it until the grant
+  assign arb_collect_hold  = collect_arb_req_valid & (choose_enable | locked);
+  assign arb_collect_grant = arb_collect_hold & grant_enable;
 
   orw_collect #(
       .HalfRate   (HalfRate),
@@ -117,6 +122,7 @@ module tb_collect;
       .collect_arb_req_valid      (collect_arb_req_valid),
       .collect_arb_req            (collect_arb_req),
       .arb_collect_grant          (arb_collect_grant),
+      .arb_collect_hold           (arb_collect_hold),
       .collect_simt_brx_valid     (collect_simt_brx_valid),
       .collect_simt_brx_warp      (collect_simt_brx_warp),
       .collect_simt_brx_entry     (collect_simt_brx_entry),
@@ -198,6 +204,8 @@ module tb_collect;
   int     rfc_served;
   int     conflicts;
   int     shared_reads;
+  int     withdrawals;
+  bit     offered         [NumPorts];
   int     squashes;
   int     issue_rate;
   int     write_rate;
@@ -491,6 +499,7 @@ module tb_collect;
     // transfers
     for (int port = 0; port < NumPorts; port++) begin
       bit        valid;
+      bit        presented;
       bit        accept;
       dispatch_t payload;
       payload = '0;
@@ -519,9 +528,27 @@ module tb_collect;
           payload.operand[0] = collect_simt_brx_target;
         end
       endcase
-      if (valid && !present_valid[port]) present_since[port] = cycle;
-      present_valid[port] = valid && !accept;
+      presented = (port >= PortSfu && port <= PortMedia) ? arb_collect_hold[port-2] : valid;
+      if (offered[port] && !valid) withdrawals++;
+      offered[port] = valid && !accept;
+      if (presented && !present_valid[port]) present_since[port] = cycle;
+      present_valid[port] = presented && !accept;
       if (valid && accept) check_transfer(port, payload, port == PortBrx);
+
+      // a squashed request that the port has not shown must be gone
+      if (valid && !presented && port != PortBrx) begin
+        index = find_record(payload.tag.warp, payload.tag.entry);
+        if (index >= 0 && inflight[index].squash_cycle < cycle &&
+            inflight[index].halves_sent == 0) begin
+          fail($sformatf(
+               "port %0d still offers warp %0d entry %0d squashed at cycle %0d",
+               port,
+               payload.tag.warp,
+               payload.tag.entry,
+               inflight[index].squash_cycle
+               ));
+        end
+      end
     end
 
     // drops
@@ -820,11 +847,11 @@ module tb_collect;
            ));
     end
     $display(
-        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d conflict cycles",
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d conflict cycles",
         HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
-        shared_reads, conflicts);
+        shared_reads, withdrawals, conflicts);
     if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0 ||
-        shared_reads == 0) begin
+        shared_reads == 0 || withdrawals == 0) begin
       $display("tb_collect: FAIL with %0d errors", errors);
       $fatal(1);
     end
@@ -857,13 +884,18 @@ module tb_collect;
       for (int warp = 0; warp < W; warp++) begin
         for (int entry = 0; entry < PendingEntries; entry++) entry_busy[warp][entry] = 1'b0;
       end
-      for (int port = 0; port < NumPorts; port++) present_valid[port] = 1'b0;
+      for (int port = 0; port < NumPorts; port++) begin
+        present_valid[port] = 1'b0;
+        offered[port] = 1'b0;
+      end
       issued              = finished + dropped;
       issue_record        = -1;
       lookup_record       = -1;
       expected_bank_reads = 0;
       expected_rfc_hits   = 0;
       sb_squash         <= '0;
+      locked            <= '0;
+      choose_enable     <= '0;
       sched_issue_valid <= 1'b0;
       wb_rf_write_valid <= '0;
       next_plan.delete();
@@ -877,7 +909,11 @@ module tb_collect;
       alu_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       fma_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       for (int port = 0; port < NumSharedPorts; port++) begin
-        grant_enable[port] <= $urandom_range(0, 99) < ready_rate;
+        grant_enable[port]  <= $urandom_range(0, 99) < ready_rate;
+        choose_enable[port] <= $urandom_range(0, 99) < 50;
+      end
+      locked <= arb_collect_hold & ~arb_collect_grant;
+      for (int port = 0; port < NumSharedPorts; port++) begin
       end
     end
     plan = next_plan;
