@@ -248,7 +248,7 @@ so write-back reads the destination by tag without a search.
    * - Hazard check
      - Every cycle, the head of each warp is checked against the eight entries
        and the issuing instruction, and the entry behind the head against the
-       same set and the head.
+       same set and the head, under every rule below.
      - ``sb_sched_ready``, ``sb_sched_depend``, ``sb_sched_wait_long``
    * - Retire
      - One warp per cycle, round robin, whose head entry is done retires it.
@@ -266,14 +266,18 @@ sends a wake-up for its tag (``wb_sb_wake_*``) and done when write-back
 releases it, when the stack unit completes it or when a collector drops it. A
 stall report for its tag (``wb_sb_stall_*``) clears the woken bit again. The
 hazard check of a cycle already counts the wake-ups, stall reports and releases
-of that cycle, so that the ready registered at its end reflects them. An
-instruction is ready (``orw_scoreboard_hazard``) when a free entry exists and
-none of the following holds:
+of that cycle, so that the ready registered at its end reflects them. The
+instruction of the same warp in the issue stage counts as a valid, pending entry
+that is not woken, in the tail entry, for every rule. An instruction is ready
+(``orw_scoreboard_hazard``) when a free entry exists and none of the following
+holds:
 
 * a register source, the guard predicate or the SEL predicate is the
   destination of a pending entry that is not woken (RAW),
 * it writes the destination of a pending entry (WAW),
-* it is a load and a pending entry is a store.
+* it is a load and a pending entry is a store,
+* a pending entry is a control instruction, which the stack unit has not yet
+  completed.
 
 In addition a register destination must not be an unread source of an older
 instruction. The sources come from every collector that has not yet read them
@@ -281,9 +285,11 @@ and from the issuing instruction. A store or a BAR is ready only when the warp
 has no valid entry at all. A fault entry needs only a free entry.
 
 The check of the entry behind the head assumes that the head issues first. The
-head counts as one more pending entry that is not woken, its sources count as
-unread, and two free entries are needed. The entry behind the head is not ready
-when the head is a control instruction or a fault entry. ``sb_sched_ready`` has
+head counts as one more valid, pending entry that is not woken, its sources
+count as unread, and two free entries are needed. The entry behind the head is
+not ready when the head is a control instruction or a fault entry, so no
+instruction follows a control instruction of its warp until the stack unit
+completes it. ``sb_sched_ready`` has
 one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
 for each of the two, the woken entries that it reads, which the scheduler checks
 again at select (see Wake-up and operand timing).
@@ -330,18 +336,22 @@ active slot, and issues at most one instruction per cycle.
      - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``.
      -
 
-The instruction that a warp would issue next is its head when no instruction of
-the warp is in the pick or select stage, the entry behind the head when one is,
-and none when two are. An instruction whose select was cancelled no longer
-counts as in the stage. A warp is a candidate when that instruction exists and
-is ready in the scoreboard, the warp is running, not stopped, not killed, not
-held by the stack unit and not being demoted, its RFC slot is not flushing, a
-collector is free after the picks in flight when the instruction needs one, and
-the credit of its shared port is free when it uses one. The scoreboard ready
-and the local state (buffer valid bits, stack-unit wait, kill, stop) are
-registered, so the pick of a cycle uses the state of the cycle before. A warp
-can thus be picked in consecutive cycles, for its head and then for the entry
-behind it.
+The pick of a cycle uses registered state of the cycle before: the scoreboard
+ready bits, the buffer valid bits, the stack-unit wait, kill and stop, and the
+occupancy of the pick and select stages. From that occupancy the scheduler
+counts the instructions of each warp that are taken: one for a select that
+passed in the previous cycle (the instruction now issuing, already popped), and
+one for a pick of the previous cycle that is not cancelled (the instruction now
+in select). The instruction that the warp would issue next is its head when none
+is taken, the entry behind the head when one is, and none when two are.
+
+A warp is a candidate when that instruction exists and is ready in the
+scoreboard, the warp is running, not stopped, not killed, not held by the stack
+unit, not in the cycle after issuing a control instruction and not being
+demoted, its RFC slot is not flushing, a collector is free after the picks in
+flight when the instruction needs one, and the credit of its shared port is free
+when it uses one. A warp can thus be picked in consecutive cycles, for its head
+and then for the entry behind it.
 
 The select is cancelled, and the warp does not issue in the next cycle, when:
 
@@ -350,15 +360,19 @@ The select is cancelled, and the warp does not issue in the next cycle, when:
 * its buffer has no head, because a kill or launch emptied it,
 * a woken entry that the instruction reads (its ``sb_sched_depend`` bits,
   registered at the pick) is neither done nor released in this cycle,
-* the select of the same warp in the previous cycle was cancelled, since the
-  pick assumed that instruction would issue first.
+* the warp's demotion commits in this cycle or its RFC slot is flushing,
+* the select of the same warp in the previous cycle was cancelled.
 
 A cancelled select does not pop the buffer, returns the shared-port credit, and
-releases the collector reserved at the pick. Once a warp's fault is seen, its
-pick and select stages are thus cancelled in that cycle (the instruction picked
-in that cycle is cancelled at its select), and nothing more of the warp issues.
-An instruction that is in the issue stage in the cycle the fault is seen has
-already issued. It is younger than the fault, so its entry is squashed.
+releases the collector reserved at the pick. The pick of the same warp made in
+the cycle of a cancelled select assumed that the cancelled instruction would
+issue first, so it is cancelled too. It does not count as taken in the next
+cycle, and its own select is cancelled by the last rule above. The warp's next
+pick therefore starts again from its head. Once a warp's fault is seen, its pick
+and select stages are cancelled in that cycle in this way, and nothing more of
+the warp issues. An instruction that is in the issue stage in the cycle the
+fault is seen has already issued. It is younger than the fault, so its entry is
+squashed, and the stack unit does not apply it (see SIMT stack).
 
 The select takes the entry number and sequence number at the warp's tail, plus
 one when an instruction of the same warp issues in the same cycle. It reads
@@ -388,15 +402,17 @@ A slot is Free, Run or Flush. A live warp that is not bound and not in a long
 wait is promoted into a free slot whose RFC slot is clean, one per cycle,
 longest pending first. Promotion binds the RFC slot (``sched_rfc_bind_*``).
 
-A warp is in a long wait when its head waits for a pending load
-(``sb_sched_wait_long``) or when the stack unit waits for a fill or at a
+A warp is in a long wait when its head waits for a pending load that has not
+woken (``sb_sched_wait_long``) or when the stack unit waits for a fill or at a
 barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for any
 other result or for a short control instruction in the stack unit is not long
 and never demotes the warp.
 
-A demotion is chosen in one cycle and committed in the next. Killed and ended
-warps and warps in a long wait are demoted first, provided no instruction of
-the warp is in the pick, select or issue stage. When a promotable warp exists
+A demotion is chosen in one cycle and committed in the next, and any demotion
+commits only in a cycle in which no instruction of the warp is in the select or
+issue stage, or was issued in the cycle before. A warp whose demotion is chosen
+is not picked. Killed and ended warps and warps in a long wait are demoted
+first. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
 and fetch at once, starts the RFC flush (``sched_rfc_flush_*``) and puts the
@@ -475,7 +491,11 @@ warp controller and waits for release or timeout. Faults of control
 instructions (stack underflow, mismatched reconvergence, spill limit, barrier
 partial mask, barrier timeout, and poison of a spill or fill) complete the
 entry with its cause. A killed warp's pending operation is completed without
-effect, even while it waits for targets or a barrier.
+effect, even while it waits for targets or a barrier. An operation whose
+scoreboard entry is squashed, or whose warp is stopped (``sb_sched_stopped``),
+is treated the same way before its Execute stage, so a control instruction that
+issued in the cycle its warp's fault was seen changes no stack, mask, memory or
+fetch state. A squashed BRX completes its entry here, not in the collector.
 
 Spill and fill
 ~~~~~~~~~~~~~~
@@ -567,7 +587,9 @@ Squashed instructions
 
 A unit whose instruction is squashed requests no bank and no port. Squashed
 units are dropped one per cycle, lowest first. The drop completes the
-scoreboard entry and returns the shared-port credit.
+scoreboard entry and returns the shared-port credit. A squashed BRX is dropped
+without a completion, because the stack unit completes its entry (see SIMT
+stack).
 
 A squashed instruction that has not been presented at an execution port is
 withdrawn. An instruction is presented from the cycle its valid is high at the
@@ -579,7 +601,9 @@ returns its credit, at the earliest one cycle after the request fell. A
 presented instruction is never withdrawn, since a valid stays high until its
 transfer. It is sent, its result returns and write-back drops it. At half rate
 the high half of an instruction whose low half was presented is sent as well,
-and the credit returns with its grant. Both rates follow the same rules.
+and the credit returns with its grant. Such a unit is never dropped, so its
+entry completes only when write-back has released both halves, and the warp is
+not drained before that. Both rates follow the same rules.
 
 Register file
 -------------
@@ -627,9 +651,10 @@ cycle in which the current victim is locked.
 A slot flushes when its warp is demoted (which includes a kill) and when
 RFC_EN falls. When the warp was demoted because all its lanes exited
 (``sched_rfc_flush_drop``), its entries are dropped without write-back, since
-nothing reads them again. Each bank selects the lowest dirty, unlocked entry of a flushing
-slot in that bank each cycle, registers the entry index as its eviction select
-and clears the dirty bit. The entry's data is read through that select in the
+nothing reads them again. In a cycle in which write-back grants a bank to the
+flush (see Write-back), that bank selects the lowest dirty, unlocked entry of a
+flushing slot in it, registers the entry index as its eviction select and
+clears the dirty bit. The entry's data is read through that select in the
 next cycle, which is the cycle of the bank write. The eviction event counter is
 taken from a registered lock-and-dirty vector and lags the eviction by one
 cycle. The flush ends in a cycle in which the slot has no dirty or locked entry,
@@ -656,10 +681,8 @@ install at the end of stage 2.
      - What happens
      - Registers at its end
    * - Skid (R)
-     - The result is accepted. When its skid buffer is empty (for the SFU and
-       media bus, when both buffers are empty), a wake-up for its tag goes to
-       the scoreboard (``wb_sb_wake_*``). At half rate only the high half
-       wakes. Stack fill results never wake.
+     - The result is accepted, and a wake-up for its tag may go to the
+       scoreboard (``wb_sb_wake_*``) under the rules below.
      - skid buffer
    * - Stage 1 (R+1)
      - Scoreboard lookup by tag, drop of a squashed result, slot match of the
@@ -672,11 +695,21 @@ install at the end of stage 2.
        scoreboard release in the same cycle.
      -
 
+A result wakes its entry only when all of the following hold, so that the
+woken result is the one that completes the entry and is the next that stage 1
+takes on its bus:
+
+* its skid buffer is empty, and on the SFU and media bus both buffers are
+  empty and the SFU result wins when both are accepted in one cycle,
+* it does not carry ``tag.simt`` (stack spill and fill traffic never wakes),
+* at half rate, the other half of the instruction has already been written,
+  which write-back keeps as a registered half-done bit per entry.
+
 The wake-up depends only on the result port's handshake and on registered
 state of write-back, so no logic of stage 1 lies on the path into the
-scoreboard. A result that entered a buffer that was not empty sends no
-wake-up and is released in stage 2 as usual. A head that does not leave
-stage 1 in a cycle is reported in the next cycle (``wb_sb_stall_*``).
+scoreboard. A result that does not wake is released in stage 2 as usual. A
+stage-1 head that does not leave stage 1 in a cycle is reported in the next
+cycle (``wb_sb_stall_*``), which covers every woken result that waits.
 
 A register result that misses allocates only if the warp is bound and active
 in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
@@ -684,8 +717,10 @@ not 0 and the new value's next use is not farther than the victim's. The
 victim must not be locked, hit or written in this cycle, and one allocation per
 slot is made per cycle, chosen among the buses in rotation. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
-otherwise. Each bank grants one request per cycle in bus rotation, and a flush
-eviction takes a bank only when no result requests it. A result that neither
+otherwise. Each bank grants one request per cycle in bus rotation. A flush
+eviction takes a bank when no result requests it, or when it was refused in the
+cycle before, so a flush eviction waits at most one cycle and a result loses at
+most every other cycle of its bank to a flush. A result that neither
 hits nor allocates writes its bank. A result whose request is not granted,
 including an allocation whose dirty victim needs a busy bank, waits in stage 1,
 and its bus waits in the skid buffer. Predicates are written only from the ALU
@@ -744,13 +779,20 @@ Cases that meet in one cycle are resolved as follows.
        A fault seen before its select cancels the select. A squashed result is
        dropped in stage 1 and still released, so no select waits on it.
    * - the warp is demoted, or its RFC slot flushes, between wake-up and read
-     - the dependent issues only while the warp runs. A result for a flushing
-       slot writes its bank, and a flushing entry stays valid and readable
-       until the flush ends, so the read returns the written value from either.
+     - a select is cancelled in the cycle the demotion commits and while the
+       slot flushes, and a demotion commits only when no instruction of the
+       warp is in select or issue, so the dependent either issued before or
+       waits for promotion. A result for a flushing slot writes its bank, and a
+       flushing entry stays valid and readable until the flush ends, so the
+       read returns the written value from either.
+   * - the two halves of a half-rate result return in either order, far apart
+     - only the half that completes the entry wakes it, so a dependent is not
+       picked while the other half is outstanding.
    * - both buffer entries of one warp are picked in consecutive cycles
      - the second is checked against the first as a pending entry that is not
        woken, and the first's sources count as unread. If the first's select is
-       cancelled, so is the second's.
+       cancelled, so is the second's, and the next pick starts again from the
+       head.
 
 The scoreboard checker asserts at every issue that the producer of each
 register source, guard and SEL predicate is done, and the scheduler checker
@@ -869,8 +911,10 @@ Capacities per partition, taken from the design.
      - Capacity
      - Source
    * - issue
-     - 1 per cycle at both rates, one warp in consecutive cycles, at most two
-       in a row from its two buffer entries
+     - 1 per cycle at both rates. One warp issues its two buffer entries in
+       consecutive cycles, and then at most one instruction per three cycles
+       while fetch refills its buffer, so a partition needs at least three
+       warps with ready, independent instructions to issue every cycle
      - pick, select and issue stages of ``orw_sched``
    * - bank accesses
      - 4 per cycle, one read or one write per bank
@@ -903,8 +947,10 @@ released later and its dependent issues 3 cycles after the release.
      - Cycles
    * - pick to issue
      - 2
-   * - issue of one warp to its next issue
+   * - issue of one warp to its next issue, from its two buffer entries
      - 1
+   * - issue of one warp to its next issue, once its buffer is used up
+     - 3 or more, set by fetch
    * - issue to dispatch valid, operands from the RFC or no register source
      - 2
    * - issue to dispatch valid, bank reads without conflict
@@ -913,6 +959,9 @@ released later and its dependent issues 3 cycles after the release.
      - 2
    * - result transfer to issue of a dependent instruction
      - 3
+   * - result transfer to issue of a dependent store or BAR, which waits for
+       the producer's retire
+     - 7 or more
    * - dependent issue after its producer's issue
      - 6 + L with bank reads, 5 + L from the RFC
    * - control instruction issue to fetch redirect

@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who were
 given only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second reading of the plan added the
-cases marked R. The table gives each failing case, its severity, the fix that
+cases marked R. The later change of the issue pipeline (back-to-back issue,
+early wake-up, the shorter operand path and the stall trace) was reviewed in the
+same way from the changed manual, and its cases are marked P. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
@@ -140,3 +142,89 @@ quotes.
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
      - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
+   * - P1
+     - A select is cancelled because its woken producer waits in stage 1, and
+       the pick of the same cycle takes the entry behind the head. Every later
+       select of the warp is then cancelled as chained, and the head is never
+       picked again.
+     - high
+     - The pick made in the cycle of a cancelled select is cancelled too and
+       is not counted as taken, so the next pick starts from the head.
+     - ``test-sched`` (random wake-ups with stage-1 waits); a directed case of
+       the exact sequence is planned
+   * - P2
+     - The head check leaves out the instruction in the issue stage for the
+       store and BAR wait, the load after a store and the free entry, so a BAR
+       passes an unfinished store and an issue lands on a pending entry.
+     - high
+     - The issuing instruction counts as a valid, pending entry that is not
+       woken for every rule, and the entry behind the head needs two free
+       entries.
+     - ``test-sched`` (hazard and order checks at every issue), scoreboard
+       checker (no issue onto a valid entry)
+   * - P3
+     - An instruction behind SSY or NOP is picked before the registered
+       stack-unit wait rises, and a second control operation overwrites the
+       first.
+     - high
+     - A pending control entry, including the issuing one, blocks every
+       instruction of its warp until the stack unit completes it.
+     - ``test-sched`` (control instructions in random and fault programs)
+   * - P4
+     - At half rate an instruction is squashed between its presented low half
+       and its high half, the collector drops it, and the low-half result
+       later lands in a relaunched warp's entry.
+     - high
+     - A unit whose low half was presented is never dropped, and its entry
+       completes only when write-back has released both halves.
+     - planned (half-rate trap case in ``test-collect`` and
+       ``dv-top-trap_poison`` at half rate)
+   * - P5
+     - A wake-up comes from a result that does not complete its entry (the
+       first half-rate half, a spill store, a media result behind an SFU
+       result), so dependents are picked and cancelled for many cycles and the
+       warp is never demoted.
+     - medium
+     - Only the result that completes the entry and is next in stage 1 wakes,
+       never ``tag.simt`` traffic, and every woken result that waits is
+       reported as stalled.
+     - planned (write-back wake-up cases in ``test-rfc``)
+   * - P6
+     - A quantum demotion, an RFC disable or a long-wait demotion commits
+       while an instruction of the warp is in select, which then issues into a
+       flushing slot.
+     - medium
+     - Every demotion commits only with no instruction of the warp in select
+       or issue, and a select is cancelled when its warp's demotion commits or
+       its slot flushes.
+     - scheduler checker (no select of a flushing or demoted warp), ``test-sched``
+       (endless loops with the quantum)
+   * - P7
+     - The manual gives flush evictions priority over results in one place and
+       the reverse in another, and either rule alone breaks a bound.
+     - medium
+     - Results first, except that a flush eviction refused in the cycle
+       before takes the bank, so each side waits at most one cycle.
+     - planned (``test-rfc`` flush under a steady result stream)
+   * - P8
+     - A control instruction that issues in the cycle its warp's fault is seen
+       still acts in the stack unit and may spill, and a squashed BRX is
+       completed by both its collector and the stack unit.
+     - medium
+     - The stack unit treats an operation of a squashed entry or stopped warp
+       like a killed warp's operation, and only it completes a squashed BRX.
+     - planned (``test-simt`` squash case); ``test-sched`` covers the pick and
+       select side
+   * - P9
+     - The issue and dependent budgets do not hold for a warp whose two buffer
+       entries are used up, or for a dependent store or BAR.
+     - medium
+     - The Budgets and Latencies tables state both limits.
+     - ``test-sched`` (wake-up latency of a dependent, 3 cycles)
+   * - P10
+     - The stall-reason rule cannot be checked from the Interface specification
+       alone (running warp, cycles and judged state undefined).
+     - low
+     - Running is defined, every reason names its cycle, and the reasons other
+       than Cancel and NoWarp are stated to be a performance classification.
+     - ``test-sched`` and scheduler checker (one record per cycle)

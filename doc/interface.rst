@@ -335,33 +335,41 @@ two cycles that lead to an issue in C.
 ==============  =====  ==============================================================
 stall_reason_e  Value  Meaning
 ==============  =====  ==============================================================
-NoWarp          0      no warp was running in an active slot
-Stack           1      the stack unit held the warp: a control instruction of the warp
-                       was in progress (from its select until it completed), or a
-                       spill, fill or barrier wait
+NoWarp          0      no warp was running
+Stack           1      the stack unit held the warp, or a control instruction of the
+                       warp was issued and not yet completed by the stack unit
 Buffer          2      the warp had no instruction left to pick: its instruction
-                       buffer was empty, or both entries were already in the pick or
-                       select stage
+                       buffer was empty, or both entries were already taken by the
+                       pick and select stages
 Scoreboard      3      the instruction had a hazard: RAW, WAW or WAR, a load behind a
-                       store, a store or BAR behind older instructions, or no free
-                       pending-write entry
+                       store, a store or BAR behind older instructions, an instruction
+                       behind a control instruction, or no free pending-write entry
 Credit          4      the shared port of the instruction had no free credit in the
                        partition (at half rate, for the SFU, also when the SFU credit
                        was not offered to the partition)
 Collector       5      the instruction needed a collector and none was free after the
                        picks in flight
-Cancel          6      a warp was picked, and its select was cancelled
-Other           7      the warp was killed, stopped by a fault, chosen for demotion,
-                       launched in that cycle, or its RFC slot was flushing
+Cancel          6      a warp was picked in cycle C-2, and its select in cycle C-1 was
+                       cancelled
+Other           7      the warp was killed or stopped by a fault, its demotion was
+                       chosen, it was launched, or its RFC slot was flushing
 ==============  =====  ==============================================================
 
-The reason is chosen as follows. If the pick of cycle C-2 chose a warp, the
-reason is Cancel. Otherwise, if no warp was running in an active slot, it is
-NoWarp. Otherwise each running warp is given the first reason of the order
+A warp is running when it is bound to an active slot, has not ended and has not
+been demoted. The reason is chosen as follows. If the pick of cycle C-2 chose a
+warp, the reason is Cancel. Otherwise, if no warp was running in cycle C-2, it
+is NoWarp. Otherwise each running warp is given the first reason of the order
 Other, Stack, Buffer, Scoreboard, Credit, Collector that applies to it, judged
-on the instruction it would issue next and on the state that the pick of cycle
-C-2 used. The record carries the reason that comes last in that order among all
-running warps, which names the obstacle that the most advanced warp met.
+on the instruction it would issue next. The record carries the reason that
+comes last in that order among all running warps, which names the obstacle that
+the most advanced warp met.
+
+The pick of cycle C-2 judges a warp on registered state of cycle C-3 (scoreboard
+ready, buffer valid bits, stack-unit wait, kill, stop, launch) and on the
+credits, collectors and demotion choice of cycle C-2. That state is internal, so
+a testbench can check exactly that one record is valid per cycle and when
+Cancel applies. The other reasons classify the cycles for a performance
+breakdown, and a reference model is not expected to predict them.
 
 Traps and squashed instructions
 -------------------------------
@@ -369,7 +377,9 @@ Traps and squashed instructions
 Once a fault of a warp is seen (a poisoned result, a faulting control
 instruction, a fetch or decode fault reaching issue, the watchdog or a kill),
 no further instruction of the warp issues. An instruction that issues in the
-same cycle as the fault is seen has an issue record and retires squashed.
+same cycle as the fault is seen has an issue record, retires squashed and has
+no effect. A control instruction among them changes no stack, mask, memory or
+fetch state.
 
 A squashed instruction that has not yet been presented at an execution port is
 withdrawn and never appears there. An instruction is presented once its
