@@ -16,19 +16,12 @@ listed here with its reason. A failing test is named by its make target in doubl
        warp-instructions per cycle over the whole run against the required 1.5. ``dv-top-mix``
        prints the rate per 2,000-cycle window, which stays between 1.29 and 1.45 in the compute
        phases and falls to about 0.8 while warps wait on loads. The bank-read target of
-       the same test is met (56% fewer reads with the RFC on). The latencies below and the demotion
-       of warps on every long wait limit the rate.
+       the same test is met (56% fewer reads with the RFC on). The latencies below limit the rate.
    * - Pipeline latency above the plan
      - Issue to dispatch takes 3 cycles when every operand comes from the RFC and 5 with a bank
        read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
        A warp issues at most once every 3 cycles. The figures are counted from the RTL stages and
        work against the issue-rate target.
-   * - Demotion on every SFU wait
-     - The scheduler demotes a warp whose head waits on an SFU result as well as on a load, which
-       flushes its RFC slot each time and costs bank reads.
-   * - Demotion on a stack wait
-     - The scheduler cannot tell a fill or barrier wait from a short control wait, so it demotes a
-       warp after 8 cycles of stack-unit wait.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.

@@ -153,6 +153,7 @@ module orw_partition
   lane_mask_t [W-1:0] simt_sched_active;
   lane_mask_t [W-1:0][NumPredicates-2:0] simt_sched_pred;
   logic [W-1:0] simt_sched_wait;
+  logic [W-1:0] simt_sched_wait_long;
   logic simt_sb_complete_valid;
   warp_id_t simt_sb_complete_warp;
   entry_id_t simt_sb_complete_entry;
@@ -356,6 +357,7 @@ module orw_partition
       .simt_sched_active        (simt_sched_active),
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
+      .simt_sched_wait_long     (simt_sched_wait_long),
       .collect_sched_free_count (collect_sched_free_count),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
@@ -419,6 +421,7 @@ module orw_partition
       .simt_sched_active            (simt_sched_active),
       .simt_sched_pred              (simt_sched_pred),
       .simt_sched_wait              (simt_sched_wait),
+      .simt_sched_wait_long         (simt_sched_wait_long),
       .simt_sb_complete_valid       (simt_sb_complete_valid),
       .simt_sb_complete_warp        (simt_sb_complete_warp),
       .simt_sb_complete_entry       (simt_sb_complete_entry),

@@ -35,6 +35,7 @@ module orw_sched
     input lane_mask_t [WarpsPerPartition-1:0]                    simt_sched_active,
     input lane_mask_t [WarpsPerPartition-1:0][NumPredicates-2:0] simt_sched_pred,
     input logic       [WarpsPerPartition-1:0]                    simt_sched_wait,
+    input logic       [WarpsPerPartition-1:0]                    simt_sched_wait_long,
 
     // collectors and shared ports
     input  logic [FreeCountWidth-1:0] collect_sched_free_count,
@@ -468,23 +469,6 @@ module orw_sched
     end
   end
 
-  // simt wait time of each warp
-  logic [W-1:0][WaitCountWidth-1:0] wait_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_count_q <= '0;
-    end else begin
-      for (int w = 0; w < W; w++) begin
-        if (!simt_sched_wait[w]) begin
-          wait_count_q[w] <= '0;
-        end else if (wait_count_q[w] < WaitCountWidth'(WaitDemoteCycles)) begin
-          wait_count_q[w] <= wait_count_q[w] + 1'b1;
-        end
-      end
-    end
-  end
-
   // promotion candidates, longest pending first
   logic     [W-1:0][W-1:0] pending_older_q;
   logic     [W-1:0]        promotable;
@@ -496,7 +480,8 @@ module orw_sched
   warp_id_t                promote_warp;
   slot_id_t                promote_slot;
 
-  assign promotable = live & ~warp_bound_q & ~simt_sched_wait & ~sb_sched_wait_long & ~launch_hit;
+  assign promotable = live & ~warp_bound_q & ~simt_sched_wait_long & ~sb_sched_wait_long
+                    & ~launch_hit;
 
   always_comb begin
     for (int s = 0; s < S; s++) begin
@@ -551,7 +536,7 @@ module orw_sched
     for (int w = 0; w < W; w++) begin
       demotable[w] = warp_run_q[w] & ~barred[w];
       demote_urgent[w] = demotable[w] & (warp_kill[w] | ended[w] | sb_sched_wait_long[w]
-                       | wait_count_q[w] >= WaitCountWidth'(WaitDemoteCycles));
+                       | simt_sched_wait_long[w]);
     end
 
     for (int s = 0; s < S; s++) begin

@@ -6,10 +6,6 @@ package orw_sched_pkg;
   localparam int IssueBound = 16;
   localparam int IssueWaitWidth = $clog2(IssueBound + 1);
 
-  // simt wait cycles after which an active warp is demoted
-  localparam int WaitDemoteCycles = 8;
-  localparam int WaitCountWidth = $clog2(WaitDemoteCycles + 1);
-
   // issued instructions not yet visible in the collectors' source report
   localparam int WarShadows = 2;
 
@@ -52,8 +48,9 @@ package orw_sched_pkg;
     return entry;
   endfunction
 
+  // only a load result is a long wait, an sfu result is not
   function automatic logic entry_is_long(sb_entry_t entry);
-    return entry.port == PortSfu || (entry.port == PortLsu && entry.is_load);
+    return entry.port == PortLsu && entry.is_load;
   endfunction
 
   function automatic logic inst_needs_collector(inst_t inst);

@@ -59,6 +59,7 @@ module orw_simt
     output lane_mask_t [Warps-1:0]               simt_sched_active,
     output lane_mask_t [Warps-1:0][PredRegs-1:0] simt_sched_pred,
     output logic       [Warps-1:0]               simt_sched_wait,
+    output logic       [Warps-1:0]               simt_sched_wait_long,
     output logic                                 simt_sb_complete_valid,
     output warp_id_t                             simt_sb_complete_warp,
     output entry_id_t                            simt_sb_complete_entry,
@@ -792,6 +793,13 @@ module orw_simt
 
   assign simt_sched_active = active_q;
   assign simt_sched_wait   = slot_valid_q | spill_busy | fill_busy;
-  assign simt_part_idle    = ~slot_valid_q & spill_idle;
+
+  // a fill or a barrier is a long wait, which demotes the warp
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      simt_sched_wait_long[w] = fill_busy[w] | (slot_valid_q[w] & slot_q[w].wait_barrier);
+    end
+  end
+  assign simt_part_idle = ~slot_valid_q & spill_idle;
 
 endmodule

@@ -49,6 +49,7 @@ module orw_sched_tb;
   lane_mask_t    [             W-1:0]                    simt_sched_active;
   lane_mask_t    [             W-1:0][NumPredicates-2:0] simt_sched_pred;
   logic          [             W-1:0]                    simt_sched_wait;
+  logic          [             W-1:0]                    simt_sched_wait_long;
   logic          [NumSharedPorts-1:0]                    arb_sched_grant;
   logic                                                  arb_sched_sfu_credit_turn;
   logic          [   ActiveSlots-1:0]                    rfc_sched_slot_clean;
@@ -164,6 +165,7 @@ module orw_sched_tb;
       .simt_sched_active        (simt_sched_active),
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
+      .simt_sched_wait_long     (simt_sched_wait_long),
       .collect_sched_free_count (collect_sched_free_count),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
@@ -604,6 +606,7 @@ module orw_sched_tb;
     simt_sched_active <= '0;
     simt_sched_pred <= '0;
     simt_sched_wait <= '0;
+    simt_sched_wait_long <= '0;
     arb_sched_grant <= '0;
     arb_sched_sfu_credit_turn <= 1'b1;
     rfc_sched_slot_clean <= '1;
@@ -818,6 +821,8 @@ module orw_sched_tb;
       for (int w = 0; w < W; w++) begin
         simt_sched_wait[w] <= control_busy[w] || (sched_issue_valid && int'(sched_issue.warp) == w
                                                   && sched_issue.inst.port == PortCtrl);
+        simt_sched_wait_long[w] <= control_busy[w]
+            && record_inst[w][control_seq[w]%RecordDepth].opcode == OpBar;
       end
 
       // collectors: source reads, squash drops, dispatch and grants

@@ -341,6 +341,7 @@ module tb_simt;
   lane_mask_t [Warps-1:0]                simt_sched_active;
   lane_mask_t [Warps-1:0][ PredRegs-1:0] simt_sched_pred;
   logic       [Warps-1:0]                simt_sched_wait;
+  logic       [Warps-1:0]                simt_sched_wait_long;
   logic                                  simt_sb_complete_valid;
   warp_id_t                              simt_sb_complete_warp;
   entry_id_t                             simt_sb_complete_entry;
@@ -388,6 +389,7 @@ module tb_simt;
       .simt_sched_active            (simt_sched_active),
       .simt_sched_pred              (simt_sched_pred),
       .simt_sched_wait              (simt_sched_wait),
+      .simt_sched_wait_long         (simt_sched_wait_long),
       .simt_sb_complete_valid       (simt_sb_complete_valid),
       .simt_sb_complete_warp        (simt_sb_complete_warp),
       .simt_sb_complete_entry       (simt_sb_complete_entry),
