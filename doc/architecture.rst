@@ -578,7 +578,8 @@ half goes ahead of older units. A ready BRX is sent whole to the stack unit,
 one per cycle, through a register.
 
 The scoreboard sees every unread source through ``collect_sb_war_*``, from the
-cycle after issue until the source is read. The free count given to the
+cycle after issue until its bank data has returned, so a granted read that
+turns out void still counts as unread. The free count given to the
 scheduler is registered and counts the allocations and releases of the current
 cycle.
 
@@ -615,6 +616,13 @@ its lanes. Register r of a warp with base b is in partition row b + r, bank
 write wins over a read, and write-back tells the collectors which banks it
 writes in the current cycle (``wb_collect_bank_busy``), so that a read of such
 a bank is treated as void. Read data appears in the cycle after the read.
+
+The address and enables of every macro come from flops, one copy per group of
+eight macros of a bank, placed next to the group. The read row and enable are
+loaded at the end of the collectors' issue-stage arbitration, the write row
+and write enable at the end of write-back stage 1. The row at the macro is the
+write row when the write enable is set and the read row otherwise. The lane
+write enables and the write data reach each macro on nets of their own.
 
 Register-file cache
 -------------------
@@ -669,9 +677,11 @@ Write-back
 (``orw_skid``), whose ready is a register. The SFU and media buffers share one
 bus with SFU first, so a partition has four result buses: ALU, FMA, SFU and
 media, and LSU. Stage 2 keeps one register set per bus and one bank write
-register per bank. A bank write that evicts an RFC entry takes its row, mask
+register per bank. A bank write that evicts an RFC entry takes its lane mask
 and data in stage 2 from the RFC eviction port, whose entry select was
-registered at the end of stage 1. The locked entry does not change until its
+registered at the end of stage 1. Its row is the victim's or the flushed
+entry's, which is known in stage 1 and registered with the other bank write
+fields. The locked entry does not change until its
 install at the end of stage 2.
 
 .. list-table::
@@ -699,10 +709,11 @@ A result wakes its entry only when all of the following hold, so that the
 woken result is the one that completes the entry and is the next that stage 1
 takes on its bus:
 
-* its skid buffer is empty, and on the SFU and media bus both buffers are
-  empty and the SFU result wins when both are accepted in one cycle,
+* its skid buffer is empty, and on the SFU and media bus a media result also
+  needs an empty SFU buffer and no SFU result accepted in the same cycle,
+  because the SFU goes first,
 * it does not carry ``tag.simt`` (stack spill and fill traffic never wakes),
-* at half rate, the other half of the instruction has already been written,
+* at half rate, the other half of the instruction has already left stage 1,
   which write-back keeps as a registered half-done bit per entry.
 
 The wake-up depends only on the result port's handshake and on registered
@@ -718,9 +729,10 @@ victim must not be locked, hit or written in this cycle, and one allocation per
 slot is made per cycle, chosen among the buses in rotation. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
 otherwise. Each bank grants one request per cycle in bus rotation. A flush
-eviction takes a bank when no result requests it, or when it was refused in the
-cycle before, so a flush eviction waits at most one cycle and a result loses at
-most every other cycle of its bank to a flush. A result that neither
+eviction takes the bank only as rule W8 of the Register-file cache protocol
+allows (results first, and a flush eviction that has waited four cycles goes
+next), and write-back reports each take to the RFC (``wb_rfc_flush_take_s1``).
+A result that neither
 hits nor allocates writes its bank. A result whose request is not granted,
 including an allocation whose dirty victim needs a busy bank, waits in stage 1,
 and its bus waits in the skid buffer. Predicates are written only from the ALU

@@ -188,7 +188,8 @@ quotes.
      - Only the result that completes the entry and is next in stage 1 wakes,
        never ``tag.simt`` traffic, and every woken result that waits is
        reported as stalled.
-     - planned (write-back wake-up cases in ``test-rfc``)
+     - write-back checker in ``test-rfc`` (a woken result is released two
+       cycles later or reported as stalled, and ``tag.simt`` never wakes)
    * - P6
      - A quantum demotion, an RFC disable or a long-wait demotion commits
        while an instruction of the warp is in select, which then issues into a
@@ -203,9 +204,10 @@ quotes.
      - The manual gives flush evictions priority over results in one place and
        the reverse in another, and either rule alone breaks a bound.
      - medium
-     - Results first, except that a flush eviction refused in the cycle
-       before takes the bank, so each side waits at most one cycle.
-     - planned (``test-rfc`` flush under a steady result stream)
+     - Results first, except that a flush eviction that has waited four
+       cycles for its bank takes it in the next cycle. The rule is stated once,
+       as W8 of the Register-file cache protocol.
+     - write-back checker (results first, four-cycle bound) in ``test-rfc``
    * - P8
      - A control instruction that issues in the cycle its warp's fault is seen
        still acts in the stack unit and may spill, and a squashed BRX is

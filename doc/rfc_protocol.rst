@@ -93,11 +93,10 @@ with the second one.
    * - W8
      - In stage 1 each bank grants one write for the next cycle, to a result
        that writes the bank, to the eviction of a dirty victim or to a flush
-       eviction, with flush evictions last. A result that is not granted waits
-       in stage 1 and its bus waits in the skid buffer. The RTL grants flush
-       evictions first instead, so that each eviction port can pick its entry
-       before the scoreboard lookup and a flush ends in bounded time. The model
-       checks the order of this rule only.
+       eviction. Results and victim evictions go first. A flush eviction takes
+       the bank when no result requests it, or when it has waited four cycles
+       for the bank, and the results then wait one cycle. A result that is not
+       granted waits in stage 1 and its bus waits in the skid buffer.
    * - W9
      - A scoreboard entry is released exactly once, in the stage-2 cycle (or
        stage-1 drop) that completes its last lanes.
@@ -140,10 +139,10 @@ while it flushes.
    * - rule
      - statement
    * - F1
-     - Each cycle, each bank whose next-cycle write is not granted to a result
-       or a victim takes one dirty, unlocked entry of that bank into its
-       eviction register and clears the dirty bit. The bank is written in the
-       following cycle.
+     - Each cycle, each bank offers one dirty, unlocked entry of a flushing
+       slot in that bank. When W8 grants the bank to the flush, the entry is
+       taken into the bank's eviction register and its dirty bit is cleared.
+       The bank is written in the following cycle.
    * - F2
      - A stage-2 write to an entry in the cycle the flush copies it sets the
        dirty bit, which wins over the flush's clear. The entry is flushed again.
@@ -170,6 +169,11 @@ while it flushes.
    * - F8
      - Enabling the RFC during a disable flush does not stop the flush.
        Allocation resumes when it ends.
+   * - F9
+     - The flush of a warp that has exited in every lane writes nothing back.
+       Its entries are offered to no bank, and F4 applies without its dirty
+       clause, so the entries are dropped once no entry is locked and no
+       stage-1 hit or stage-2 write is left for the slot.
 
 F4 keeps the flush open across the one-cycle gap between a stage-1 hit and its
 stage-2 write. Without it the flush can end after the hit and before the
@@ -295,6 +299,8 @@ following are left out.
 * Starvation. Deadlock freedom is checked as reachability of the drained
   state, and bank arbitration is fixed priority, so a collector that always
   loses its bank is not reported.
+* The four-cycle bound of W8. A flush eviction takes a bank only when no
+  result or victim needs it.
 * The message model delivers stage-2 writes in the order of their stage-1
   decisions and bank writes in the order they were queued, as the pipeline
   does. Other reorderings are not explored.

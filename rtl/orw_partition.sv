@@ -200,6 +200,10 @@ module orw_partition
   logic [ResultBuses-1:0] wb_sb_release_valid;
   tag_t [ResultBuses-1:0] wb_sb_release_tag;
   logic [ResultBuses-1:0] wb_sb_release_poison;
+  logic [ResultBuses-1:0] wb_sb_wake_valid;
+  tag_t [ResultBuses-1:0] wb_sb_wake_tag;
+  logic [ResultBuses-1:0] wb_sb_stall_valid;
+  tag_t [ResultBuses-1:0] wb_sb_stall_tag;
   logic [NumBanks-1:0] wb_rf_write_valid;
   bank_row_t [NumBanks-1:0] wb_rf_write_row;
   lane_mask_t [NumBanks-1:0] wb_rf_write_mask;
@@ -222,6 +226,7 @@ module orw_partition
   way_t [ActiveSlots-1:0] rfc_wb_victim;
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
+  logic [NumBanks-1:0] wb_rfc_flush_take_s1;
   row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
@@ -506,6 +511,7 @@ module orw_partition
       .sched_rfc_bind_warp     (sched_rfc_bind_warp),
       .sched_rfc_flush_valid   (sched_rfc_flush_valid),
       .sched_rfc_flush_slot    (sched_rfc_flush_slot),
+      .sched_rfc_flush_drop    (1'b0),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_warp         (sched_slot_warp),
       .sched_issue_valid       (sched_issue_valid),
@@ -519,6 +525,7 @@ module orw_partition
       .rfc_wb_victim           (rfc_wb_victim),
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
@@ -560,6 +567,10 @@ module orw_partition
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .sched_warp_active         (sched_warp_active),
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
@@ -570,6 +581,7 @@ module orw_partition
       .rfc_wb_victim             (rfc_wb_victim),
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),

@@ -25,6 +25,7 @@ module orw_rfc
     input  warp_id_t             sched_rfc_bind_warp,
     input  logic                 sched_rfc_flush_valid,
     input  slot_id_t             sched_rfc_flush_slot,
+    input  logic                 sched_rfc_flush_drop,
     input  logic     [Slots-1:0] sched_slot_valid,
     input  warp_id_t [Slots-1:0] sched_slot_warp,
     input  logic                 sched_issue_valid,
@@ -43,6 +44,7 @@ module orw_rfc
     // eviction read ports, one per bank
     input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
     output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
+    input  logic       [NumBanks-1:0] wb_rfc_flush_take_s1,
     output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s2,
     output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
     output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
@@ -79,6 +81,7 @@ module orw_rfc
   warp_id_t   [   Slots-1:0]                                                slot_warp_q;
   logic       [   Slots-1:0]                                                slot_flush_q;
   logic       [   Slots-1:0]                                                slot_unbind_q;
+  logic       [   Slots-1:0]                                                slot_drop_q;
   way_t       [   Slots-1:0]                                                slot_victim_q;
   way_t       [   Slots-1:0]                                                victim_all;
   way_t       [   Slots-1:0]                                                victim_other;
@@ -125,7 +128,7 @@ module orw_rfc
         flat_valid[slot*Ways+way] = entry_valid_q[slot][way];
         flat_dirty[slot*Ways+way] = entry_dirty_q[slot][way];
         flat_lock[slot*Ways+way]  = entry_lock_q[slot][way];
-        flat_flush[slot*Ways+way] = slot_flush_q[slot];
+        flat_flush[slot*Ways+way] = slot_flush_q[slot] && !slot_drop_q[slot];
         flat_slot[slot*Ways+way]  = SlotWidth'(slot);
         flat_reg[slot*Ways+way]   = entry_reg_q[slot][way];
         flat_row[slot*Ways+way]   = entry_row_q[slot][way];
@@ -151,7 +154,7 @@ module orw_rfc
     end
   end
 
-  // flush picks the lowest dirty entry of a flushing slot in each bank
+  // flush offers the lowest dirty entry of a flushing slot in each bank, and write-back takes it
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < Entries; entry++) begin
@@ -172,7 +175,7 @@ module orw_rfc
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        evict_select[bank][entry] = rfc_wb_flush_valid_s1[bank] ? flush_select[bank][entry] :
+        evict_select[bank][entry] = wb_rfc_flush_take_s1[bank] ? flush_select[bank][entry] :
             (wb_rfc_evict_index_s1[bank].slot == SlotWidth'(entry / Ways) &&
              wb_rfc_evict_index_s1[bank].way == WayWidth'(entry % Ways));
       end
@@ -227,7 +230,8 @@ module orw_rfc
         end
         flush_clear[slot][way] = 1'b0;
         for (int bank = 0; bank < NumBanks; bank++) begin
-          flush_clear[slot][way] = flush_clear[slot][way] | flush_select[bank][slot*Ways+way];
+          flush_clear[slot][way] = flush_clear[slot][way] |
+              (wb_rfc_flush_take_s1[bank] && flush_select[bank][slot*Ways+way]);
         end
       end
     end
@@ -238,8 +242,9 @@ module orw_rfc
     for (int slot = 0; slot < Slots; slot++) begin
       flush_end[slot] = slot_flush_q[slot];
       for (int way = 0; way < Ways; way++) begin
-        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way]) || entry_lock_q[slot][way] ||
-            wb_rfc_hit_s1[slot][way] || write_hit[slot][way] || write_alloc[slot][way]) begin
+        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way] && !slot_drop_q[slot]) ||
+            entry_lock_q[slot][way] || wb_rfc_hit_s1[slot][way] || write_hit[slot][way] ||
+            write_alloc[slot][way]) begin
           flush_end[slot] = 1'b0;
         end
       end
@@ -348,6 +353,7 @@ module orw_rfc
       slot_warp_q   <= '0;
       slot_flush_q  <= '0;
       slot_unbind_q <= '0;
+      slot_drop_q   <= '0;
       enable_q      <= 1'b0;
     end else begin
       enable_q <= ctrl.rfc_enable;
@@ -355,6 +361,7 @@ module orw_rfc
         if (flush_end[slot]) begin
           slot_flush_q[slot]  <= 1'b0;
           slot_unbind_q[slot] <= 1'b0;
+          slot_drop_q[slot]   <= 1'b0;
           if (slot_unbind_q[slot]) begin
             slot_bound_q[slot] <= 1'b0;
           end
@@ -362,15 +369,18 @@ module orw_rfc
         if (enable_fall && slot_bound_q[slot]) begin
           slot_flush_q[slot] <= 1'b1;
         end
+        // an exited warp reads its registers no more, so its entries are dropped, not written back
         if (sched_rfc_flush_valid && sched_rfc_flush_slot == SlotWidth'(slot) && slot_bound_q[slot]) begin
           slot_flush_q[slot]  <= 1'b1;
           slot_unbind_q[slot] <= 1'b1;
+          slot_drop_q[slot]   <= sched_rfc_flush_drop;
         end
         if (sched_rfc_bind_valid && sched_rfc_bind_slot == SlotWidth'(slot)) begin
           slot_bound_q[slot]  <= 1'b1;
           slot_warp_q[slot]   <= sched_rfc_bind_warp;
           slot_flush_q[slot]  <= 1'b0;
           slot_unbind_q[slot] <= 1'b0;
+          slot_drop_q[slot]   <= 1'b0;
         end
       end
     end
@@ -456,7 +466,7 @@ module orw_rfc
       evict_flush_q <= '0;
     end else begin
       evict_lock_q  <= wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q;
-      evict_flush_q <= rfc_wb_flush_valid_s1;
+      evict_flush_q <= wb_rfc_flush_take_s1;
     end
   end
 

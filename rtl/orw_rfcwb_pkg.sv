@@ -6,6 +6,10 @@ package orw_rfcwb_pkg;
   localparam int BusWidth = $clog2(ResultBuses);
   localparam int PredPorts = 2;
 
+  // cycles a flush eviction waits for a bank that results keep taking
+  localparam int FlushWaitBound = 4;
+  localparam int FlushWaitWidth = $clog2(FlushWaitBound + 1);
+
   // result buses in priority order of the merge
   localparam int BusAlu = 0;
   localparam int BusFma = 1;

@@ -39,6 +39,10 @@ module orw_wb
     output logic     [ResultBuses-1:0]                     wb_sb_release_valid,
     output tag_t     [ResultBuses-1:0]                     wb_sb_release_tag,
     output logic     [ResultBuses-1:0]                     wb_sb_release_poison,
+    output logic     [ResultBuses-1:0]                     wb_sb_wake_valid,
+    output tag_t     [ResultBuses-1:0]                     wb_sb_wake_tag,
+    output logic     [ResultBuses-1:0]                     wb_sb_stall_valid,
+    output tag_t     [ResultBuses-1:0]                     wb_sb_stall_tag,
 
     // warps
     input logic       [Warps-1:0] sched_warp_active,
@@ -53,6 +57,7 @@ module orw_wb
     input  way_t             [      Slots-1:0]           rfc_wb_victim,
     output rfc_index_t       [   NumBanks-1:0]           wb_rfc_evict_index_s1,
     input  logic             [   NumBanks-1:0]           rfc_wb_flush_valid_s1,
+    output logic             [   NumBanks-1:0]           wb_rfc_flush_take_s1,
     input  row_addr_t        [   NumBanks-1:0]           rfc_wb_evict_row_s2,
     input  lane_mask_t       [   NumBanks-1:0]           rfc_wb_evict_mask_s2,
     input  row_data_t        [   NumBanks-1:0]           rfc_wb_evict_data_s2,
@@ -91,71 +96,79 @@ module orw_wb
   localparam int QueueMedia = 3;
   localparam int QueueLsu = 4;
 
-  logic             [     Queues-1:0]                  queue_in_valid;
-  logic             [     Queues-1:0]                  queue_in_ready;
-  result_t          [     Queues-1:0]                  queue_in;
-  logic             [     Queues-1:0]                  queue_out_valid;
-  logic             [     Queues-1:0]                  queue_pop;
-  result_t          [     Queues-1:0]                  queue_out;
+  logic             [     Queues-1:0]                     queue_in_valid;
+  logic             [     Queues-1:0]                     queue_in_ready;
+  result_t          [     Queues-1:0]                     queue_in;
+  logic             [     Queues-1:0]                     queue_out_valid;
+  logic             [     Queues-1:0]                     queue_accept;
+  logic             [     Queues-1:0]                     queue_wake;
+  logic             [     Queues-1:0]                     queue_completes;
+  logic             [     Queues-1:0]                     queue_pop;
+  result_t          [     Queues-1:0]                     queue_out;
 
   // stage 1
-  logic             [ResultBuses-1:0]                  head_valid_s1;
-  result_t          [ResultBuses-1:0]                  head_s1;
-  lane_mask_t       [ResultBuses-1:0]                  mask_s1;
-  lane_mask_t       [ResultBuses-1:0]                  pred_s1;
-  row_data_t        [ResultBuses-1:0]                  data_s1;
-  logic             [ResultBuses-1:0]                  fill_s1;
-  logic             [ResultBuses-1:0]                  drop_s1;
-  logic             [ResultBuses-1:0]                  predicate_s1;
-  logic             [ResultBuses-1:0]                  register_s1;
-  logic             [ResultBuses-1:0][      Slots-1:0] slot_match_s1;
-  logic             [ResultBuses-1:0]                  slot_found_s1;
-  slot_id_t         [ResultBuses-1:0]                  slot_s1;
-  rfc_entry_state_t [ResultBuses-1:0][       Ways-1:0] view_s1;
-  row_addr_t        [ResultBuses-1:0]                  row_s1;
-  logic             [ResultBuses-1:0][       Ways-1:0] hit_way_s1;
-  logic             [ResultBuses-1:0]                  hit_s1;
-  way_t             [ResultBuses-1:0]                  hit_index_s1;
-  way_t             [ResultBuses-1:0]                  victim_s1;
-  rfc_entry_state_t [ResultBuses-1:0]                  victim_state_s1;
-  logic             [ResultBuses-1:0]                  victim_dirty_s1;
-  logic             [ResultBuses-1:0][  BankWidth-1:0] victim_bank_s1;
-  logic             [ResultBuses-1:0]                  alloc_ready_s1;
-  logic             [      Slots-1:0][       Ways-1:0] hit_entries_s1;
-  rfc_entry_state_t [      Slots-1:0]                  slot_victim_state;
-  logic             [      Slots-1:0]                  slot_victim_written_s2;
-  logic             [ResultBuses-1:0]                  victim_open_s1;
-  logic             [ResultBuses-1:0][ResultBuses-1:0] same_warp_s1;
-  logic             [ResultBuses-1:0][ResultBuses-1:0] ahead_s1;
-  logic             [ResultBuses-1:0]                  alloc_s1;
-  logic             [ResultBuses-1:0]                  evict_request_s1;
-  logic             [ResultBuses-1:0][   NumBanks-1:0] bank_request_s1;
-  logic             [   NumBanks-1:0][ResultBuses-1:0] bank_grant_s1;
-  logic             [ResultBuses-1:0]                  go_s1;
-  wb_action_e       [ResultBuses-1:0]                  action_s1;
-  rfc_index_t       [ResultBuses-1:0]                  target_s1;
-  logic             [   NumBanks-1:0]                  evict_load_s1;
-  logic             [   NumBanks-1:0][ResultBuses-1:0] bank_bus_s1;
-  logic             [ResultBuses-1:0]                  release_s1;
-  logic             [ResultBuses-1:0]                  poison_s1;
-  logic             [   BusWidth-1:0]                  rotate_q;
+  logic             [ResultBuses-1:0]                     head_valid_s1;
+  result_t          [ResultBuses-1:0]                     head_s1;
+  lane_mask_t       [ResultBuses-1:0]                     mask_s1;
+  lane_mask_t       [ResultBuses-1:0]                     pred_s1;
+  row_data_t        [ResultBuses-1:0]                     data_s1;
+  logic             [ResultBuses-1:0]                     fill_s1;
+  logic             [ResultBuses-1:0]                     drop_s1;
+  logic             [ResultBuses-1:0]                     predicate_s1;
+  logic             [ResultBuses-1:0]                     register_s1;
+  logic             [ResultBuses-1:0][         Slots-1:0] slot_match_s1;
+  logic             [ResultBuses-1:0]                     slot_found_s1;
+  slot_id_t         [ResultBuses-1:0]                     slot_s1;
+  rfc_entry_state_t [ResultBuses-1:0][          Ways-1:0] view_s1;
+  row_addr_t        [ResultBuses-1:0]                     row_s1;
+  logic             [ResultBuses-1:0][          Ways-1:0] hit_way_s1;
+  logic             [ResultBuses-1:0]                     hit_s1;
+  way_t             [ResultBuses-1:0]                     hit_index_s1;
+  way_t             [ResultBuses-1:0]                     victim_s1;
+  rfc_entry_state_t [ResultBuses-1:0]                     victim_state_s1;
+  logic             [ResultBuses-1:0]                     victim_dirty_s1;
+  logic             [ResultBuses-1:0][     BankWidth-1:0] victim_bank_s1;
+  logic             [ResultBuses-1:0]                     alloc_ready_s1;
+  logic             [      Slots-1:0][          Ways-1:0] hit_entries_s1;
+  rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
+  logic             [      Slots-1:0]                     slot_victim_written_s2;
+  logic             [ResultBuses-1:0]                     victim_open_s1;
+  logic             [ResultBuses-1:0][   ResultBuses-1:0] same_warp_s1;
+  logic             [ResultBuses-1:0][   ResultBuses-1:0] ahead_s1;
+  logic             [ResultBuses-1:0]                     alloc_s1;
+  logic             [ResultBuses-1:0]                     evict_request_s1;
+  logic             [ResultBuses-1:0][      NumBanks-1:0] bank_request_s1;
+  logic             [   NumBanks-1:0][   ResultBuses-1:0] bank_grant_s1;
+  logic             [ResultBuses-1:0]                     go_s1;
+  wb_action_e       [ResultBuses-1:0]                     action_s1;
+  rfc_index_t       [ResultBuses-1:0]                     target_s1;
+  logic             [   NumBanks-1:0]                     evict_load_s1;
+  logic             [   NumBanks-1:0][   ResultBuses-1:0] bank_bus_s1;
+  logic             [ResultBuses-1:0]                     release_s1;
+  logic             [ResultBuses-1:0]                     poison_s1;
+  logic             [   BusWidth-1:0]                     rotate_q;
+  logic             [   NumBanks-1:0]                     result_bank_request_s1;
+  logic             [   NumBanks-1:0]                     flush_take_s1;
+  logic             [   NumBanks-1:0][FlushWaitWidth-1:0] flush_wait_q;
+  logic             [ResultBuses-1:0]                     stall_valid_q;
+  tag_t             [ResultBuses-1:0]                     stall_tag_q;
 
   // stage 2
-  logic             [ResultBuses-1:0]                  valid_s2_q;
-  wb_action_e       [ResultBuses-1:0]                  action_s2_q;
-  logic             [ResultBuses-1:0]                  release_s2_q;
-  logic             [ResultBuses-1:0]                  poison_s2_q;
-  tag_t             [ResultBuses-1:0]                  tag_s2_q;
-  rfc_index_t       [ResultBuses-1:0]                  target_s2_q;
-  reg_idx_t         [ResultBuses-1:0]                  dst_s2_q;
-  row_addr_t        [ResultBuses-1:0]                  row_s2_q;
-  hint_t            [ResultBuses-1:0]                  hint_s2_q;
-  lane_mask_t       [ResultBuses-1:0]                  mask_s2_q;
-  lane_mask_t       [ResultBuses-1:0]                  pred_s2_q;
-  result_t          [ResultBuses-1:0]                  result_s2_q;
-  bank_write_t      [   NumBanks-1:0]                  bank_write_q;
-  logic             [   NumBanks-1:0]                  bank_evict_q;
-  row_data_t        [   NumBanks-1:0]                  bank_data_q;
+  logic             [ResultBuses-1:0]                     valid_s2_q;
+  wb_action_e       [ResultBuses-1:0]                     action_s2_q;
+  logic             [ResultBuses-1:0]                     release_s2_q;
+  logic             [ResultBuses-1:0]                     poison_s2_q;
+  tag_t             [ResultBuses-1:0]                     tag_s2_q;
+  rfc_index_t       [ResultBuses-1:0]                     target_s2_q;
+  reg_idx_t         [ResultBuses-1:0]                     dst_s2_q;
+  row_addr_t        [ResultBuses-1:0]                     row_s2_q;
+  hint_t            [ResultBuses-1:0]                     hint_s2_q;
+  lane_mask_t       [ResultBuses-1:0]                     mask_s2_q;
+  lane_mask_t       [ResultBuses-1:0]                     pred_s2_q;
+  result_t          [ResultBuses-1:0]                     result_s2_q;
+  bank_write_t      [   NumBanks-1:0]                     bank_write_q;
+  logic             [   NumBanks-1:0]                     bank_evict_q;
+  row_data_t        [   NumBanks-1:0]                     bank_data_q;
 
   // skid buffers
   assign queue_in_valid = {
@@ -205,6 +218,49 @@ module orw_wb
   for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_lookup
     assign wb_sb_lookup_tag[bus] = head_s1[bus].tag;
   end
+
+  // early wake-up of a result that is the head of its bus next cycle and completes its entry
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      queue_accept[queue] = queue_in_valid[queue] && queue_in_ready[queue];
+      queue_wake[queue] = queue_accept[queue] && !queue_out_valid[queue] &&
+          !queue_in[queue].tag.simt && queue_completes[queue];
+    end
+    queue_wake[QueueMedia] = queue_wake[QueueMedia] && !queue_out_valid[QueueSfu] &&
+        !queue_accept[QueueSfu];
+
+    wb_sb_wake_valid[BusAlu] = queue_wake[QueueAlu];
+    wb_sb_wake_tag[BusAlu] = queue_in[QueueAlu].tag;
+    wb_sb_wake_valid[BusFma] = queue_wake[QueueFma];
+    wb_sb_wake_tag[BusFma] = queue_in[QueueFma].tag;
+    wb_sb_wake_valid[BusSfuMedia] = queue_wake[QueueSfu] || queue_wake[QueueMedia];
+    wb_sb_wake_tag[BusSfuMedia] = queue_wake[QueueSfu] ? queue_in[QueueSfu].tag :
+        queue_in[QueueMedia].tag;
+    wb_sb_wake_valid[BusLsu] = queue_wake[QueueLsu];
+    wb_sb_wake_tag[BusLsu] = queue_in[QueueLsu].tag;
+  end
+
+  // a head that stays in stage 1 is reported, so its woken entry sleeps again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_valid_q <= '0;
+    end else begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        stall_valid_q[bus] <= head_valid_s1[bus] && !go_s1[bus] && !head_s1[bus].tag.simt;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (head_valid_s1[bus] && !go_s1[bus]) begin
+        stall_tag_q[bus] <= head_s1[bus].tag;
+      end
+    end
+  end
+
+  assign wb_sb_stall_valid = stall_valid_q;
+  assign wb_sb_stall_tag   = stall_tag_q;
 
   // lanes of a half-rate result move to their half of the row
   always_comb begin
@@ -399,11 +455,39 @@ module orw_wb
     end
   end
 
-  // per-bank grant in bus turn, after the flush evictions
+  // a flush eviction takes a bank that no result wants, or one it has waited on for the bound
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      result_bank_request_s1[bank] = 1'b0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        result_bank_request_s1[bank] = result_bank_request_s1[bank] || bank_request_s1[bus][bank];
+      end
+      flush_take_s1[bank] = rfc_wb_flush_valid_s1[bank] &&
+          (!result_bank_request_s1[bank] || 32'(flush_wait_q[bank]) == FlushWaitBound);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_wait_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (!rfc_wb_flush_valid_s1[bank] || flush_take_s1[bank]) begin
+          flush_wait_q[bank] <= '0;
+        end else begin
+          flush_wait_q[bank] <= flush_wait_q[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wb_rfc_flush_take_s1 = flush_take_s1;
+
+  // per-bank grant in bus turn
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        bank_grant_s1[bank][bus] = bank_request_s1[bus][bank] && !rfc_wb_flush_valid_s1[bank];
+        bank_grant_s1[bank][bus] = bank_request_s1[bus][bank] && !flush_take_s1[bank];
         for (int other = 0; other < ResultBuses; other++) begin
           if (bank_request_s1[other][bank] && ahead_s1[bus][other]) begin
             bank_grant_s1[bank][bus] = 1'b0;
@@ -480,6 +564,13 @@ module orw_wb
     logic [Warps-1:0][PendingEntries-1:0] half_seen_q;
     logic [Warps-1:0][PendingEntries-1:0] half_poison_q;
 
+    // a half completes its entry when the other half has already left stage 1
+    always_comb begin
+      for (int queue = 0; queue < Queues; queue++) begin
+        queue_completes[queue] = half_seen_q[queue_in[queue].tag.warp][queue_in[queue].tag.entry];
+      end
+    end
+
     always_comb begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
         warp_id_t  warp;
@@ -506,6 +597,8 @@ module orw_wb
       end
     end
   end else begin : g_full
+    assign queue_completes = '1;
+
     always_comb begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
         release_s1[bus] = !fill_s1[bus];
@@ -567,8 +660,8 @@ module orw_wb
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_write_q[bank] <= '0;
-        bank_evict_q[bank] <= rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank];
-        if (rfc_wb_flush_valid_s1[bank] || evict_load_s1[bank]) begin
+        bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
+        if (flush_take_s1[bank] || evict_load_s1[bank]) begin
           bank_write_q[bank].valid <= 1'b1;
         end else begin
           for (int bus = 0; bus < ResultBuses; bus++) begin

@@ -24,7 +24,12 @@ module orw_rfc_chk
     input logic     [ActiveSlots-1:0][RfcEntries-1:0][ResultBuses-1:0] write_bus,
     input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  wb_rfc_lock_s1,
     input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  wb_rfc_hit_s1,
-    input logic     [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1
+    input logic     [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1,
+    input logic     [   NumBanks-1:0]                                  wb_rfc_flush_take_s1,
+    input logic     [ActiveSlots-1:0]                                  slot_drop_q,
+    input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  entry_dirty_q,
+    input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  flush_clear,
+    input logic     [ActiveSlots-1:0]                                  flush_end
 );
 
   localparam int Slots = ActiveSlots;
@@ -135,6 +140,23 @@ module orw_rfc_chk
   rfc_flush_four_banks_c :
   cover property (@(posedge clk) disable iff (!rst_n) &rfc_wb_flush_valid_s1);
 
+  // a dropping slot offers nothing to the banks, and only a taken offer clears a dirty bit
+  for (genvar slot = 0; slot < ActiveSlots; slot++) begin : g_drop
+    rfc_drop_no_eviction_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slot_drop_q[slot] |-> flush_clear[slot] == '0);
+
+    rfc_drop_flushing_a :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_drop_q[slot] |-> slot_flush_q[slot]);
+
+    rfc_drop_dirty_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    flush_end[slot] && slot_drop_q[slot] && |(entry_valid_q[slot] & entry_dirty_q[slot]));
+  end
+
+  rfc_clear_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |flush_clear |-> |wb_rfc_flush_take_s1);
+
   rfc_stage1_hit_c :
   cover property (@(posedge clk) disable iff (!rst_n) |wb_rfc_hit_s1);
 
@@ -159,5 +181,10 @@ bind orw_rfc orw_rfc_chk u_orw_rfc_chk (
     .write_bus               (write_bus),
     .wb_rfc_lock_s1          (wb_rfc_lock_s1),
     .wb_rfc_hit_s1           (wb_rfc_hit_s1),
-    .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1)
+    .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
+    .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
+    .slot_drop_q             (slot_drop_q),
+    .entry_dirty_q           (entry_dirty_q),
+    .flush_clear             (flush_clear),
+    .flush_end               (flush_end)
 );

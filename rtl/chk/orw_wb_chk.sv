@@ -41,7 +41,14 @@ module orw_wb_chk
     input logic    [ResultBuses-1:0] sb_wb_lookup_squashed,
 
     input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
-    input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1
+    input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1,
+    input logic [NumBanks-1:0]                  wb_rfc_flush_take_s1,
+    input logic [NumBanks-1:0]                  result_bank_request_s1,
+
+    input logic [ResultBuses-1:0] wb_sb_wake_valid,
+    input tag_t [ResultBuses-1:0] wb_sb_wake_tag,
+    input logic [ResultBuses-1:0] wb_sb_stall_valid,
+    input tag_t [ResultBuses-1:0] wb_sb_stall_tag
 );
 
   logic [ResultBuses-1:0] result_valid;
@@ -166,14 +173,53 @@ module orw_wb_chk
   wb_all_valid_c :
   cover property (@(posedge clk) disable iff (!rst_n) &result_valid);
 
-  // one bank write per bank and cycle, none beside a flush eviction
+  // one bank write per bank and cycle, and a flush eviction waits for results at most the bound
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     wb_bank_one_grant_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant_s1[bank]));
 
-    wb_bank_flush_first_a :
+    wb_bank_flush_take_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rfc_wb_flush_valid_s1[bank] |-> bank_grant_s1[bank] == '0);
+                     wb_rfc_flush_take_s1[bank] |->
+                     rfc_wb_flush_valid_s1[bank] && bank_grant_s1[bank] == '0);
+
+    wb_bank_results_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rfc_wb_flush_valid_s1[bank] && !result_bank_request_s1[bank] |->
+                     wb_rfc_flush_take_s1[bank]);
+
+    wb_bank_flush_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
+                     |=> !rfc_wb_flush_valid_s1[bank] || wb_rfc_flush_take_s1[bank]);
+
+    wb_bank_flush_wait_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
+                    ##1 wb_rfc_flush_take_s1[bank]);
+  end
+
+  // a woken result is released two cycles later, unless it is reported as stalled then
+  for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_wake
+    wb_wake_release_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_sb_wake_valid[bus] |-> ##2
+        (wb_sb_release_valid[bus] && wb_sb_release_tag[bus] == $past(
+        wb_sb_wake_tag[bus], 2
+    )) || (wb_sb_stall_valid[bus] && wb_sb_stall_tag[bus] == $past(
+        wb_sb_wake_tag[bus], 2
+    )));
+
+    wb_wake_simt_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wb_sb_wake_valid[bus] |-> !wb_sb_wake_tag[bus].simt);
+
+    wb_wake_c :
+    cover property (@(posedge clk) disable iff (!rst_n) wb_sb_wake_valid[bus]);
+
+    wb_wake_stall_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    wb_sb_wake_valid[bus] ##2 wb_sb_stall_valid[bus]);
   end
 
 endmodule
@@ -213,5 +259,11 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
     .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
     .bank_grant_s1             (bank_grant_s1),
-    .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1)
+    .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
+    .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
+    .result_bank_request_s1    (result_bank_request_s1),
+    .wb_sb_wake_valid          (wb_sb_wake_valid),
+    .wb_sb_wake_tag            (wb_sb_wake_tag),
+    .wb_sb_stall_valid         (wb_sb_stall_valid),
+    .wb_sb_stall_tag           (wb_sb_stall_tag)
 );

@@ -69,6 +69,7 @@ module tb_rfc;
   warp_id_t sched_rfc_bind_warp;
   logic sched_rfc_flush_valid;
   slot_id_t sched_rfc_flush_slot;
+  logic sched_rfc_flush_drop;
   logic [ActiveSlots-1:0] sched_slot_valid;
   warp_id_t [ActiveSlots-1:0] sched_slot_warp;
   logic sched_issue_valid;
@@ -88,6 +89,10 @@ module tb_rfc;
   logic [ResultBuses-1:0] wb_sb_release_valid;
   tag_t [ResultBuses-1:0] wb_sb_release_tag;
   logic [ResultBuses-1:0] wb_sb_release_poison;
+  logic [ResultBuses-1:0] wb_sb_wake_valid;
+  tag_t [ResultBuses-1:0] wb_sb_wake_tag;
+  logic [ResultBuses-1:0] wb_sb_stall_valid;
+  tag_t [ResultBuses-1:0] wb_sb_stall_tag;
   logic [NumBanks-1:0] wb_rf_write_valid;
   bank_row_t [NumBanks-1:0] wb_rf_write_row;
   lane_mask_t [NumBanks-1:0] wb_rf_write_mask;
@@ -112,6 +117,7 @@ module tb_rfc;
   way_t [ActiveSlots-1:0] rfc_wb_victim;
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
+  logic [NumBanks-1:0] wb_rfc_flush_take_s1;
   row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
@@ -140,6 +146,7 @@ module tb_rfc;
       .sched_rfc_bind_warp     (sched_rfc_bind_warp),
       .sched_rfc_flush_valid   (sched_rfc_flush_valid),
       .sched_rfc_flush_slot    (sched_rfc_flush_slot),
+      .sched_rfc_flush_drop    (sched_rfc_flush_drop),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_warp         (sched_slot_warp),
       .sched_issue_valid       (sched_issue_valid),
@@ -153,6 +160,7 @@ module tb_rfc;
       .rfc_wb_victim           (rfc_wb_victim),
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
@@ -194,6 +202,10 @@ module tb_rfc;
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .sched_warp_active         (sched_warp_active),
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
@@ -204,6 +216,7 @@ module tb_rfc;
       .rfc_wb_victim             (rfc_wb_victim),
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
@@ -275,6 +288,9 @@ module tb_rfc;
   int warp_slot[Warps];
   int warp_flush_cycle[Warps];
   int warp_promote_cycle[Warps];
+  int drop_epoch[Warps];
+  int stub_epoch[W][PendingEntries];
+  int drops;
   int slot_owner[ActiveSlots];
 
   // ports
@@ -386,6 +402,7 @@ module tb_rfc;
     sched_rfc_bind_slot = '0;
     sched_rfc_bind_warp = '0;
     sched_rfc_flush_valid = 1'b0;
+    sched_rfc_flush_drop = 1'b0;
     sched_rfc_flush_slot = '0;
     sched_slot_valid = '0;
     sched_slot_warp = '0;
@@ -432,6 +449,7 @@ module tb_rfc;
       return;
     end
     stub_valid[warp][entry] = 1'b1;
+    stub_epoch[warp][entry] = drop_epoch[warp];
     stub_predicate[warp][entry] = predicate;
     stub_squashed[warp][entry] = squash;
     stub_dst[warp][entry] = register_index;
@@ -520,7 +538,8 @@ module tb_rfc;
     if (stub_predicate[warp][entry]) begin
       pred_pending[warp][stub_dst[warp][entry]] = 1'b0;
     end else begin
-      if (!stub_squashed[warp][entry]) begin
+      // a write issued before its warp's registers were dropped leaves nothing to check
+      if (!stub_squashed[warp][entry] && stub_epoch[warp][entry] == drop_epoch[warp]) begin
         written = stub_mask[warp][entry];
         if (HalfRate) begin
           for (int half = 0; half < 2; half++) begin
@@ -670,7 +689,8 @@ module tb_rfc;
     end
   endtask
 
-  task automatic demote(int warp);
+  // a drop stands for a warp whose lanes have all exited, so its values are gone
+  task automatic demote(int warp, bit drop = 1'b0);
     if (warp_state[warp] != WarpActive || sched_rfc_flush_valid || warp_promote_cycle[warp] == cycle) begin
       return;
     end
@@ -678,6 +698,14 @@ module tb_rfc;
     warp_flush_cycle[warp] = cycle;
     sched_rfc_flush_valid = 1'b1;
     sched_rfc_flush_slot = slot_id_t'(warp_slot[warp]);
+    sched_rfc_flush_drop = drop;
+    if (drop) begin
+      drops++;
+      drop_epoch[warp]++;
+      for (int register_index = 0; register_index < Regs; register_index++) begin
+        model_known[warp][register_index] = '0;
+      end
+    end
     sched_slot_valid[warp_slot[warp]] = 1'b0;
     sched_warp_active[warp] = 1'b0;
   endtask
@@ -740,7 +768,7 @@ module tb_rfc;
     if (chance(2)) begin
       int victim;
       victim = pick(Warps);
-      demote(victim);
+      demote(victim, chance(25));
     end
     if (ctrl.rfc_enable ? chance(0) || (cycle % 2500 == 1200) : chance(4)) begin
       ctrl.rfc_enable = !ctrl.rfc_enable;
@@ -868,6 +896,7 @@ module tb_rfc;
     // pulses and lookups of the last cycle
     sched_rfc_bind_valid = 1'b0;
     sched_rfc_flush_valid = 1'b0;
+    sched_rfc_flush_drop = 1'b0;
     sched_issue_valid = 1'b0;
     collect_rfc_lookup_valid = '0;
     lookup_used = '0;
@@ -1197,8 +1226,9 @@ module tb_rfc;
              HalfRate, cycle, issued, releases, checks);
     $display("tb_rfc: %0d allocations, %0d evictions, %0d predicate writes, %0d fills",
              allocations, evictions, predicates_checked, fills_checked);
-    $display("tb_rfc: %0d cycles with four bank writes", four_write_cycles);
-    if (errors != 0 || checks == 0 || releases != issued) begin
+    $display("tb_rfc: %0d cycles with four bank writes, %0d dropping flushes", four_write_cycles,
+             drops);
+    if (errors != 0 || checks == 0 || releases != issued || drops == 0) begin
       $fatal(1, "tb_rfc: FAIL with %0d errors", errors);
     end
     $display("tb_rfc: PASS");
