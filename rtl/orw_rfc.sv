@@ -45,7 +45,7 @@ module orw_rfc
     input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
     output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
     input  logic       [NumBanks-1:0] wb_rfc_flush_take_s1,
-    output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s2,
+    output row_addr_t  [NumBanks-1:0] rfc_wb_flush_row_s1,
     output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
     output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
 
@@ -190,14 +190,24 @@ module orw_rfc
     end
   end
 
+  // the row of the offered flush entry, so write-back registers the bank address in stage 1
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      rfc_wb_evict_row_s2[bank]  = '0;
+      rfc_wb_flush_row_s1[bank] = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (flush_select[bank][entry]) begin
+          rfc_wb_flush_row_s1[bank] = rfc_wb_flush_row_s1[bank] | flat_row[entry];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
       rfc_wb_evict_mask_s2[bank] = '0;
       rfc_wb_evict_data_s2[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (evict_select_q[bank][entry]) begin
-          rfc_wb_evict_row_s2[bank] = rfc_wb_evict_row_s2[bank] | flat_row[entry];
           rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | lane_mask_t'(flat_lanes[entry]);
           rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | row_data_t'(flat_data[entry]);
         end

@@ -58,7 +58,7 @@ module orw_wb
     output rfc_index_t       [   NumBanks-1:0]           wb_rfc_evict_index_s1,
     input  logic             [   NumBanks-1:0]           rfc_wb_flush_valid_s1,
     output logic             [   NumBanks-1:0]           wb_rfc_flush_take_s1,
-    input  row_addr_t        [   NumBanks-1:0]           rfc_wb_evict_row_s2,
+    input  row_addr_t        [   NumBanks-1:0]           rfc_wb_flush_row_s1,
     input  lane_mask_t       [   NumBanks-1:0]           rfc_wb_evict_mask_s2,
     input  row_data_t        [   NumBanks-1:0]           rfc_wb_evict_data_s2,
     output logic             [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
@@ -661,8 +661,16 @@ module orw_wb
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_write_q[bank] <= '0;
         bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
-        if (flush_take_s1[bank] || evict_load_s1[bank]) begin
+        if (flush_take_s1[bank]) begin
           bank_write_q[bank].valid <= 1'b1;
+          bank_write_q[bank].row   <= row_in_bank(rfc_wb_flush_row_s1[bank]);
+        end else if (evict_load_s1[bank]) begin
+          bank_write_q[bank].valid <= 1'b1;
+          for (int bus = 0; bus < ResultBuses; bus++) begin
+            if (bank_grant_s1[bank][bus]) begin
+              bank_write_q[bank].row <= row_in_bank(victim_state_s1[bus].row);
+            end
+          end
         end else begin
           for (int bus = 0; bus < ResultBuses; bus++) begin
             if (bank_bus_s1[bank][bus]) begin
@@ -691,19 +699,18 @@ module orw_wb
     end
   end
 
-  // an eviction reads its entry through the eviction port in stage 2. a locked victim keeps its
-  // data until its install at the end of stage 2, and a flushed entry written in place meanwhile
-  // is dirty again and flushed once more
+  // an eviction reads its lanes and data through the eviction port in stage 2, its row having
+  // been registered in stage 1. a locked victim keeps its data until its install at the end of
+  // stage 2, and a flushed entry written in place meanwhile is dirty again and flushed once more
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       wb_rf_write_valid[bank] = bank_write_q[bank].valid;
+      wb_rf_write_row[bank]   = bank_write_q[bank].row;
       if (bank_evict_q[bank]) begin
-        wb_rf_write_row[bank]  = row_in_bank(rfc_wb_evict_row_s2[bank]);
         wb_rf_write_mask[bank] = rfc_wb_evict_mask_s2[bank];
         wb_rf_write_data[bank] = rfc_wb_evict_data_s2[bank];
       end else begin
-        wb_rf_write_row[bank]  = bank_write_q[bank].row;
         wb_rf_write_mask[bank] = bank_write_q[bank].mask;
         wb_rf_write_data[bank] = bank_data_q[bank];
       end
