@@ -382,7 +382,9 @@ write-back instead, so a predicate released in the select cycle is seen.
 
 The greedy warp keeps priority while it stays a candidate or has an
 instruction in the pick or select stage. A candidate that has waited 16 cycles
-without being picked is starved and goes ahead of the greedy warp.
+without being picked is starved and goes ahead of the greedy warp. Starved
+candidates are taken in rotation over the warp numbers, so that a warp that is
+always ready cannot hold a younger starved warp back.
 
 Each partition holds one credit per shared port. It is taken at pick and given
 back at the grant of the last transfer, at the drop or withdrawal of a squashed

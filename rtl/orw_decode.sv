@@ -28,6 +28,8 @@ module orw_decode
     input  warp_id_t                         sched_decode_pop_warp,
     output logic     [WarpsPerPartition-1:0] decode_sched_head_valid,
     output inst_t    [WarpsPerPartition-1:0] decode_sched_head,
+    output logic     [WarpsPerPartition-1:0] decode_sched_next_valid,
+    output inst_t    [WarpsPerPartition-1:0] decode_sched_next,
     output pc_t      [WarpsPerPartition-1:0] decode_sb_next_pc
 );
 
@@ -154,6 +156,8 @@ module orw_decode
     for (int w = 0; w < W; w++) begin
       decode_sched_head_valid[w] = buffer_count_q[w] != '0;
       decode_sched_head[w]       = buffer_entry_q[w][0];
+      decode_sched_next_valid[w] = buffer_count_q[w] > count_t'(1);
+      decode_sched_next[w]       = buffer_entry_q[w][1];
     end
   end
 

@@ -107,10 +107,16 @@ module orw_partition
   logic fetch_event_miss;
   logic [W-1:0] decode_sched_head_valid;
   inst_t [W-1:0] decode_sched_head;
+  logic [W-1:0] decode_sched_next_valid;
+  inst_t [W-1:0] decode_sched_next;
   pc_t [W-1:0] decode_sb_next_pc;
 
   // scoreboard
   logic [W-1:0] sb_sched_ready;
+  logic [W-1:0] sb_sched_next_ready;
+  logic [W-1:0][PendingEntries-1:0] sb_sched_depend;
+  logic [W-1:0][PendingEntries-1:0] sb_sched_next_depend;
+  logic [W-1:0][PendingEntries-1:0] sb_sched_pending;
   logic [W-1:0] sb_sched_wait_long;
   entry_id_t [W-1:0] sb_sched_entry;
   seq_t [W-1:0] sb_sched_seq;
@@ -227,7 +233,7 @@ module orw_partition
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
   logic [NumBanks-1:0] wb_rfc_flush_take_s1;
-  row_addr_t [NumBanks-1:0] rfc_wb_flush_row_s1;
+  row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
@@ -287,6 +293,8 @@ module orw_partition
       .sched_decode_pop_warp    (sched_decode_pop_warp),
       .decode_sched_head_valid  (decode_sched_head_valid),
       .decode_sched_head        (decode_sched_head),
+      .decode_sched_next_valid  (decode_sched_next_valid),
+      .decode_sched_next        (decode_sched_next),
       .decode_sb_next_pc        (decode_sb_next_pc)
   );
 
@@ -301,6 +309,8 @@ module orw_partition
       .trap_sb_watchdog          (trap_sb_watchdog),
       .decode_sched_head_valid   (decode_sched_head_valid),
       .decode_sched_head         (decode_sched_head),
+      .decode_sched_next_valid   (decode_sched_next_valid),
+      .decode_sched_next         (decode_sched_next),
       .decode_sb_next_pc         (decode_sb_next_pc),
       .sched_issue_valid         (sched_issue_valid),
       .sched_issue               (sched_issue),
@@ -320,6 +330,10 @@ module orw_partition
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .simt_sb_complete_valid    (simt_sb_complete_valid),
       .simt_sb_complete_warp     (simt_sb_complete_warp),
       .simt_sb_complete_entry    (simt_sb_complete_entry),
@@ -327,6 +341,10 @@ module orw_partition
       .simt_sb_complete_cause    (simt_sb_complete_cause),
       .simt_sched_active         (simt_sched_active),
       .sb_sched_ready            (sb_sched_ready),
+      .sb_sched_next_ready       (sb_sched_next_ready),
+      .sb_sched_depend           (sb_sched_depend),
+      .sb_sched_next_depend      (sb_sched_next_depend),
+      .sb_sched_pending          (sb_sched_pending),
       .sb_sched_wait_long        (sb_sched_wait_long),
       .sb_sched_entry            (sb_sched_entry),
       .sb_sched_seq              (sb_sched_seq),
@@ -351,10 +369,16 @@ module orw_partition
       .warp_kill                (warp_kill),
       .decode_sched_head_valid  (decode_sched_head_valid),
       .decode_sched_head        (decode_sched_head),
+      .decode_sched_next_valid  (decode_sched_next_valid),
+      .decode_sched_next        (decode_sched_next),
       .sched_decode_pop_valid   (sched_decode_pop_valid),
       .sched_decode_pop_warp    (sched_decode_pop_warp),
       .sched_fetch_eligible     (sched_fetch_eligible),
       .sb_sched_ready           (sb_sched_ready),
+      .sb_sched_next_ready      (sb_sched_next_ready),
+      .sb_sched_depend          (sb_sched_depend),
+      .sb_sched_next_depend     (sb_sched_next_depend),
+      .sb_sched_pending         (sb_sched_pending),
       .sb_sched_wait_long       (sb_sched_wait_long),
       .sb_sched_entry           (sb_sched_entry),
       .sb_sched_seq             (sb_sched_seq),
@@ -363,6 +387,11 @@ module orw_partition
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
       .simt_sched_wait_long     (simt_sched_wait_long),
+      .wb_simt_pred_valid       (wb_simt_pred_valid),
+      .wb_simt_pred_warp        (wb_simt_pred_warp),
+      .wb_simt_pred_index       (wb_simt_pred_index),
+      .wb_simt_pred_mask        (wb_simt_pred_mask),
+      .wb_simt_pred_value       (wb_simt_pred_value),
       .collect_sched_free_count (collect_sched_free_count),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
@@ -526,7 +555,7 @@ module orw_partition
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
-      .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
+      .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
@@ -582,7 +611,7 @@ module orw_partition
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
-      .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
+      .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),

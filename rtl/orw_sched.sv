@@ -1,6 +1,7 @@
 module orw_sched
   import orw_pkg::*;
   import orw_sched_pkg::*;
+  import orw_rfcwb_pkg::PredPorts;
 #(
     parameter bit HalfRate = 1'b0,
     parameter bit PartitionId = 1'b0
@@ -20,22 +21,35 @@ module orw_sched
     // instruction buffer heads
     input  logic     [WarpsPerPartition-1:0] decode_sched_head_valid,
     input  inst_t    [WarpsPerPartition-1:0] decode_sched_head,
+    input  logic     [WarpsPerPartition-1:0] decode_sched_next_valid,
+    input  inst_t    [WarpsPerPartition-1:0] decode_sched_next,
     output logic                             sched_decode_pop_valid,
     output warp_id_t                         sched_decode_pop_warp,
     output logic     [WarpsPerPartition-1:0] sched_fetch_eligible,
 
     // scoreboard
-    input logic      [WarpsPerPartition-1:0] sb_sched_ready,
-    input logic      [WarpsPerPartition-1:0] sb_sched_wait_long,
-    input entry_id_t [WarpsPerPartition-1:0] sb_sched_entry,
-    input seq_t      [WarpsPerPartition-1:0] sb_sched_seq,
-    input logic      [WarpsPerPartition-1:0] sb_sched_stopped,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_ready,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_next_ready,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_depend,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_next_depend,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_wait_long,
+    input entry_id_t [WarpsPerPartition-1:0]                     sb_sched_entry,
+    input seq_t      [WarpsPerPartition-1:0]                     sb_sched_seq,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_stopped,
 
     // stack unit
     input lane_mask_t [WarpsPerPartition-1:0]                    simt_sched_active,
     input lane_mask_t [WarpsPerPartition-1:0][NumPredicates-2:0] simt_sched_pred,
     input logic       [WarpsPerPartition-1:0]                    simt_sched_wait,
     input logic       [WarpsPerPartition-1:0]                    simt_sched_wait_long,
+
+    // predicates written in write-back stage 2
+    input logic       [PredPorts-1:0]                wb_simt_pred_valid,
+    input warp_id_t   [PredPorts-1:0]                wb_simt_pred_warp,
+    input logic       [PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index,
+    input lane_mask_t [PredPorts-1:0]                wb_simt_pred_mask,
+    input lane_mask_t [PredPorts-1:0]                wb_simt_pred_value,
 
     // collectors and shared ports
     input  logic [FreeCountWidth-1:0] collect_sched_free_count,
@@ -136,51 +150,102 @@ module orw_sched
   warp_id_t                                          pick_warp_q;
   logic                                              pick_collector_q;
   logic        [NumSharedPorts-1:0]                  pick_port_q;
+  logic                                              pick_control_q;
+  logic        [PendingEntries-1:0]                  pick_depend_q;
+  logic                                              select_ok;
+  logic                                              cancel_q;
+  warp_id_t                                          cancel_warp_q;
+  logic        [             W-1:0]                  taken_select;
+  logic        [             W-1:0]                  taken_pick;
+  logic        [             W-1:0]                  use_head;
+  logic        [             W-1:0]                  use_next;
+  logic        [             W-1:0]                  control_flight;
   logic                                              issue_collector_q;
   logic                                              post_valid_q;
   warp_id_t                                          post_warp_q;
   logic                                              post_control_q;
   logic        [             W-1:0]                  in_flight;
   logic        [             W-1:0]                  control_barred;
+  logic        [             W-1:0]                  post_barred;
   logic        [             W-1:0]                  barred;
 
+  // a pick behind a cancelled select of the same warp is cancelled too
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      in_flight[w] = (pick_valid_q && pick_warp_q == warp_id_t'(w))
-                   | (sched_issue_valid && sched_issue.warp == warp_id_t'(w));
+      taken_select[w] = sched_issue_valid && sched_issue.warp == warp_id_t'(w);
+      taken_pick[w] = pick_valid_q && pick_warp_q == warp_id_t'(w)
+                    && !(cancel_q && cancel_warp_q == warp_id_t'(w));
+      in_flight[w] = (pick_valid_q && pick_warp_q == warp_id_t'(w)) || taken_select[w];
       control_barred[w] = post_valid_q && post_control_q && post_warp_q == warp_id_t'(w);
+      post_barred[w] = post_valid_q && post_warp_q == warp_id_t'(w);
+      control_flight[w] = (pick_valid_q && pick_control_q && pick_warp_q == warp_id_t'(w))
+                        || (taken_select[w] && sched_issue.inst.port == PortCtrl);
     end
   end
 
-  assign barred = in_flight | control_barred;
+  // the head is next when no instruction of the warp was taken last cycle, the entry behind it when one was
+  assign use_head = ~taken_select & ~taken_pick;
+  assign use_next = taken_select ^ taken_pick;
+
+  assign barred   = in_flight | post_barred;
 
   // readiness seen by the pick, registered with the scoreboard's
   logic [W-1:0]                     head_valid_q;
+  logic [W-1:0]                     next_valid_q;
   logic [W-1:0]                     stack_wait_q;
   logic [W-1:0]                     held_q;
-  logic [W-1:0]                     local_ready;
-  logic [W-1:0]                     need_collector_q;
-  logic [W-1:0][NumSharedPorts-1:0] need_port_q;
+  logic [W-1:0]                     head_collector_q;
+  logic [W-1:0]                     next_collector_q;
+  logic [W-1:0]                     head_control_q;
+  logic [W-1:0]                     next_control_q;
+  logic [W-1:0][NumSharedPorts-1:0] head_port_q;
+  logic [W-1:0][NumSharedPorts-1:0] next_port_q;
+  logic [W-1:0]                     inst_valid;
+  logic [W-1:0]                     inst_ready;
+  logic [W-1:0]                     need_collector;
+  logic [W-1:0]                     need_control;
+  logic [W-1:0][NumSharedPorts-1:0] need_port;
+  logic [W-1:0][PendingEntries-1:0] need_depend;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= '0;
+      next_valid_q <= '0;
       stack_wait_q <= '0;
       held_q <= '0;
-      need_collector_q <= '0;
-      need_port_q <= '0;
+      head_collector_q <= '0;
+      next_collector_q <= '0;
+      head_control_q <= '0;
+      next_control_q <= '0;
+      head_port_q <= '0;
+      next_port_q <= '0;
     end else begin
       head_valid_q <= decode_sched_head_valid;
+      next_valid_q <= decode_sched_next_valid;
       stack_wait_q <= simt_sched_wait;
       held_q <= warp_kill | sb_sched_stopped | launch_hit;
       for (int w = 0; w < W; w++) begin
-        need_collector_q[w] <= inst_needs_collector(decode_sched_head[w]);
-        need_port_q[w] <= inst_shared_port(decode_sched_head[w]);
+        head_collector_q[w] <= inst_needs_collector(decode_sched_head[w]);
+        next_collector_q[w] <= inst_needs_collector(decode_sched_next[w]);
+        head_control_q[w] <= decode_sched_head[w].port == PortCtrl;
+        next_control_q[w] <= decode_sched_next[w].port == PortCtrl;
+        head_port_q[w] <= inst_shared_port(decode_sched_head[w]);
+        next_port_q[w] <= inst_shared_port(decode_sched_next[w]);
       end
     end
   end
 
-  assign local_ready = head_valid_q & ~stack_wait_q & ~held_q;
+  // the instruction each warp would issue next
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      inst_valid[w] = use_head[w] ? head_valid_q[w] : use_next[w] & next_valid_q[w];
+      inst_ready[w] = use_head[w] ? sb_sched_ready[w] : use_next[w] & sb_sched_next_ready[w];
+      need_collector[w] = use_head[w] ? head_collector_q[w] : next_collector_q[w];
+      need_control[w] = use_head[w] ? head_control_q[w] : next_control_q[w];
+      need_port[w] = use_head[w] ? head_port_q[w] : next_port_q[w];
+      need_depend[w] = use_head[w] ? sb_sched_depend[w] : sb_sched_next_depend[w];
+    end
+  end
 
   // shared-port credits and collectors
   logic [NumSharedPorts-1:0] credit_q;
@@ -201,6 +266,7 @@ module orw_sched
 
   // demotion request, committed one cycle later
   logic             demote_req_q;
+  logic             demote_commit;
   warp_id_t         demote_warp_q;
   logic             demote_quantum_q;
   logic     [W-1:0] demote_block;
@@ -217,7 +283,8 @@ module orw_sched
   logic                                 greedy_valid_q;
   warp_id_t                             greedy_q;
   logic     [W-1:0]                     oldest_all;
-  logic     [W-1:0]                     oldest_starved;
+  logic     [W-1:0]                     first_starved;
+  logic     [W-1:0]                     starve_above_q;
   logic     [W-1:0]                     pick;
   logic                                 pick_any;
   warp_id_t                             pick_warp;
@@ -232,12 +299,13 @@ module orw_sched
     end
   end
 
-  assign eligible = sb_sched_ready & local_ready & warp_run_q & ~barred & ~demote_block & ~warp_flushing;
+  assign eligible = inst_valid & inst_ready & ~stack_wait_q & ~held_q & ~control_barred & warp_run_q
+                  & ~demote_block & ~warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      candidate[w] = eligible[w] && (!need_collector_q[w] || collector_free)
-                   && !(|(need_port_q[w] & ~credit_free));
+      candidate[w] = eligible[w] && (!need_collector[w] || collector_free)
+                   && !(|(need_port[w] & ~credit_free));
       starved[w] = candidate[w] && issue_wait_q[w] >= IssueWaitWidth'(IssueBound);
     end
   end
@@ -245,21 +313,36 @@ module orw_sched
   always_comb begin
     for (int i = 0; i < W; i++) begin
       logic older_all;
-      logic older_starved;
       older_all = 1'b0;
-      older_starved = 1'b0;
       for (int j = 0; j < W; j++) begin
         older_all |= candidate[j] & launch_older_q[j][i];
-        older_starved |= starved[j] & launch_older_q[j][i];
       end
       oldest_all[i] = candidate[i] & ~older_all;
-      oldest_starved[i] = starved[i] & ~older_starved;
     end
+  end
+
+  // or of the lower bits by a log-depth prefix
+  function automatic logic [2*W-1:0] lower_or(logic [2*W-1:0] bits);
+    logic [2*W-1:0] lower;
+    lower = bits << 1;
+    for (int step = 1; step < 2 * W; step = step * 2) begin
+      lower = lower | (lower << step);
+    end
+    return lower;
+  endfunction
+
+  // starved candidates are served in rotation, so that older warps cannot hold one back
+  always_comb begin
+    logic [2*W-1:0] ordered;
+    logic [2*W-1:0] first;
+    ordered = {starved, starved & starve_above_q};
+    first = ordered & ~lower_or(ordered);
+    first_starved = first[W+:W] | first[0+:W];
   end
 
   always_comb begin
     if (|starved) begin
-      pick = oldest_starved;
+      pick = first_starved;
     end else if (greedy_valid_q && candidate[greedy_q]) begin
       pick = '0;
       pick[greedy_q] = 1'b1;
@@ -291,10 +374,10 @@ module orw_sched
   always_comb begin
     for (int w = 0; w < W; w++) begin
       stall_other[w] = held_q[w] | demote_block[w] | warp_flushing[w];
-      stall_stack[w] = stack_wait_q[w] | control_barred[w];
-      stall_buffer[w] = ~head_valid_q[w] | in_flight[w];
-      stall_scoreboard[w] = ~sb_sched_ready[w];
-      stall_credit[w] = |(need_port_q[w] & ~credit_free);
+      stall_stack[w] = stack_wait_q[w] | control_barred[w] | control_flight[w];
+      stall_buffer[w] = ~inst_valid[w];
+      stall_scoreboard[w] = ~inst_ready[w];
+      stall_credit[w] = |(need_port[w] & ~credit_free);
     end
 
     reach_stack = warp_run_q & ~stall_other;
@@ -326,7 +409,12 @@ module orw_sched
       greedy_valid_q <= 1'b0;
       greedy_q <= '0;
       issue_wait_q <= '0;
+      starve_above_q <= '0;
     end else begin
+      if (|starved) begin
+        starve_above_q <= W'(lower_or((2 * W)'(pick)));
+      end
+
       if (pick_any) begin
         if (!(greedy_valid_q && warp_run_q[greedy_q]
               && (barred[greedy_q] || candidate[greedy_q]))) begin
@@ -356,34 +444,63 @@ module orw_sched
       pick_warp_q <= '0;
       pick_collector_q <= 1'b0;
       pick_port_q <= '0;
+      pick_control_q <= 1'b0;
+      pick_depend_q <= '0;
       pick_stall_q <= StallNoWarp;
+      cancel_q <= 1'b0;
+      cancel_warp_q <= '0;
     end else begin
       pick_valid_q <= pick_any;
       pick_stall_q <= pick_stall;
+      cancel_q <= pick_valid_q & ~select_ok;
+      cancel_warp_q <= pick_warp_q;
       if (pick_any) begin
         pick_warp_q <= pick_warp;
-        pick_collector_q <= need_collector_q[pick_warp];
-        pick_port_q <= need_port_q[pick_warp];
+        pick_collector_q <= need_collector[pick_warp];
+        pick_port_q <= need_port[pick_warp];
+        pick_control_q <= need_control[pick_warp];
+        pick_depend_q <= need_depend[pick_warp];
       end
     end
   end
 
   // select stage: the head of the picked warp and its lane mask
   inst_t      select_head;
-  logic       select_ok;
+  logic       select_same_issue;
+  logic       select_late;
+  logic       select_chained;
   lane_mask_t select_guard;
   lane_mask_t select_mask;
   lane_mask_t select_pred;
   issue_t     select_issue;
 
+  // predicate lanes, with the lanes that write-back writes in this cycle
+  function automatic lane_mask_t select_pred_lanes(logic [PredWidth-1:0] index);
+    lane_mask_t lanes;
+    lanes = simt_sched_pred[pick_warp_q][index];
+    for (int p = 0; p < PredPorts; p++) begin
+      if (wb_simt_pred_valid[p] && wb_simt_pred_warp[p] == pick_warp_q
+          && wb_simt_pred_index[p] == index) begin
+        lanes = (lanes & ~wb_simt_pred_mask[p]) | (wb_simt_pred_value[p] & wb_simt_pred_mask[p]);
+      end
+    end
+    return lanes;
+  endfunction
+
+  // a fault seen now or before, a write still to come, or a cancelled select ahead cancel it
   always_comb begin
     select_head = decode_sched_head[pick_warp_q];
-    select_ok   = pick_valid_q & decode_sched_head_valid[pick_warp_q] & ~warp_kill[pick_warp_q];
+    select_same_issue = sched_issue_valid && sched_issue.warp == pick_warp_q;
+    select_late = |(pick_depend_q & sb_sched_pending[pick_warp_q]);
+    select_chained = cancel_q && cancel_warp_q == pick_warp_q;
+    select_ok = pick_valid_q & decode_sched_head_valid[pick_warp_q] & ~warp_kill[pick_warp_q]
+              & ~select_late & ~select_chained & ~warp_flushing[pick_warp_q]
+              & ~(demote_commit & demote_warp_q == pick_warp_q);
 
     if (select_head.guard == PredTrue) begin
       select_guard = '1;
     end else begin
-      select_guard = simt_sched_pred[pick_warp_q][select_head.guard];
+      select_guard = select_pred_lanes(select_head.guard);
     end
     if (select_head.fault) begin
       select_mask = simt_sched_active[pick_warp_q];
@@ -397,21 +514,21 @@ module orw_sched
     end else if (select_head.pred_src == PredTrue) begin
       select_pred = '1;
     end else begin
-      select_pred = simt_sched_pred[pick_warp_q][select_head.pred_src];
+      select_pred = select_pred_lanes(select_head.pred_src);
     end
 
     select_issue.warp = pick_warp_q;
     select_issue.slot = warp_slot_q[pick_warp_q];
     select_issue.slot_valid = warp_bound_q[pick_warp_q];
-    select_issue.entry = sb_sched_entry[pick_warp_q];
-    select_issue.seq = sb_sched_seq[pick_warp_q];
+    select_issue.entry = sb_sched_entry[pick_warp_q] + entry_id_t'(select_same_issue);
+    select_issue.seq = sb_sched_seq[pick_warp_q] + seq_t'(select_same_issue);
     select_issue.mask = select_mask;
     select_issue.pred_value = select_pred;
     select_issue.inst = select_head;
   end
 
-  // the pop is registered, so decode must ignore a pop of a buffer it has just flushed
-  assign sched_decode_pop_valid = pick_valid_q;
+  // decode ignores a pop of a buffer that it empties in the same cycle
+  assign sched_decode_pop_valid = select_ok;
   assign sched_decode_pop_warp  = pick_warp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,7 +568,7 @@ module orw_sched
   end
 
   // the shared sfu credit of the half-rate variant is taken in the cycle it is offered
-  assign sched_arb_sfu_take   = pick_any & need_port_q[pick_warp][SharedSfu];
+  assign sched_arb_sfu_take   = pick_any & need_port[pick_warp][SharedSfu];
   assign sched_arb_sfu_cancel = pick_valid_q & ~select_ok & pick_port_q[SharedSfu];
 
   // credits are taken at the pick and given back at grant (which includes a drop) or a cancelled select
@@ -460,7 +577,7 @@ module orw_sched
       credit_q <= '1;
     end else begin
       for (int p = 0; p < NumSharedPorts; p++) begin
-        if (pick_any && need_port_q[pick_warp][p]) begin
+        if (pick_any && need_port[pick_warp][p]) begin
           credit_q[p] <= 1'b0;
         end else if (arb_sched_grant[p] || (pick_valid_q && !select_ok && pick_port_q[p])) begin
           credit_q[p] <= 1'b1;
@@ -571,7 +688,6 @@ module orw_sched
     end
   end
 
-  logic demote_commit;
   assign demote_commit = demote_req_q & warp_run_q[demote_warp_q] & ~barred[demote_warp_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,9 +697,12 @@ module orw_sched
       demote_quantum_q <= 1'b0;
       quantum_count_q <= '0;
     end else begin
-      demote_req_q <= demote_any & ~(demote_commit & demote_warp == demote_warp_q);
-      demote_warp_q <= demote_warp;
-      demote_quantum_q <= demote_quantum;
+      // a chosen warp is held, and not picked, until it leaves the stages and commits
+      if (!(demote_req_q && !demote_commit && warp_run_q[demote_warp_q])) begin
+        demote_req_q <= demote_any & ~(demote_commit & demote_warp == demote_warp_q);
+        demote_warp_q <= demote_warp;
+        demote_quantum_q <= demote_quantum;
+      end
 
       if (!quantum_wait || (demote_commit && demote_quantum_q)) begin
         quantum_count_q <= '0;

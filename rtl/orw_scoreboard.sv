@@ -19,6 +19,8 @@ module orw_scoreboard
     // instruction buffer heads
     input logic  [WarpsPerPartition-1:0] decode_sched_head_valid,
     input inst_t [WarpsPerPartition-1:0] decode_sched_head,
+    input logic  [WarpsPerPartition-1:0] decode_sched_next_valid,
+    input inst_t [WarpsPerPartition-1:0] decode_sched_next,
     input pc_t   [WarpsPerPartition-1:0] decode_sb_next_pc,
 
     // issue
@@ -44,6 +46,10 @@ module orw_scoreboard
     input  logic     [ResultBuses-1:0] wb_sb_release_valid,
     input  tag_t     [ResultBuses-1:0] wb_sb_release_tag,
     input  logic     [ResultBuses-1:0] wb_sb_release_poison,
+    input  logic     [ResultBuses-1:0] wb_sb_wake_valid,
+    input  tag_t     [ResultBuses-1:0] wb_sb_wake_tag,
+    input  logic     [ResultBuses-1:0] wb_sb_stall_valid,
+    input  tag_t     [ResultBuses-1:0] wb_sb_stall_tag,
 
     // control instructions
     input logic                               simt_sb_complete_valid,
@@ -55,6 +61,10 @@ module orw_scoreboard
 
     // scheduler
     output logic      [WarpsPerPartition-1:0]                     sb_sched_ready,
+    output logic      [WarpsPerPartition-1:0]                     sb_sched_next_ready,
+    output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_depend,
+    output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_next_depend,
+    output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
     output logic      [WarpsPerPartition-1:0]                     sb_sched_wait_long,
     output entry_id_t [WarpsPerPartition-1:0]                     sb_sched_entry,
     output seq_t      [WarpsPerPartition-1:0]                     sb_sched_seq,
@@ -72,10 +82,12 @@ module orw_scoreboard
   localparam int W = WarpsPerPartition;
   localparam int E = PendingEntries;
   localparam int Readers = NumCollectors + WarShadows + 1;
+  localparam int NextReaders = Readers + 1;
 
   // pending entries
   logic       [W-1:0][E-1:0] valid_q;
   logic       [W-1:0][E-1:0] done_q;
+  logic       [W-1:0][E-1:0] woken_q;
   logic       [W-1:0][E-1:0] fault_q;
   cause_e     [W-1:0][E-1:0] cause_q;
   sb_entry_t  [W-1:0][E-1:0] entry_q;
@@ -98,6 +110,10 @@ module orw_scoreboard
   logic       [W-1:0]        launch_hit;
   logic       [W-1:0]        alloc_hit;
   logic       [W-1:0][E-1:0] complete_hit;
+  logic       [W-1:0][E-1:0] wake_hit;
+  logic       [W-1:0][E-1:0] stall_hit;
+  logic       [W-1:0][E-1:0] done_now;
+  logic       [W-1:0][E-1:0] woken_now;
   logic       [W-1:0][E-1:0] fault_hit;
   cause_e     [W-1:0][E-1:0] fault_cause;
   logic       [W-1:0][E-1:0] squash_d;
@@ -147,6 +163,22 @@ module orw_scoreboard
     if (collect_sb_drop_valid) begin
       complete_hit[collect_sb_drop_warp][collect_sb_drop_entry] = 1'b1;
     end
+  end
+
+  // early wake-ups from write-back, withdrawn while the result waits in stage 1
+  always_comb begin
+    wake_hit  = '0;
+    stall_hit = '0;
+    for (int b = 0; b < ResultBuses; b++) begin
+      if (wb_sb_wake_valid[b] && !wb_sb_wake_tag[b].simt) begin
+        wake_hit[wb_sb_wake_tag[b].warp][wb_sb_wake_tag[b].entry] = 1'b1;
+      end
+      if (wb_sb_stall_valid[b] && !wb_sb_stall_tag[b].simt) begin
+        stall_hit[wb_sb_stall_tag[b].warp][wb_sb_stall_tag[b].entry] = 1'b1;
+      end
+    end
+    done_now  = done_q | complete_hit;
+    woken_now = (woken_q & ~stall_hit) | wake_hit;
   end
 
   // oldest fault and the entries younger than it
@@ -220,6 +252,7 @@ module orw_scoreboard
     if (!rst_n) begin
       valid_q <= '0;
       done_q  <= '0;
+      woken_q <= '0;
       fault_q <= '0;
       for (int w = 0; w < W; w++) begin
         for (int e = 0; e < E; e++) begin
@@ -239,10 +272,12 @@ module orw_scoreboard
           if (launch_hit[w]) begin
             valid_q[w][e] <= 1'b0;
             done_q[w][e]  <= 1'b0;
+            woken_q[w][e] <= 1'b0;
             fault_q[w][e] <= 1'b0;
           end else if (alloc_hit[w] && tail_q[w] == entry_id_t'(e)) begin
             valid_q[w][e] <= 1'b1;
             done_q[w][e]  <= sched_issue.inst.fault;
+            woken_q[w][e] <= 1'b0;
             fault_q[w][e] <= sched_issue.inst.fault;
             cause_q[w][e] <= sched_issue.inst.cause;
             entry_q[w][e] <= sb_entry_of(sched_issue.inst);
@@ -253,6 +288,7 @@ module orw_scoreboard
             if (complete_hit[w][e]) begin
               done_q[w][e] <= 1'b1;
             end
+            woken_q[w][e] <= woken_now[w][e];
             if (fault_hit[w][e]) begin
               fault_q[w][e] <= 1'b1;
               cause_q[w][e] <= fault_cause[w][e];
@@ -324,11 +360,14 @@ module orw_scoreboard
     end
   end
 
-  // hazard checks of each head
-  logic   [         W-1:0] ready_d;
-  logic   [         W-1:0] wait_long_d;
-  issue_t [WarShadows-1:0] shadow_q;
-  logic   [WarShadows-1:0] shadow_valid_q;
+  // hazard checks of each head and of the entry behind it
+  logic   [         W-1:0]        ready_d;
+  logic   [         W-1:0]        next_ready_d;
+  logic   [         W-1:0][E-1:0] depend_d;
+  logic   [         W-1:0][E-1:0] next_depend_d;
+  logic   [         W-1:0]        wait_long_d;
+  issue_t [WarShadows-1:0]        shadow_q;
+  logic   [WarShadows-1:0]        shadow_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,21 +384,40 @@ module orw_scoreboard
   end
 
   for (genvar w = 0; w < W; w++) begin : g_hazard
-    logic      [        E:0]                 entry_valid;
-    logic      [        E:0]                 entry_busy;
-    sb_entry_t [        E:0]                 entry;
-    logic      [      E-1:0]                 in_use;
-    logic      [Readers-1:0][NumSources-1:0] reader_pending;
-    reg_idx_t  [Readers-1:0][NumSources-1:0] reader_reg;
-    logic                                    issuing;
-    logic                                    ready;
+    logic      [            E:0]                 entry_valid;
+    logic      [            E:0]                 entry_busy;
+    logic      [            E:0]                 entry_woken;
+    sb_entry_t [            E:0]                 entry;
+    logic      [          E-1:0]                 in_use;
+    logic      [          E-1:0]                 free_entries;
+    logic                                        two_free;
+    logic      [    Readers-1:0][NumSources-1:0] reader_pending;
+    reg_idx_t  [    Readers-1:0][NumSources-1:0] reader_reg;
+    logic      [NextReaders-1:0][NumSources-1:0] next_reader_pending;
+    reg_idx_t  [NextReaders-1:0][NumSources-1:0] next_reader_reg;
+    logic                                        issuing;
+    logic                                        ready;
+    logic                                        head_blocks_next;
+    logic                                        next_valid;
+    logic                                        next_ready;
+    // verilator lint_off UNUSEDSIGNAL
+    // the issuing instruction and the head never wake, and the head's long wait is reported
+    logic      [            E:0]                 depend;
+    logic      [          E+1:0]                 next_depend;
+    logic                                        unused_long;
+    // verilator lint_on UNUSEDSIGNAL
 
     // the issuing instruction stands in as a ninth entry until it is written
     assign issuing = alloc_hit[w];
     assign entry_valid = {issuing, valid_q[w]};
-    assign entry_busy = {issuing & ~sched_issue.inst.fault, valid_q[w] & ~done_q[w]};
+    assign entry_busy = {issuing & ~sched_issue.inst.fault, valid_q[w] & ~done_now[w]};
+    assign entry_woken = {1'b0, woken_now[w]};
     assign entry = {sb_entry_of(sched_issue.inst), entry_q[w]};
     assign in_use = valid_q[w] | (issuing ? E'(1) << tail_q[w] : '0);
+
+    // the entry behind the head needs the two entries from the tail on
+    assign free_entries = ~in_use;
+    assign two_free = |(free_entries & ~(free_entries & (~free_entries + 1'b1)));
 
     always_comb begin
       for (int c = 0; c < NumCollectors; c++) begin
@@ -381,6 +439,15 @@ module orw_scoreboard
             sched_issue.inst.src_valid[s];
         reader_reg[Readers-1][s] = sched_issue.inst.src[s];
       end
+
+      // the head's sources are unread when the entry behind it issues
+      next_reader_pending[Readers-1:0] = reader_pending;
+      next_reader_reg[Readers-1:0] = reader_reg;
+      for (int s = 0; s < NumSources; s++) begin
+        next_reader_pending[NextReaders-1][s] = inst_needs_collector(decode_sched_head[w]) &&
+            decode_sched_head[w].src_valid[s];
+        next_reader_reg[NextReaders-1][s] = decode_sched_head[w].src[s];
+      end
     end
 
     orw_scoreboard_hazard #(
@@ -391,31 +458,68 @@ module orw_scoreboard
         .head          (decode_sched_head[w]),
         .entry_valid   (entry_valid),
         .entry_busy    (entry_busy),
+        .entry_woken   (entry_woken),
         .entry         (entry),
         .entry_free    (~&in_use),
         .reader_pending(reader_pending),
         .reader_reg    (reader_reg),
         .ready         (ready),
-        .wait_long     (wait_long_d[w])
+        .wait_long     (wait_long_d[w]),
+        .depend        (depend)
+    );
+
+    // the head counts as a pending entry that has not woken
+    assign head_blocks_next = decode_sched_head[w].fault || decode_sched_head[w].port == PortCtrl;
+    assign next_valid = decode_sched_head_valid[w] & decode_sched_next_valid[w] & ~head_blocks_next;
+
+    orw_scoreboard_hazard #(
+        .Entries(E + 2),
+        .Readers(NextReaders)
+    ) u_next_hazard (
+        .head_valid    (next_valid),
+        .head          (decode_sched_next[w]),
+        .entry_valid   ({1'b1, entry_valid}),
+        .entry_busy    ({1'b1, entry_busy}),
+        .entry_woken   ({1'b0, entry_woken}),
+        .entry         ({sb_entry_of(decode_sched_head[w]), entry}),
+        .entry_free    (two_free),
+        .reader_pending(next_reader_pending),
+        .reader_reg    (next_reader_reg),
+        .ready         (next_ready),
+        .wait_long     (unused_long),
+        .depend        (next_depend)
     );
 
     assign ready_d[w] = ready & ~stopped_q[w] & ~trapped_q[w] & ~warp_kill[w]
                       & ~(issuing & sched_issue.inst.fault) & ~launch_hit[w];
+    assign next_ready_d[w] = next_ready & ~stopped_q[w] & ~trapped_q[w] & ~warp_kill[w]
+                           & ~(issuing & sched_issue.inst.fault) & ~launch_hit[w];
+    assign depend_d[w] = depend[E-1:0];
+    assign next_depend_d[w] = next_depend[E-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_sched_ready <= '0;
+      sb_sched_next_ready <= '0;
+      sb_sched_depend <= '0;
+      sb_sched_next_depend <= '0;
       sb_sched_wait_long <= '0;
       sb_part_drained <= '1;
     end else begin
       sb_sched_ready <= ready_d;
+      sb_sched_next_ready <= next_ready_d;
+      sb_sched_depend <= depend_d;
+      sb_sched_next_depend <= next_depend_d;
       sb_sched_wait_long <= wait_long_d;
       for (int w = 0; w < W; w++) begin
         sb_part_drained[w] <= ~|valid_q[w];
       end
     end
   end
+
+  // entries whose write has not happened by the end of this cycle
+  assign sb_sched_pending = valid_q & ~done_now;
 
   assign sb_sched_entry = tail_q;
   assign sb_sched_seq = issue_seq_q;

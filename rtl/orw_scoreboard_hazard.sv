@@ -12,12 +12,14 @@ module orw_scoreboard_hazard
     // verilator lint_on UNUSEDSIGNAL
     input  logic      [Entries-1:0]                 entry_valid,
     input  logic      [Entries-1:0]                 entry_busy,
+    input  logic      [Entries-1:0]                 entry_woken,
     input  sb_entry_t [Entries-1:0]                 entry,
     input  logic                                    entry_free,
     input  logic      [Readers-1:0][NumSources-1:0] reader_pending,
     input  reg_idx_t  [Readers-1:0][NumSources-1:0] reader_reg,
     output logic                                    ready,
-    output logic                                    wait_long
+    output logic                                    wait_long,
+    output logic      [Entries-1:0]                 depend
 );
 
   logic               waits_all;
@@ -27,13 +29,14 @@ module orw_scoreboard_hazard
 
   assign waits_all = head.is_store | head.opcode == OpBar;
 
-  // raw, waw and ordering against each pending entry
+  // raw, waw and ordering against each pending entry, raw only until the entry wakes
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       logic raw_reg;
       logic raw_pred;
       logic waw;
       logic order;
+      logic control;
 
       raw_reg = 1'b0;
       for (int s = 0; s < NumSources; s++) begin
@@ -53,8 +56,13 @@ module orw_scoreboard_hazard
 
       order = head.is_load & entry[e].is_store;
 
-      blocked[e] = entry_busy[e] & (raw_reg | raw_pred | waw | order | waits_all);
-      long_entry[e] = entry_is_long(entry[e]);
+      // nothing follows a control instruction until the stack unit completes it
+      control = entry[e].port == PortCtrl;
+
+      blocked[e] = entry_busy[e] & (((raw_reg | raw_pred) & ~entry_woken[e]) | waw | order
+                                    | control | waits_all);
+      depend[e] = entry_busy[e] & entry_woken[e] & (raw_reg | raw_pred);
+      long_entry[e] = entry_is_long(entry[e]) & ~entry_woken[e];
     end
   end
 

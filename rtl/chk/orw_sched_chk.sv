@@ -2,26 +2,31 @@ module orw_sched_chk
   import orw_pkg::*;
   import orw_sched_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                sched_issue_valid,
-    input warp_id_t                            issue_warp,
-    input logic                                issue_slot_valid,
-    input logic        [WarpsPerPartition-1:0] warp_run_q,
-    input logic        [WarpsPerPartition-1:0] warp_bound_q,
-    input slot_state_e [      ActiveSlots-1:0] slot_state_q,
-    input warp_id_t    [      ActiveSlots-1:0] slot_warp_q,
-    input logic        [WarpsPerPartition-1:0] pick,
-    input logic                                select_ok,
-    input lane_mask_t                          select_mask,
-    input lane_mask_t  [WarpsPerPartition-1:0] simt_sched_active,
-    input warp_id_t                            pick_warp_q,
-    input logic                                promote_any,
-    input slot_id_t                            promote_slot,
-    input logic        [      ActiveSlots-1:0] rfc_sched_slot_clean,
-    input logic                                demote_commit,
-    input logic                                pick_collector_q,
-    input logic        [   FreeCountWidth-1:0] collect_sched_free_count
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    sched_issue_valid,
+    input warp_id_t                                                issue_warp,
+    input logic                                                    issue_slot_valid,
+    input logic        [WarpsPerPartition-1:0]                     warp_run_q,
+    input logic        [WarpsPerPartition-1:0]                     warp_bound_q,
+    input slot_state_e [      ActiveSlots-1:0]                     slot_state_q,
+    input warp_id_t    [      ActiveSlots-1:0]                     slot_warp_q,
+    input logic        [WarpsPerPartition-1:0]                     pick,
+    input logic                                                    select_ok,
+    input lane_mask_t                                              select_mask,
+    input lane_mask_t  [WarpsPerPartition-1:0]                     simt_sched_active,
+    input warp_id_t                                                pick_warp_q,
+    input logic                                                    promote_any,
+    input slot_id_t                                                promote_slot,
+    input logic        [      ActiveSlots-1:0]                     rfc_sched_slot_clean,
+    input logic                                                    demote_commit,
+    input logic                                                    pick_collector_q,
+    input logic        [   FreeCountWidth-1:0]                     collect_sched_free_count,
+    input logic        [   PendingEntries-1:0]                     pick_depend_q,
+    input logic        [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    input logic                                                    sched_decode_pop_valid,
+    input logic                                                    sched_trace_issue_valid,
+    input logic                                                    sched_trace_stall_valid
 );
 
   localparam int W = WarpsPerPartition;
@@ -68,6 +73,33 @@ module orw_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     select_ok && pick_collector_q |-> collect_sched_free_count != '0);
 
+  // a select passes only once the writes it reads have happened
+  select_after_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select_ok |-> (pick_depend_q & sb_sched_pending[pick_warp_q]) == '0);
+
+  pop_at_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_decode_pop_valid == select_ok);
+
+  // one issue or stall record per cycle from the first edge after reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  trace_one_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_of_reset_q |-> sched_trace_issue_valid != sched_trace_stall_valid);
+
+  back_to_back_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    select_ok && sched_issue_valid && issue_warp == pick_warp_q);
+
   demote_seen_c :
   cover property (@(posedge clk) disable iff (!rst_n) demote_commit);
 
@@ -100,5 +132,10 @@ bind orw_sched orw_sched_chk u_orw_sched_chk (
     .rfc_sched_slot_clean    (rfc_sched_slot_clean),
     .demote_commit           (demote_commit),
     .pick_collector_q        (pick_collector_q),
-    .collect_sched_free_count(collect_sched_free_count)
+    .collect_sched_free_count(collect_sched_free_count),
+    .pick_depend_q           (pick_depend_q),
+    .sb_sched_pending        (sb_sched_pending),
+    .sched_decode_pop_valid  (sched_decode_pop_valid),
+    .sched_trace_issue_valid (sched_trace_issue_valid),
+    .sched_trace_stall_valid (sched_trace_stall_valid)
 );

@@ -7,6 +7,12 @@ module orw_scoreboard_chk
     input logic                                                  sched_issue_valid,
     input warp_id_t                                              issue_warp,
     input entry_id_t                                             issue_entry,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the source, guard and predicate fields are compared
+    input inst_t                                                 issue_inst,
+    // verilator lint_on UNUSEDSIGNAL
+    input sb_entry_t [WarpsPerPartition-1:0][PendingEntries-1:0] entry_q,
+    input entry_id_t [WarpsPerPartition-1:0]                     head_q,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] valid_q,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] done_q,
     input entry_id_t [WarpsPerPartition-1:0]                     tail_q,
@@ -26,6 +32,42 @@ module orw_scoreboard_chk
 );
 
   localparam int W = WarpsPerPartition;
+
+  // the instruction reads the destination of the entry
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic reads_entry(inst_t inst, sb_entry_t entry);
+    logic hit;
+    hit = 1'b0;
+    if (entry.dst_valid && !entry.dst_predicate) begin
+      for (int s = 0; s < NumSources; s++) begin
+        hit |= inst.src_valid[s] && inst.src[s] == entry.dst;
+      end
+    end
+    if (entry.dst_valid && entry.dst_predicate) begin
+      hit |= inst.guard != PredTrue && inst.guard == entry.dst[PredWidth-1:0];
+      hit |= inst.pred_src_valid && inst.pred_src != PredTrue
+           && inst.pred_src == entry.dst[PredWidth-1:0];
+    end
+    return hit;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // no operand is read before the write it depends on: at issue every producer is done
+  for (genvar e = 0; e < PendingEntries; e++) begin : g_raw
+    issue_after_write_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_issue_valid && !issue_inst.fault && valid_q[issue_warp][e] && !done_q[issue_warp][e]
+      |-> !reads_entry(
+        issue_inst, entry_q[issue_warp][e]
+    ));
+  end
+
+  // every issued instruction completes once before it retires
+  for (genvar w = 0; w < W; w++) begin : g_retire
+    retire_done_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire_grant[w] |-> valid_q[w][head_q[w]] && done_q[w][head_q[w]]);
+  end
 
   // allocation at the tail of a table with room
   issue_entry_is_tail_a :
@@ -94,6 +136,9 @@ bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
     .sched_issue_valid     (sched_issue_valid),
     .issue_warp            (sched_issue.warp),
     .issue_entry           (sched_issue.entry),
+    .issue_inst            (sched_issue.inst),
+    .entry_q               (entry_q),
+    .head_q                (head_q),
     .valid_q               (valid_q),
     .done_q                (done_q),
     .tail_q                (tail_q),

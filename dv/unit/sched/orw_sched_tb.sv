@@ -28,6 +28,8 @@ module orw_sched_tb;
   logic          [             W-1:0]                    trap_sb_watchdog;
   logic          [             W-1:0]                    decode_sched_head_valid;
   inst_t         [             W-1:0]                    decode_sched_head;
+  logic          [             W-1:0]                    decode_sched_next_valid;
+  inst_t         [             W-1:0]                    decode_sched_next;
   pc_t           [             W-1:0]                    decode_sb_next_pc;
   logic          [             C-1:0]                    collect_sb_war_valid;
   warp_id_t      [             C-1:0]                    collect_sb_war_warp;
@@ -41,6 +43,10 @@ module orw_sched_tb;
   logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
   tag_t          [   ResultBuses-1:0]                    wb_sb_release_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_poison;
+  logic          [   ResultBuses-1:0]                    wb_sb_wake_valid;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_wake_tag;
+  logic          [   ResultBuses-1:0]                    wb_sb_stall_valid;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_stall_tag;
   logic                                                  simt_sb_complete_valid;
   warp_id_t                                              simt_sb_complete_warp;
   entry_id_t                                             simt_sb_complete_entry;
@@ -61,6 +67,10 @@ module orw_sched_tb;
   hint_t         [   ResultBuses-1:0]                    sb_wb_lookup_hint;
   logic          [   ResultBuses-1:0]                    sb_wb_lookup_squashed;
   logic          [             W-1:0]                    sb_sched_ready;
+  logic          [             W-1:0]                    sb_sched_next_ready;
+  logic          [             W-1:0][            E-1:0] sb_sched_depend;
+  logic          [             W-1:0][            E-1:0] sb_sched_next_depend;
+  logic          [             W-1:0][            E-1:0] sb_sched_pending;
   logic          [             W-1:0]                    sb_sched_wait_long;
   entry_id_t     [             W-1:0]                    sb_sched_entry;
   seq_t          [             W-1:0]                    sb_sched_seq;
@@ -104,6 +114,8 @@ module orw_sched_tb;
       .trap_sb_watchdog          (trap_sb_watchdog),
       .decode_sched_head_valid   (decode_sched_head_valid),
       .decode_sched_head         (decode_sched_head),
+      .decode_sched_next_valid   (decode_sched_next_valid),
+      .decode_sched_next         (decode_sched_next),
       .decode_sb_next_pc         (decode_sb_next_pc),
       .sched_issue_valid         (sched_issue_valid),
       .sched_issue               (sched_issue),
@@ -123,6 +135,10 @@ module orw_sched_tb;
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .simt_sb_complete_valid    (simt_sb_complete_valid),
       .simt_sb_complete_warp     (simt_sb_complete_warp),
       .simt_sb_complete_entry    (simt_sb_complete_entry),
@@ -130,6 +146,10 @@ module orw_sched_tb;
       .simt_sb_complete_cause    (simt_sb_complete_cause),
       .simt_sched_active         (simt_sched_active),
       .sb_sched_ready            (sb_sched_ready),
+      .sb_sched_next_ready       (sb_sched_next_ready),
+      .sb_sched_depend           (sb_sched_depend),
+      .sb_sched_next_depend      (sb_sched_next_depend),
+      .sb_sched_pending          (sb_sched_pending),
       .sb_sched_wait_long        (sb_sched_wait_long),
       .sb_sched_entry            (sb_sched_entry),
       .sb_sched_seq              (sb_sched_seq),
@@ -154,10 +174,16 @@ module orw_sched_tb;
       .warp_kill                (warp_kill),
       .decode_sched_head_valid  (decode_sched_head_valid),
       .decode_sched_head        (decode_sched_head),
+      .decode_sched_next_valid  (decode_sched_next_valid),
+      .decode_sched_next        (decode_sched_next),
       .sched_decode_pop_valid   (sched_decode_pop_valid),
       .sched_decode_pop_warp    (sched_decode_pop_warp),
       .sched_fetch_eligible     (sched_fetch_eligible),
       .sb_sched_ready           (sb_sched_ready),
+      .sb_sched_next_ready      (sb_sched_next_ready),
+      .sb_sched_depend          (sb_sched_depend),
+      .sb_sched_next_depend     (sb_sched_next_depend),
+      .sb_sched_pending         (sb_sched_pending),
       .sb_sched_wait_long       (sb_sched_wait_long),
       .sb_sched_entry           (sb_sched_entry),
       .sb_sched_seq             (sb_sched_seq),
@@ -166,6 +192,11 @@ module orw_sched_tb;
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
       .simt_sched_wait_long     (simt_sched_wait_long),
+      .wb_simt_pred_valid       ('0),
+      .wb_simt_pred_warp        ('0),
+      .wb_simt_pred_index       ('0),
+      .wb_simt_pred_mask        ('0),
+      .wb_simt_pred_value       ('0),
       .collect_sched_free_count (collect_sched_free_count),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
@@ -207,7 +238,8 @@ module orw_sched_tb;
     KindLoop,
     KindChain,
     KindPoison,
-    KindPoisonBehind
+    KindPoisonBehind,
+    KindFaultControl
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -371,6 +403,24 @@ module orw_sched_tb;
               with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 24 + i), 0, 2);
         end
       end
+      KindFaultControl: begin
+        // a poisoned load whose release meets control instructions in the pick and select stages
+        length = 40;
+        program_inst[warp][0] = with_src(with_dst(make_inst(program_pc(warp, 0), OpLd), 20), 0, 2);
+        program_inst[warp][0].is_load = 1'b1;
+        program_inst[warp][0].imm_valid = 1'b1;
+        program_latency[warp][0] = 12 + warp;
+        program_poison[warp][0] = 1'b1;
+        for (int i = 1; i < length - 1; i++) begin
+          case (i % 4)
+            0: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSsy);
+            1: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBra);
+            2: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSync);
+            default:
+            program_inst[warp][i] = with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4), 0, 5);
+          endcase
+        end
+      end
       default: begin
         // poisoned load at 0x100, independent fma poisoned first, then younger work
         length = 8;
@@ -402,6 +452,18 @@ module orw_sched_tb;
   int          issued         [          W];
   int          retired        [          W];
   int          popped         [          W];
+  int          fetched        [          W];
+  int          buffered       [          W];
+  int          fault_seen     [          W];
+  int          accept_cycle   [          W] [RecordDepth];
+  int          latency_max;
+  int          latency_min;
+  int          back_to_back;
+  int          control_hit_pick;
+  int          control_hit_select;
+  bit          wake_always;
+  int          last_issue_warp;
+  int          last_issue_cycle;
   bit          launched       [          W];
   bit          exited         [          W];
   bit          stalled        [          W];
@@ -443,6 +505,10 @@ module orw_sched_tb;
   int          stage_warp     [ResultBuses];
   int          stage_seq      [ResultBuses];
   bit          stage_poison   [ResultBuses];
+  bit          accept_valid   [ResultBuses];
+  int          accept_warp    [ResultBuses];
+  int          accept_seq     [ResultBuses];
+  bit          accept_poison  [ResultBuses];
   int          release_seq    [ResultBuses];
   int          complete_seq;
 
@@ -490,6 +556,14 @@ module orw_sched_tb;
     $display("ERROR cycle %0d: %s", cycle, message);
     if (errors > 20) $fatal(1, "too many errors");
   endtask
+
+  // an older instruction of the warp has not completed yet
+  function automatic bit result_pending(int warp);
+    for (int s = retired[warp]; s < issued[warp]; s++) begin
+      if (!record_done[warp][s%RecordDepth]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // hazard rules of the architecture, checked on every issue
   task automatic check_hazards(int warp, inst_t inst);
@@ -546,6 +620,9 @@ module orw_sched_tb;
     issued[warp] = 0;
     retired[warp] = 0;
     popped[warp] = 0;
+    fetched[warp] = 0;
+    buffered[warp] = 0;
+    fault_seen[warp] = -1;
     launched[warp] = 1'b1;
     exited[warp] = 1'b0;
     stalled[warp] = 1'b0;
@@ -575,7 +652,10 @@ module orw_sched_tb;
       coll_request[c] = 1'b0;
     end
     for (int r = 0; r < MaxResults; r++) result_valid[r] = 1'b0;
-    for (int b = 0; b < ResultBuses; b++) stage_valid[b] = 1'b0;
+    for (int b = 0; b < ResultBuses; b++) begin
+      stage_valid[b]  = 1'b0;
+      accept_valid[b] = 1'b0;
+    end
   endtask
 
   task automatic drive_idle();
@@ -598,6 +678,12 @@ module orw_sched_tb;
     wb_sb_release_valid <= '0;
     wb_sb_release_tag <= '0;
     wb_sb_release_poison <= '0;
+    wb_sb_wake_valid <= '0;
+    wb_sb_wake_tag <= '0;
+    wb_sb_stall_valid <= '0;
+    wb_sb_stall_tag <= '0;
+    decode_sched_next_valid <= '0;
+    decode_sched_next <= '0;
     simt_sb_complete_valid <= 1'b0;
     simt_sb_complete_warp <= '0;
     simt_sb_complete_entry <= '0;
@@ -633,6 +719,8 @@ module orw_sched_tb;
       logic [NumSharedPorts-1:0] grant;
       int                        free;
       logic [   ResultBuses-1:0] release_valid;
+      logic [   ResultBuses-1:0] wake_valid;
+      logic [   ResultBuses-1:0] stall_valid;
 
       // exactly one of the issue and stall records from the first edge after reset
       if (run_cycles > 0 && sched_trace_issue_valid == sched_trace_stall_valid)
@@ -660,6 +748,14 @@ module orw_sched_tb;
           int w;
           w = int'(wb_sb_release_tag[b].warp);
           record_done[w][release_seq[b]%RecordDepth] = 1'b1;
+          if (wb_sb_release_poison[b] && fault_seen[w] < 0) begin
+            fault_seen[w] = cycle;
+            if (u_sched.pick_any && u_sched.need_control[u_sched.pick_warp]
+                && int'(u_sched.pick_warp) == w)
+              control_hit_pick++;
+            if (u_sched.pick_valid_q && u_sched.pick_control_q && int'(u_sched.pick_warp_q) == w)
+              control_hit_select++;
+          end
           if (wb_sb_release_poison[b] && (fault_seq[w] < 0 || release_seq[b] < fault_seq[w])) begin
             fault_seq[w]   = release_seq[b];
             fault_cycle[w] = cycle;
@@ -700,6 +796,15 @@ module orw_sched_tb;
             || sched_trace_issue.seq != sched_issue.seq)
           fail("issue trace record");
         if (exited[w] || kill_level[w]) fail($sformatf("warp %0d issued after it ended", w));
+        if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
+        last_issue_warp  = w;
+        last_issue_cycle = cycle;
+        if (program_kind[w] == KindChain && issued[w] > 0 && expected.port != PortCtrl) begin
+          int delay;
+          delay = cycle - accept_cycle[w][(issued[w]-1)%RecordDepth];
+          if (delay > latency_max) latency_max = delay;
+          if (delay < latency_min) latency_min = delay;
+        end
         check_hazards(w, expected);
         record_inst[w][issued[w]%RecordDepth]   = expected;
         record_mask[w][issued[w]%RecordDepth]   = sched_issue.mask;
@@ -761,35 +866,38 @@ module orw_sched_tb;
         kill_level[w] = 1'b1;
       end
 
-      // decode: pop and refill of the instruction buffer heads
+      // decode: a two-entry buffer per warp, popped at select and refilled one entry at a time
       if (sched_decode_pop_valid) begin
         int w;
         w = int'(sched_decode_pop_warp);
-        if (decode_sched_head_valid[w]) begin
-          inst_t head;
-          head = program_inst[w][popped[w]%program_length[w]];
+        if (buffered[w] > 0 && !kill_level[w]) begin
           popped[w]++;
-          decode_sched_head_valid[w] <= 1'b0;
-          refill_wait[w] = int'(rnd(3));
-          if (head.opcode inside {OpBar, OpExit}) stalled[w] = 1'b1;
+          buffered[w]--;
         end
       end
       for (int w = 0; w < W; w++) begin
         bit more;
-        more = launched[w] && !kill_level[w] && (program_loops[w] || popped[w] < program_length[w]);
-        if (!(sched_decode_pop_valid && int'(sched_decode_pop_warp) == w)) begin
-          if (kill_level[w]) begin
-            decode_sched_head_valid[w] <= 1'b0;
-          end else if (!decode_sched_head_valid[w] && more && !stalled[w]
-                       && sched_fetch_eligible[w]) begin
-            if (refill_wait[w] > 0) begin
-              refill_wait[w]--;
-            end else begin
-              decode_sched_head_valid[w] <= 1'b1;
-              decode_sched_head[w] <= program_inst[w][popped[w]%program_length[w]];
-            end
+        more = launched[w] && !kill_level[w] && (program_loops[w] || fetched[w] < program_length[w]);
+        if (kill_level[w]) begin
+          buffered[w] = 0;
+          fetched[w]  = popped[w];
+        end else if (buffered[w] < 2 && more && !stalled[w] && sched_fetch_eligible[w]) begin
+          if (refill_wait[w] > 0) begin
+            refill_wait[w]--;
+          end else begin
+            inst_t fetched_inst;
+            fetched_inst = program_inst[w][fetched[w]%program_length[w]];
+            fetched[w]++;
+            buffered[w]++;
+            refill_wait[w] = int'(rnd(3));
+            // fetch stops behind a redirecting instruction until it completes
+            if (fetched_inst.opcode inside {OpBra, OpSync, OpBar, OpExit}) stalled[w] = 1'b1;
           end
         end
+        decode_sched_head_valid[w] <= buffered[w] > 0;
+        decode_sched_head[w] <= program_inst[w][popped[w]%program_length[w]];
+        decode_sched_next_valid[w] <= buffered[w] > 1;
+        decode_sched_next[w] <= program_inst[w][(popped[w]+1)%program_length[w]];
         decode_sb_next_pc[w] <= program_pc(w, popped[w] % program_length[w]);
         warp_kill[w] <= kill_level[w];
       end
@@ -899,10 +1007,15 @@ module orw_sched_tb;
       collect_sched_free_count <= FreeCountWidth'(free);
       for (int c = 0; c < C; c++) if (drop_valid[c]) coll_valid[c] = 1'b0;
 
-      // write-back: lookup stage, then release
+      // write-back: acceptance with an early wake-up, stage 1 lookup that may wait, then release
       release_valid = '0;
+      wake_valid = '0;
+      stall_valid = '0;
       for (int b = 0; b < ResultBuses; b++) begin
-        if (stage_valid[b]) begin
+        if (stage_valid[b] && !wake_always && rnd(16) == 0) begin
+          stall_valid[b] = 1'b1;
+          wb_sb_stall_tag[b] <= wb_sb_lookup_tag[b];
+        end else if (stage_valid[b]) begin
           inst_t inst;
           inst = record_inst[stage_warp[b]][stage_seq[b]%RecordDepth];
           if (sb_wb_lookup_dst_valid[b] != (inst.dst_valid && !inst.fault)
@@ -915,7 +1028,19 @@ module orw_sched_tb;
           wb_sb_release_poison[b] <= stage_poison[b] && !sb_wb_lookup_squashed[b];
           stage_valid[b] = 1'b0;
         end
-        if (rnd(8) != 0) begin
+        if (accept_valid[b] && !stage_valid[b]) begin
+          tag_t tag;
+          tag = '0;
+          tag.warp = warp_id_t'(accept_warp[b]);
+          tag.entry = entry_id_t'(accept_seq[b]);
+          wb_sb_lookup_tag[b] <= tag;
+          stage_valid[b] = 1'b1;
+          stage_warp[b] = accept_warp[b];
+          stage_seq[b] = accept_seq[b];
+          stage_poison[b] = accept_poison[b];
+          accept_valid[b] = 1'b0;
+        end
+        if (!accept_valid[b]) begin
           int pick;
           pick = -1;
           for (int r = 0; r < MaxResults; r++) begin
@@ -928,16 +1053,22 @@ module orw_sched_tb;
             tag = '0;
             tag.warp = warp_id_t'(result_warp[pick]);
             tag.entry = entry_id_t'(result_seq[pick]);
-            wb_sb_lookup_tag[b] <= tag;
-            stage_valid[b] = 1'b1;
-            stage_warp[b] = result_warp[pick];
-            stage_seq[b] = result_seq[pick];
-            stage_poison[b] = result_poison[pick];
+            accept_valid[b] = 1'b1;
+            accept_warp[b] = result_warp[pick];
+            accept_seq[b] = result_seq[pick];
+            accept_poison[b] = result_poison[pick];
+            accept_cycle[result_warp[pick]][result_seq[pick]%RecordDepth] = cycle + 1;
             result_valid[pick] = 1'b0;
+            if (wake_always || rnd(4) != 0) begin
+              wake_valid[b] = 1'b1;
+              wb_sb_wake_tag[b] <= tag;
+            end
           end
         end
       end
       wb_sb_release_valid <= release_valid;
+      wb_sb_wake_valid <= wake_valid;
+      wb_sb_stall_valid <= stall_valid;
 
       // every chain warp issues within the promotion bound of its launch
       for (int w = 0; w < W; w++) begin
@@ -948,8 +1079,10 @@ module orw_sched_tb;
 
       // warps that stay active but wait too long for an issue
       for (int w = 0; w < W; w++) begin
+        // a wait for the chain's own result does not count
         if (program_kind[w] == KindChain && launched[w] && !exited[w] && sched_fetch_eligible[w]
-            && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)) begin
+            && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)
+            && !result_pending(w)) begin
           idle_active[w]++;
           if (idle_active[w] == ActiveIssueGap)
             fail($sformatf("active warp %0d waited %0d cycles for issue", w, ActiveIssueGap));
@@ -1022,6 +1155,12 @@ module orw_sched_tb;
     rnd_state = 64'h0123_4567_89ab_cdef;
     errors = 0;
     for (int r = 0; r < 8; r++) stall_count[r] = 0;
+    back_to_back = 0;
+    control_hit_pick = 0;
+    control_hit_select = 0;
+    wake_always = 1'b0;
+    last_issue_warp = -1;
+    last_issue_cycle = 0;
     cycle = 0;
     watchdog_request = '0;
     ctrl = '0;
@@ -1066,6 +1205,9 @@ module orw_sched_tb;
       if (trap_events[w] != 0) fail("loops: trap on a healthy warp");
     end
 
+    if (back_to_back == 0) fail("loops: no warp issued in consecutive cycles");
+    $display("  back-to-back issues: %0d", back_to_back);
+
     // the watchdog ends the loops with one record each
     for (int w = 0; w < ActiveSlots; w++) begin
       watchdog_request[w] = 1'b1;
@@ -1078,6 +1220,18 @@ module orw_sched_tb;
       if (retired[w] != issued[w] || !sb_part_drained[w])
         fail($sformatf("watchdog: warp %0d not drained", w));
     end
+
+    // a lone chain with every result woken at acceptance issues its dependents 3 cycles later
+    kinds[0] = KindChain;
+    wake_always = 1'b1;
+    latency_max = 0;
+    latency_min = TestCycleLimit;
+    reset_and_start(2, kinds, 1);
+    wait_finished("wake-up latency", 1);
+    wake_always = 1'b0;
+    $display("  result acceptance to dependent issue: %0d to %0d cycles", latency_min, latency_max);
+    if (latency_min != 3 || latency_max != 3)
+      fail("wake-up latency: dependent not issued 3 cycles after its producer's acceptance");
 
     if (errors == 0) begin
       $display("PASS");
