@@ -233,7 +233,7 @@ module orw_partition
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
   logic [NumBanks-1:0] wb_rfc_flush_take_s1;
-  row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
+  row_addr_t [NumBanks-1:0] rfc_wb_flush_row_s1;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
@@ -555,7 +555,7 @@ module orw_partition
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
-      .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
+      .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
@@ -611,7 +611,7 @@ module orw_partition
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
-      .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
+      .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
