@@ -528,8 +528,9 @@ Operand collectors
 ------------------
 
 ``orw_collect`` has eight collector units (``orw_collect_unit``). Each holds
-one instruction, three 1024-bit operand rows, a pending and an in-flight bit
-per source, the RFC hit mask and the bank and row of each source. An 8x8 age
+one instruction, three 1024-bit operand rows, three bits per source that
+follow its bank read (pending, issued to the address flops, returning from the
+macros), the RFC hit mask and the bank and row of each source. An 8x8 age
 matrix orders the units by allocation. Every issued instruction that is not a
 fault entry and not a control instruction other than BRX takes the lowest free
 unit.

@@ -177,8 +177,9 @@ quotes.
      - high
      - A unit whose low half was presented is never dropped, and its entry
        completes only when write-back has released both halves.
-     - planned (half-rate trap case in ``test-collect`` and
-       ``dv-top-trap_poison`` at half rate)
+     - ``test-collect`` at half rate (squashes between the halves, counted, and
+       no drop of a presented instruction); ``dv-top-trap_poison`` at half
+       rate planned
    * - P5
      - A wake-up comes from a result that does not complete its entry (the
        first half-rate half, a spill store, a media result behind an SFU

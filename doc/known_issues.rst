@@ -28,9 +28,6 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Exited warps' RFC entries written back
      - An exited warp's RFC entries are written back by the demotion flush instead of being
        dropped, which costs bank writes. Performance only.
-   * - Flush writes take the banks first
-     - Write-back gives RFC flush writes priority over results at each bank, where the RFC
-       protocol puts them last. No data is lost but results wait while a slot flushes.
    * - Younger control instructions after a fault
      - One or two instructions can issue after a fault is seen. They are squashed in the
        scoreboard, but a control instruction among them still acts in the stack unit (stack

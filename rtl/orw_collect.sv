@@ -75,21 +75,16 @@ module orw_collect
   collector_info_t                                                         alloc_info;
   logic                                                                    alloc_squash;
 
-  logic                                                                    lookup_valid_q;
-  logic                                                                    lookup_slot_valid_q;
-  slot_id_t                                                                lookup_slot_q;
-  warp_id_t                                                                lookup_warp_q;
-  lane_mask_t                                                              lookup_mask_q;
-  logic            [     NumSources-1:0]                                   lookup_src_valid_q;
-  reg_idx_t        [     NumSources-1:0]                                   lookup_src_q;
-  row_addr_t                                                               lookup_base;
-  lane_mask_t      [     NumSources-1:0]                                   lookup_hit_mask;
-  logic            [     NumSources-1:0]                                   lookup_read;
-  logic            [     NumSources-1:0]                                   lookup_request;
-  logic            [     NumSources-1:0][   NumSources-1:0]                lookup_follow;
-  logic            [     NumSources-1:0]                                   lookup_rfc_served;
-  logic            [     NumSources-1:0][    BankWidth-1:0]                lookup_bank;
-  bank_row_t       [     NumSources-1:0]                                   lookup_row;
+  logic                                                                    issue_lookup;
+  row_addr_t                                                               issue_base;
+  lane_mask_t      [     NumSources-1:0]                                   issue_hit_mask;
+  logic            [     NumSources-1:0]                                   issue_read;
+  logic            [     NumSources-1:0]                                   issue_request;
+  logic            [     NumSources-1:0]                                   issue_grant;
+  logic            [     NumSources-1:0][   NumSources-1:0]                issue_follow;
+  logic            [     NumSources-1:0]                                   issue_rfc_served;
+  logic            [     NumSources-1:0][    BankWidth-1:0]                issue_bank;
+  bank_row_t       [     NumSources-1:0]                                   issue_row;
 
   logic            [  NumCollectors-1:0]                                   unit_valid;
   logic            [  NumCollectors-1:0]                                   unit_ready;
@@ -97,7 +92,8 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_droppable;
   collector_info_t [  NumCollectors-1:0]                                   unit_info;
   reg_idx_t        [  NumCollectors-1:0][   NumSources-1:0]                unit_src;
-  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_pending;
+  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_unread;
+  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_read_now;
   logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_read_request;
   logic            [  NumCollectors-1:0][   NumSources-1:0][BankWidth-1:0] unit_read_bank;
   bank_row_t       [  NumCollectors-1:0][   NumSources-1:0]                unit_read_row;
@@ -185,61 +181,43 @@ module orw_collect
 
   assign alloc_squash = sb_squash[sched_issue.warp][sched_issue.entry];
 
-  // lookup stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-    end else if (issue_take | lookup_valid_q) begin
-      lookup_valid_q <= issue_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_take) begin
-      lookup_slot_valid_q <= sched_issue.slot_valid;
-      lookup_slot_q       <= sched_issue.slot;
-      lookup_warp_q       <= sched_issue.warp;
-      lookup_mask_q       <= sched_issue.mask;
-      lookup_src_valid_q  <= sched_issue.inst.src_valid;
-      lookup_src_q        <= sched_issue.inst.src;
-    end
-  end
-
-  assign lookup_base = warp_info[lookup_warp_q].reg_base;
+  // rfc lookup and capture at issue, in parallel with the bank request
+  assign issue_lookup = issue_take & ~alloc_squash;
+  assign issue_base   = warp_info[sched_issue.warp].reg_base;
 
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
       row_addr_t row;
 
-      collect_rfc_lookup_valid[source] = lookup_valid_q & lookup_slot_valid_q &
-          lookup_src_valid_q[source];
-      collect_rfc_lookup_slot[source] = lookup_slot_q;
-      collect_rfc_lookup_reg[source] = lookup_src_q[source];
-      lookup_hit_mask[source] = collect_rfc_lookup_valid[source] ?
-          rfc_collect_hit_mask[source] : '0;
-      lookup_read[source] = lookup_src_valid_q[source] &
-          |(lookup_mask_q & ~lookup_hit_mask[source]);
-      lookup_rfc_served[source] = collect_rfc_lookup_valid[source] & ~lookup_read[source] &
-          |(lookup_mask_q & lookup_hit_mask[source]);
-      row = lookup_base + RowAddrWidth'(lookup_src_q[source]);
-      lookup_bank[source] = row_bank(row);
-      lookup_row[source] = row_in_bank(row);
+      collect_rfc_lookup_valid[source] = issue_lookup & sched_issue.slot_valid &
+          sched_issue.inst.src_valid[source];
+      collect_rfc_lookup_slot[source] = sched_issue.slot;
+      collect_rfc_lookup_reg[source] = sched_issue.inst.src[source];
+      issue_hit_mask[source] = collect_rfc_lookup_valid[source] ? rfc_collect_hit_mask[source] : '0;
+      issue_read[source] = sched_issue.inst.src_valid[source] &
+          |(sched_issue.mask & ~issue_hit_mask[source]);
+      issue_rfc_served[source] = collect_rfc_lookup_valid[source] & ~issue_read[source] &
+          |(sched_issue.mask & issue_hit_mask[source]);
+      row = issue_base + RowAddrWidth'(sched_issue.inst.src[source]);
+      issue_bank[source] = row_bank(row);
+      issue_row[source] = row_in_bank(row);
     end
   end
 
   // a register named again takes its lanes from the first source that names it
   always_comb begin
-    lookup_follow = '0;
+    issue_follow = '0;
     for (int source = 1; source < NumSources; source++) begin
       for (int first = source - 1; first >= 0; first--) begin
-        if (lookup_src_valid_q[first] && lookup_src_q[first] == lookup_src_q[source]) begin
-          lookup_follow[source]        = '0;
-          lookup_follow[source][first] = 1'b1;
+        if (sched_issue.inst.src_valid[first] &&
+            sched_issue.inst.src[first] == sched_issue.inst.src[source]) begin
+          issue_follow[source]        = '0;
+          issue_follow[source][first] = 1'b1;
         end
       end
     end
     for (int source = 0; source < NumSources; source++) begin
-      lookup_request[source] = lookup_read[source] & ~|lookup_follow[source];
+      issue_request[source] = issue_lookup & issue_read[source] & ~|issue_follow[source];
     end
   end
 
@@ -249,37 +227,39 @@ module orw_collect
         sb_squash[unit_info[collector].warp][unit_info[collector].entry];
 
     orw_collect_unit u_unit (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .alloc_valid    (alloc[collector]),
-        .alloc_info     (alloc_info),
-        .alloc_src_valid(sched_issue.inst.src_valid),
-        .alloc_src      (sched_issue.inst.src),
-        .alloc_squash   (alloc_squash),
-        .lookup_hit_mask(lookup_hit_mask),
-        .lookup_data    (rfc_collect_data),
-        .lookup_request (lookup_request),
-        .lookup_follow  (lookup_follow),
-        .lookup_bank    (lookup_bank),
-        .lookup_row     (lookup_row),
-        .read_grant     (read_grant[collector]),
-        .read_data      (rf_collect_read_data),
-        .squash         (unit_squash[collector]),
-        .send           (unit_send[collector]),
-        .send_final     (unit_send_final[collector]),
-        .drop           (unit_drop[collector]),
-        .withdraw       (unit_withdraw[collector]),
-        .valid          (unit_valid[collector]),
-        .operands_ready (unit_ready[collector]),
-        .half_sent      (unit_half_sent[collector]),
-        .droppable      (unit_droppable[collector]),
-        .info           (unit_info[collector]),
-        .src            (unit_src[collector]),
-        .read_pending   (unit_pending[collector]),
-        .read_request   (unit_read_request[collector]),
-        .read_bank      (unit_read_bank[collector]),
-        .read_row       (unit_read_row[collector]),
-        .operand        (unit_operand[collector])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc_valid   (alloc[collector]),
+        .alloc_info    (alloc_info),
+        .alloc_src     (sched_issue.inst.src),
+        .alloc_squash  (alloc_squash),
+        .alloc_hit_mask(issue_hit_mask),
+        .alloc_data    (rfc_collect_data),
+        .alloc_request (issue_request),
+        .alloc_grant   (issue_grant),
+        .alloc_follow  (issue_follow),
+        .alloc_bank    (issue_bank),
+        .alloc_row     (issue_row),
+        .read_grant    (read_grant[collector]),
+        .bank_busy     (wb_collect_bank_busy),
+        .read_data     (rf_collect_read_data),
+        .squash        (unit_squash[collector]),
+        .send          (unit_send[collector]),
+        .send_final    (unit_send_final[collector]),
+        .drop          (unit_drop[collector]),
+        .withdraw      (unit_withdraw[collector]),
+        .valid         (unit_valid[collector]),
+        .operands_ready(unit_ready[collector]),
+        .half_sent     (unit_half_sent[collector]),
+        .droppable     (unit_droppable[collector]),
+        .info          (unit_info[collector]),
+        .src           (unit_src[collector]),
+        .unread        (unit_unread[collector]),
+        .read_now      (unit_read_now[collector]),
+        .read_request  (unit_read_request[collector]),
+        .read_bank     (unit_read_bank[collector]),
+        .read_row      (unit_read_row[collector]),
+        .operand       (unit_operand[collector])
     );
   end
 
@@ -300,16 +280,19 @@ module orw_collect
     end
   end
 
-  // bank reads
+  // bank reads, granted to the address flops of the banks for the next cycle
   orw_collect_bank_arb u_bank_arb (
       .read_request   (unit_read_request),
       .read_bank      (unit_read_bank),
       .read_row       (unit_read_row),
       .older          (older_q),
-      .bank_busy      (wb_collect_bank_busy),
+      .issue_request  (issue_request),
+      .issue_bank     (issue_bank),
+      .issue_row      (issue_row),
       .bank_read_valid(collect_rf_read_valid),
       .bank_read_row  (collect_rf_read_row),
       .read_grant     (read_grant),
+      .issue_grant    (issue_grant),
       .conflict       (conflict)
   );
 
@@ -530,17 +513,12 @@ module orw_collect
       collect_sb_war_valid[collector]   = unit_valid[collector];
       collect_sb_war_warp[collector]    = unit_info[collector].warp;
       collect_sb_war_reg[collector]     = unit_src[collector];
-      collect_sb_war_pending[collector] = unit_pending[collector];
+      collect_sb_war_pending[collector] = unit_unread[collector];
     end
   end
 
-  // events
-  always_comb begin
-    bank_reads = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      bank_reads += 3'(collect_rf_read_valid[bank]);
-    end
-  end
+  // events, a read counted in its macro cycle unless write-back took the bank
+  assign bank_reads = 3'($countones(unit_read_now));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -549,7 +527,7 @@ module orw_collect
       conflict_q   <= 1'b0;
     end else begin
       bank_reads_q <= bank_reads;
-      rfc_hits_q   <= 2'($countones(lookup_rfc_served));
+      rfc_hits_q   <= 2'($countones(issue_rfc_served));
       conflict_q   <= conflict;
     end
   end

@@ -5,20 +5,20 @@ module orw_collect_unit
     input logic clk,
     input logic rst_n,
 
-    input logic                             alloc_valid,
-    input collector_info_t                  alloc_info,
-    input logic            [NumSources-1:0] alloc_src_valid,
-    input reg_idx_t        [NumSources-1:0] alloc_src,
-    input logic                             alloc_squash,
-
-    input lane_mask_t [NumSources-1:0]                 lookup_hit_mask,
-    input row_data_t  [NumSources-1:0]                 lookup_data,
-    input logic       [NumSources-1:0]                 lookup_request,
-    input logic       [NumSources-1:0][NumSources-1:0] lookup_follow,
-    input logic       [NumSources-1:0][ BankWidth-1:0] lookup_bank,
-    input bank_row_t  [NumSources-1:0]                 lookup_row,
+    input logic                                             alloc_valid,
+    input collector_info_t                                  alloc_info,
+    input reg_idx_t        [NumSources-1:0]                 alloc_src,
+    input logic                                             alloc_squash,
+    input lane_mask_t      [NumSources-1:0]                 alloc_hit_mask,
+    input row_data_t       [NumSources-1:0]                 alloc_data,
+    input logic            [NumSources-1:0]                 alloc_request,
+    input logic            [NumSources-1:0]                 alloc_grant,
+    input logic            [NumSources-1:0][NumSources-1:0] alloc_follow,
+    input logic            [NumSources-1:0][ BankWidth-1:0] alloc_bank,
+    input bank_row_t       [NumSources-1:0]                 alloc_row,
 
     input logic      [NumSources-1:0] read_grant,
+    input logic      [  NumBanks-1:0] bank_busy,
     input row_data_t [  NumBanks-1:0] read_data,
 
     input logic squash,
@@ -33,7 +33,8 @@ module orw_collect_unit
     output logic                                            droppable,
     output collector_info_t                                 info,
     output reg_idx_t        [NumSources-1:0]                src,
-    output logic            [NumSources-1:0]                read_pending,
+    output logic            [NumSources-1:0]                unread,
+    output logic            [NumSources-1:0]                read_now,
     output logic            [NumSources-1:0]                read_request,
     output logic            [NumSources-1:0][BankWidth-1:0] read_bank,
     output bank_row_t       [NumSources-1:0]                read_row,
@@ -42,17 +43,19 @@ module orw_collect_unit
 
   logic                                             valid_q;
   logic                                             squashed_q;
-  logic                                             lookup_q;
   logic                                             half_sent_q;
   collector_info_t                                  info_q;
   reg_idx_t        [NumSources-1:0]                 src_q;
   logic            [NumSources-1:0]                 pending_q;
-  logic            [NumSources-1:0]                 inflight_q;
+  logic            [NumSources-1:0]                 issued_q;
+  logic            [NumSources-1:0]                 returning_q;
   logic            [NumSources-1:0][NumSources-1:0] follow_q;
   lane_mask_t      [NumSources-1:0]                 hit_mask_q;
   logic            [NumSources-1:0][ BankWidth-1:0] bank_q;
   bank_row_t       [NumSources-1:0]                 row_q;
   row_data_t       [NumSources-1:0]                 data_q;
+  logic            [NumSources-1:0]                 void_read;
+  logic            [NumSources-1:0]                 merge;
   logic                                             release_en;
 
   assign release_en = send_final | drop | withdraw;
@@ -63,14 +66,6 @@ module orw_collect_unit
       valid_q <= 1'b0;
     end else if (alloc_valid | release_en) begin
       valid_q <= alloc_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_q <= 1'b0;
-    end else if (alloc_valid | lookup_q) begin
-      lookup_q <= alloc_valid;
     end
   end
 
@@ -101,49 +96,52 @@ module orw_collect_unit
   end
 
   for (genvar source = 0; source < NumSources; source++) begin : g_source
-    // every valid source counts as unread until the lookup decides
+    // a read granted last cycle is lost when write-back takes the bank in this cycle
+    assign void_read[source] = issued_q[source] & bank_busy[bank_q[source]];
+
+    // pending, then issued to the address flops, then returning from the macros
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pending_q[source] <= 1'b0;
+        pending_q[source]   <= 1'b0;
+        issued_q[source]    <= 1'b0;
+        returning_q[source] <= 1'b0;
       end else if (alloc_valid) begin
-        pending_q[source] <= alloc_src_valid[source];
-      end else if (lookup_q) begin
-        pending_q[source] <= lookup_request[source];
-      end else if (read_grant[source]) begin
-        pending_q[source] <= 1'b0;
+        pending_q[source]   <= alloc_request[source] & ~alloc_grant[source];
+        issued_q[source]    <= alloc_grant[source];
+        returning_q[source] <= 1'b0;
+      end else begin
+        pending_q[source]   <= (pending_q[source] & ~read_grant[source]) | void_read[source];
+        issued_q[source]    <= read_grant[source];
+        returning_q[source] <= issued_q[source] & ~void_read[source];
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        inflight_q[source] <= 1'b0;
-      end else if (read_grant[source] | inflight_q[source]) begin
-        inflight_q[source] <= read_grant[source];
-      end
-    end
-
-    // lookup result
     always_ff @(posedge clk) begin
-      if (lookup_q) begin
-        hit_mask_q[source] <= lookup_hit_mask[source];
-        follow_q[source]   <= lookup_follow[source];
-        bank_q[source]     <= lookup_bank[source];
-        row_q[source]      <= lookup_row[source];
+      if (alloc_valid) begin
+        hit_mask_q[source] <= alloc_hit_mask[source];
+        follow_q[source]   <= alloc_follow[source];
+        bank_q[source]     <= alloc_bank[source];
+        row_q[source]      <= alloc_row[source];
       end
     end
 
-    // rfc capture, then bank lanes merged under the rfc lane mask
-    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-      logic bank_en;
+    // bank lanes of this source, or of the first source naming the same register
+    assign merge[source] = returning_q[source] | (|(follow_q[source] & returning_q));
 
-      assign bank_en = (inflight_q[source] | (|(follow_q[source] & inflight_q))) &
-          ~hit_mask_q[source][lane];
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      logic bank_lane;
+
+      assign bank_lane = merge[source] & ~hit_mask_q[source][lane];
+
+      assign operand[source][lane*DataWidth+:DataWidth] = bank_lane ?
+          read_data[bank_q[source]][lane*DataWidth+:DataWidth] :
+          data_q[source][lane*DataWidth+:DataWidth];
 
       always_ff @(posedge clk) begin
-        if (lookup_q) begin
+        if (alloc_valid) begin
           data_q[source][lane*DataWidth+:DataWidth] <=
-              lookup_data[source][lane*DataWidth+:DataWidth];
-        end else if (bank_en) begin
+              alloc_data[source][lane*DataWidth+:DataWidth];
+        end else if (bank_lane) begin
           data_q[source][lane*DataWidth+:DataWidth] <=
               read_data[bank_q[source]][lane*DataWidth+:DataWidth];
         end
@@ -156,14 +154,14 @@ module orw_collect_unit
   assign half_sent = half_sent_q;
   assign info = info_q;
   assign src = src_q;
-  assign read_pending = pending_q;
+  assign unread = pending_q | issued_q | returning_q;
+  assign read_now = issued_q & ~void_read;
   assign read_bank = bank_q;
   assign read_row = row_q;
-  assign operand = data_q;
-  assign read_request = {NumSources{valid_q & ~lookup_q & ~squashed_q}} & pending_q;
+  assign read_request = {NumSources{valid_q & ~squashed_q}} & pending_q;
+  // a unit is ready while its last bank lanes return, and they are merged on the way out
+  assign operands_ready = valid_q & (~squashed_q | half_sent_q) & ~|pending_q & ~|issued_q;
   // a squash after the low half went out still lets the high half follow
-  assign operands_ready = valid_q & ~lookup_q & (~squashed_q | half_sent_q) & ~|pending_q &
-      ~|inflight_q;
-  assign droppable = valid_q & ~lookup_q & squashed_q & ~half_sent_q & ~|inflight_q;
+  assign droppable = valid_q & squashed_q & ~half_sent_q & ~|issued_q & ~|returning_q;
 
 endmodule

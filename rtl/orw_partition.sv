@@ -210,8 +210,8 @@ module orw_partition
   tag_t [ResultBuses-1:0] wb_sb_wake_tag;
   logic [ResultBuses-1:0] wb_sb_stall_valid;
   tag_t [ResultBuses-1:0] wb_sb_stall_tag;
-  logic [NumBanks-1:0] wb_rf_write_valid;
-  bank_row_t [NumBanks-1:0] wb_rf_write_row;
+  logic [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid;
+  bank_row_t [NumBanks-1:0][BankGroups-1:0] wb_rf_write_row;
   lane_mask_t [NumBanks-1:0] wb_rf_write_mask;
   row_data_t [NumBanks-1:0] wb_rf_write_data;
   logic [NumBanks-1:0] wb_collect_bank_busy;

@@ -6,6 +6,9 @@ package orw_rfcwb_pkg;
   localparam int BusWidth = $clog2(ResultBuses);
   localparam int PredPorts = 2;
 
+  // copies of each bank's address and enables, one per group of macros
+  localparam int BankGroups = 4;
+
   // cycles a flush eviction waits for a bank that results keep taking
   localparam int FlushWaitBound = 4;
   localparam int FlushWaitWidth = $clog2(FlushWaitBound + 1);

@@ -67,11 +67,11 @@ module orw_wb
     output row_data_t        [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
     // register banks
-    output logic       [NumBanks-1:0] wb_rf_write_valid,
-    output bank_row_t  [NumBanks-1:0] wb_rf_write_row,
-    output lane_mask_t [NumBanks-1:0] wb_rf_write_mask,
-    output row_data_t  [NumBanks-1:0] wb_rf_write_data,
-    output logic       [NumBanks-1:0] wb_collect_bank_busy,
+    output logic       [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid,
+    output bank_row_t  [NumBanks-1:0][BankGroups-1:0] wb_rf_write_row,
+    output lane_mask_t [NumBanks-1:0]                 wb_rf_write_mask,
+    output row_data_t  [NumBanks-1:0]                 wb_rf_write_data,
+    output logic       [NumBanks-1:0]                 wb_collect_bank_busy,
 
     // predicates and stack fills
     output logic       [PredPorts-1:0]                wb_simt_pred_valid,
@@ -166,7 +166,10 @@ module orw_wb
   lane_mask_t       [ResultBuses-1:0]                     mask_s2_q;
   lane_mask_t       [ResultBuses-1:0]                     pred_s2_q;
   result_t          [ResultBuses-1:0]                     result_s2_q;
+  bank_write_t      [   NumBanks-1:0]                     bank_write_s1;
   bank_write_t      [   NumBanks-1:0]                     bank_write_q;
+  logic             [   NumBanks-1:0][    BankGroups-1:0] write_copy_valid_q;
+  bank_row_t        [   NumBanks-1:0][    BankGroups-1:0] write_copy_row_q;
   logic             [   NumBanks-1:0]                     bank_evict_q;
   row_data_t        [   NumBanks-1:0]                     bank_data_q;
 
@@ -653,33 +656,58 @@ module orw_wb
   end
 
   // bank writes, loaded in stage 1 from a result or marked as an eviction
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_write_s1[bank] = '0;
+      if (flush_take_s1[bank]) begin
+        bank_write_s1[bank].valid = 1'b1;
+        bank_write_s1[bank].row   = row_in_bank(rfc_wb_flush_row_s1[bank]);
+      end else if (evict_load_s1[bank]) begin
+        bank_write_s1[bank].valid = 1'b1;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (bank_grant_s1[bank][bus]) begin
+            bank_write_s1[bank].row = row_in_bank(victim_state_s1[bus].row);
+          end
+        end
+      end else begin
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (bank_bus_s1[bank][bus]) begin
+            bank_write_s1[bank].valid = 1'b1;
+            bank_write_s1[bank].row   = row_in_bank(row_s1[bus]);
+            bank_write_s1[bank].mask  = mask_s1[bus];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_write_q <= '0;
       bank_evict_q <= '0;
     end else begin
+      bank_write_q <= bank_write_s1;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        bank_write_q[bank] <= '0;
         bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
-        if (flush_take_s1[bank]) begin
-          bank_write_q[bank].valid <= 1'b1;
-          bank_write_q[bank].row   <= row_in_bank(rfc_wb_flush_row_s1[bank]);
-        end else if (evict_load_s1[bank]) begin
-          bank_write_q[bank].valid <= 1'b1;
-          for (int bus = 0; bus < ResultBuses; bus++) begin
-            if (bank_grant_s1[bank][bus]) begin
-              bank_write_q[bank].row <= row_in_bank(victim_state_s1[bus].row);
-            end
-          end
-        end else begin
-          for (int bus = 0; bus < ResultBuses; bus++) begin
-            if (bank_bus_s1[bank][bus]) begin
-              bank_write_q[bank].valid <= 1'b1;
-              bank_write_q[bank].row   <= row_in_bank(row_s1[bus]);
-              bank_write_q[bank].mask  <= mask_s1[bus];
-            end
-          end
-        end
+      end
+    end
+  end
+
+  // the macro address and write enable, one copy per group of macros to keep the fan-out low
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_copy_valid_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        write_copy_valid_q[bank] <= {BankGroups{bank_write_s1[bank].valid}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank_write_s1[bank].valid) begin
+        write_copy_row_q[bank] <= {BankGroups{bank_write_s1[bank].row}};
       end
     end
   end
@@ -705,8 +733,8 @@ module orw_wb
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      wb_rf_write_valid[bank] = bank_write_q[bank].valid;
-      wb_rf_write_row[bank]   = bank_write_q[bank].row;
+      wb_rf_write_valid[bank] = write_copy_valid_q[bank];
+      wb_rf_write_row[bank]   = write_copy_row_q[bank];
       if (bank_evict_q[bank]) begin
         wb_rf_write_mask[bank] = rfc_wb_evict_mask_s2[bank];
         wb_rf_write_data[bank] = rfc_wb_evict_data_s2[bank];

@@ -89,10 +89,12 @@ module orw_collect_chk
     end
   end
 
-  // no read to a bank written this cycle
-  collect_read_busy_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(|(collect_rf_read_valid & wb_collect_bank_busy)));
+  // a read granted for a cycle in which write-back takes the bank
+  collect_void_read_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(collect_rf_read_valid & ~wb_collect_bank_busy) ##1 |(wb_collect_bank_busy & $past(
+      collect_rf_read_valid
+  )));
 
   // own ports hold the transfer until taken
   collect_alu_hold_a :

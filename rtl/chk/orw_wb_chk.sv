@@ -32,7 +32,7 @@ module orw_wb_chk
 
     input logic [ResultBuses-1:0] wb_sb_release_valid,
     input tag_t [ResultBuses-1:0] wb_sb_release_tag,
-    input logic [NumBanks-1:0]    wb_rf_write_valid,
+    input logic [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid,
     input logic [NumBanks-1:0]    wb_collect_bank_busy,
 
     input result_t [ResultBuses-1:0] head_s1,
@@ -98,9 +98,12 @@ module orw_wb_chk
   wb_ready_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> result_ready == '0);
 
-  // collectors see every bank write
-  wb_bank_busy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_collect_bank_busy == wb_rf_write_valid);
+  // collectors see every bank write, and every copy of a bank's enable agrees
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_copy
+    wb_bank_busy_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wb_rf_write_valid[bank] == {BankGroups{wb_collect_bank_busy[bank]}});
+  end
 
   // predicates come from the alu and fma buses, stack fills from the lsu bus
   always_comb begin
@@ -159,7 +162,7 @@ module orw_wb_chk
 
   // traffic seen
   wb_four_bank_writes_c :
-  cover property (@(posedge clk) disable iff (!rst_n) &wb_rf_write_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) &wb_collect_bank_busy);
 
   wb_stall_c :
   cover property (@(posedge clk) disable iff (!rst_n) |(head_valid_s1 & ~go_s1));

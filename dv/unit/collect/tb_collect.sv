@@ -1,5 +1,6 @@
 module tb_collect;
   import orw_pkg::*;
+  import orw_rfcwb_pkg::*;
 
   parameter bit HalfRate = 1'b0;
   parameter int Cycles = 20000;
@@ -30,11 +31,13 @@ module tb_collect;
     row_data_t [NumSources-1:0]           expected;
     bit [NumSources-1:0]                  needs_read;
     bit [NumSources-1:0]                  read_done;
+    bit [NumSources-1:0]                  in_flight;
     logic [NumSources-1:0][BankWidth-1:0] bank;
     bank_row_t [NumSources-1:0]           row;
     int                                   issue_cycle;
     int                                   squash_cycle;
     int                                   halves_sent;
+    int                                   valid_cycle;
   } record_t;
 
   logic                                                clk;
@@ -49,6 +52,8 @@ module tb_collect;
   row_data_t  [    NumSources-1:0]                     rfc_collect_data;
   logic       [      NumBanks-1:0]                     wb_rf_write_valid;
   bank_row_t  [      NumBanks-1:0]                     wb_rf_write_row;
+  logic       [      NumBanks-1:0][    BankGroups-1:0] rf_write_valid;
+  bank_row_t  [      NumBanks-1:0][    BankGroups-1:0] rf_write_row;
   lane_mask_t [      NumBanks-1:0]                     wb_rf_write_mask;
   row_data_t  [      NumBanks-1:0]                     wb_rf_write_data;
   logic                                                alu_dispatch_ready;
@@ -142,11 +147,19 @@ module tb_collect;
       .collect_event_bank_conflict(collect_event_bank_conflict)
   );
 
+  // the same write reaches every group of macros
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      rf_write_valid[bank] = {BankGroups{wb_rf_write_valid[bank]}};
+      rf_write_row[bank]   = {BankGroups{wb_rf_write_row[bank]}};
+    end
+  end
+
   orw_rf u_rf (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .wb_rf_write_valid    (wb_rf_write_valid),
-      .wb_rf_write_row      (wb_rf_write_row),
+      .wb_rf_write_valid    (rf_write_valid),
+      .wb_rf_write_row      (rf_write_row),
       .wb_rf_write_mask     (wb_rf_write_mask),
       .wb_rf_write_data     (wb_rf_write_data),
       .collect_rf_read_valid(collect_rf_read_valid),
@@ -204,6 +217,12 @@ module tb_collect;
   int     rfc_served;
   int     conflicts;
   int     shared_reads;
+  int     void_reads;
+  int     between_halves;
+  int     best_bank_latency = Never;
+  int     best_rfc_latency = Never;
+  bit     granted         [MaxInFlight][NumSources];
+  bit     voided          [MaxInFlight][NumSources];
   int     withdrawals;
   bit     offered         [NumPorts];
   int     squashes;
@@ -384,6 +403,23 @@ module tb_collect;
     end
   endtask
 
+  // issue to dispatch valid, against the budget of 2 cycles from the rfc and 3 with a bank read
+  task automatic note_latency(int index);
+    int latency;
+    bit bank;
+    latency = inflight[index].valid_cycle - inflight[index].issue_cycle;
+    bank = inflight[index].needs_read != '0;
+    if (latency < (bank ? 3 : 2)) begin
+      fail($sformatf("warp %0d entry %0d valid %0d cycles after issue", inflight[index].warp,
+                     inflight[index].entry, latency));
+    end
+    if (bank) begin
+      if (latency < best_bank_latency) best_bank_latency = latency;
+    end else if (latency < best_rfc_latency) begin
+      best_rfc_latency = latency;
+    end
+  endtask
+
   // checks of one cycle
   task automatic check_cycle();
     int index;
@@ -398,22 +434,23 @@ module tb_collect;
     end
     conflicts += 32'(collect_event_bank_conflict);
 
-    // lookup of the instruction issued last cycle
+    // lookup of the instruction issued in this cycle
     expected_rfc_hits = 0;
-    if (lookup_record >= 0) begin
+    if (issue_record >= 0) begin
       for (int source = 0; source < NumSources; source++) begin
         bit expect_lookup;
-        expect_lookup = inflight[lookup_record].src_valid[source] &&
-            inflight[lookup_record].warp < ActiveSlots;
+        expect_lookup = inflight[issue_record].src_valid[source] &&
+            inflight[issue_record].warp < ActiveSlots &&
+            inflight[issue_record].squash_cycle > cycle;
         if (collect_rfc_lookup_valid[source] != expect_lookup ||
             (expect_lookup &&
-             (collect_rfc_lookup_slot[source] != slot_id_t'(inflight[lookup_record].warp) ||
-              collect_rfc_lookup_reg[source] != inflight[lookup_record].src[source]))) begin
+             (collect_rfc_lookup_slot[source] != slot_id_t'(inflight[issue_record].warp) ||
+              collect_rfc_lookup_reg[source] != inflight[issue_record].src[source]))) begin
           fail($sformatf("lookup of source %0d", source));
         end
         if (expect_lookup &&
-            (inflight[lookup_record].mask & ~rfc_collect_hit_mask[source]) == '0 &&
-            (inflight[lookup_record].mask & rfc_collect_hit_mask[source]) != '0) begin
+            (inflight[issue_record].mask & ~rfc_collect_hit_mask[source]) == '0 &&
+            (inflight[issue_record].mask & rfc_collect_hit_mask[source]) != '0) begin
           expected_rfc_hits++;
           rfc_served++;
         end
@@ -422,20 +459,38 @@ module tb_collect;
       fail("lookup without an issue");
     end
 
-    // bank reads, the oldest pending operand of each bank first
+    // reads granted last cycle reach the macros now, and a bank written now makes them void
     expected_bank_reads = 0;
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (!inflight[record].valid) continue;
+      for (int source = 0; source < NumSources; source++) begin
+        if (!inflight[record].in_flight[source]) continue;
+        if (wb_rf_write_valid[inflight[record].bank[source]]) begin
+          voided[record][source] = 1'b1;
+          void_reads++;
+        end else begin
+          inflight[record].read_done[source] = 1'b1;
+          expected_bank_reads++;
+          bank_reads++;
+        end
+      end
+    end
+
+    // bank grants, the oldest pending operand of each bank first and the issuing instruction last
     for (int bank = 0; bank < NumBanks; bank++) begin
       int best;
       int best_source;
       best = -1;
       best_source = 0;
       for (int record = 0; record < MaxInFlight; record++) begin
-        if (!inflight[record].valid || inflight[record].issue_cycle > cycle - 2 ||
-            inflight[record].squash_cycle < cycle)
+        if (!inflight[record].valid || inflight[record].issue_cycle > cycle ||
+            inflight[record].squash_cycle < cycle ||
+            (inflight[record].issue_cycle == cycle && inflight[record].squash_cycle == cycle))
           continue;
         if (best >= 0 && inflight[record].issue_cycle >= inflight[best].issue_cycle) continue;
         for (int source = 0; source < NumSources; source++) begin
           if (inflight[record].needs_read[source] && !inflight[record].read_done[source] &&
+              !inflight[record].in_flight[source] && !voided[record][source] &&
               inflight[record].bank[source] == BankWidth'(bank)) begin
             best = record;
             best_source = source;
@@ -443,7 +498,7 @@ module tb_collect;
           end
         end
       end
-      if (best >= 0 && !wb_rf_write_valid[bank]) begin
+      if (best >= 0) begin
         if (!collect_rf_read_valid[bank] ||
             collect_rf_read_row[bank] != inflight[best].row[best_source]) begin
           fail($sformatf(
@@ -457,11 +512,18 @@ module tb_collect;
                inflight[best].row[best_source]
                ));
         end
-        inflight[best].read_done[best_source] = 1'b1;
-        expected_bank_reads++;
-        bank_reads++;
+        granted[best][best_source] = 1'b1;
       end else if (collect_rf_read_valid[bank]) begin
-        fail($sformatf("bank %0d read with nothing to read or while written", bank));
+        fail($sformatf("bank %0d read with nothing to read", bank));
+      end
+    end
+
+    // a void read asks again from the next cycle
+    for (int record = 0; record < MaxInFlight; record++) begin
+      for (int source = 0; source < NumSources; source++) begin
+        inflight[record].in_flight[source] = granted[record][source];
+        granted[record][source] = 1'b0;
+        voided[record][source] = 1'b0;
       end
     end
 
@@ -473,7 +535,7 @@ module tb_collect;
       for (int source = 0; source < NumSources; source++) begin
         bit seen;
         if (!inflight[record].src_valid[source] || inflight[record].read_done[source] ||
-            (!inflight[record].needs_read[source] && inflight[record].issue_cycle < cycle - 1))
+            !inflight[record].needs_read[source])
           continue;
         seen = 1'b0;
         for (int collector = 0; collector < NumCollectors; collector++) begin
@@ -533,6 +595,13 @@ module tb_collect;
       offered[port] = valid && !accept;
       if (presented && !present_valid[port]) present_since[port] = cycle;
       present_valid[port] = presented && !accept;
+      if (valid) begin
+        index = find_record(payload.tag.warp, payload.tag.entry);
+        if (index >= 0 && inflight[index].valid_cycle == Never) begin
+          inflight[index].valid_cycle = cycle;
+          note_latency(index);
+        end
+      end
       if (valid && accept) check_transfer(port, payload, port == PortBrx);
 
       // a squashed request that the port has not shown must be gone
@@ -766,6 +835,7 @@ module tb_collect;
     inflight[record].src          = issue.inst.src;
     inflight[record].issue_cycle  = cycle + 1;
     inflight[record].squash_cycle = Never;
+    inflight[record].valid_cycle  = Never;
     issue_record                  = record;
     issued++;
   endtask
@@ -774,15 +844,29 @@ module tb_collect;
   task automatic plan_squash();
     int warp;
     int oldest;
-    if (phase != PhaseRun || $urandom_range(0, 99) >= 3) return;
+    if (phase != PhaseRun || $urandom_range(0, 99) >= 5) return;
     warp   = $urandom_range(0, W - 1);
     oldest = cycle + 1 - $urandom_range(0, 10);
+
+    // often aim at a request that waits for its shared port, so it is withdrawn
+    for (int port = 0; port < NumSharedPorts; port++) begin
+      int index;
+      if (!collect_arb_req_valid[port] || arb_collect_hold[port] || $urandom_range(0, 1) == 0) begin
+        continue;
+      end
+      index = find_record(collect_arb_req[port].tag.warp, collect_arb_req[port].tag.entry);
+      if (index >= 0) begin
+        warp   = inflight[index].warp;
+        oldest = inflight[index].issue_cycle;
+      end
+    end
     for (int record = 0; record < MaxInFlight; record++) begin
       if (inflight[record].valid && inflight[record].warp == warp_id_t'(warp) &&
           inflight[record].issue_cycle >= oldest && inflight[record].squash_cycle == Never) begin
         inflight[record].squash_cycle = cycle + 1;
         sb_squash[warp][inflight[record].entry] <= 1'b1;
         squashes++;
+        if (inflight[record].halves_sent == 1) between_halves++;
       end
     end
   endtask
@@ -847,11 +931,13 @@ module tb_collect;
            ));
     end
     $display(
-        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d conflict cycles",
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d void reads, %0d conflict cycles, shortest issue to dispatch %0d from the rfc and %0d with a bank read, %0d squashed between halves",
         HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
-        shared_reads, withdrawals, conflicts);
+        shared_reads, withdrawals, void_reads, conflicts, best_rfc_latency, best_bank_latency,
+        between_halves);
     if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0 ||
-        shared_reads == 0 || withdrawals == 0) begin
+        shared_reads == 0 || withdrawals == 0 || void_reads == 0 || best_rfc_latency != 2 ||
+        best_bank_latency != 3 || (HalfRate && between_halves == 0)) begin
       $display("tb_collect: FAIL with %0d errors", errors);
       $fatal(1);
     end
@@ -901,16 +987,15 @@ module tb_collect;
       next_plan.delete();
     end else begin
       check_cycle();
-      prepare_lookup();
-      lookup_record = issue_record;
       plan_issue();
+      prepare_lookup();
       plan_squash();
       plan_writes();
       alu_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       fma_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       for (int port = 0; port < NumSharedPorts; port++) begin
         grant_enable[port]  <= $urandom_range(0, 99) < ready_rate;
-        choose_enable[port] <= $urandom_range(0, 99) < 50;
+        choose_enable[port] <= $urandom_range(0, 99) < 15;
       end
       locked <= arb_collect_hold & ~arb_collect_grant;
       for (int port = 0; port < NumSharedPorts; port++) begin

@@ -93,8 +93,8 @@ module tb_rfc;
   tag_t [ResultBuses-1:0] wb_sb_wake_tag;
   logic [ResultBuses-1:0] wb_sb_stall_valid;
   tag_t [ResultBuses-1:0] wb_sb_stall_tag;
-  logic [NumBanks-1:0] wb_rf_write_valid;
-  bank_row_t [NumBanks-1:0] wb_rf_write_row;
+  logic [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid;
+  bank_row_t [NumBanks-1:0][BankGroups-1:0] wb_rf_write_row;
   lane_mask_t [NumBanks-1:0] wb_rf_write_mask;
   row_data_t [NumBanks-1:0] wb_rf_write_data;
   logic [NumBanks-1:0] wb_collect_bank_busy;
@@ -242,14 +242,14 @@ module tb_rfc;
   // banks, one read or one write per bank and cycle
   always @(posedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (rst_n && wb_rf_write_valid[bank] && bank_read_valid[bank]) begin
+      if (rst_n && wb_rf_write_valid[bank][0] && bank_read_valid[bank]) begin
         $display("ERROR: bank %0d read and written in one cycle", bank);
         errors++;
       end
-      if (wb_rf_write_valid[bank]) begin
+      if (wb_rf_write_valid[bank][0]) begin
         for (int lane = 0; lane < NumLanes; lane++) begin
           if (wb_rf_write_mask[bank][lane]) begin
-            bank_memory[bank][wb_rf_write_row[bank]][lane*DataWidth+:DataWidth] <=
+            bank_memory[bank][wb_rf_write_row[bank][0]][lane*DataWidth+:DataWidth] <=
                 wb_rf_write_data[bank][lane*DataWidth+:DataWidth];
           end
         end
