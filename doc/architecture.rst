@@ -622,8 +622,9 @@ a bank is treated as void. Read data appears in the cycle after the read.
 
 The address and enables of every macro come from flops, one copy per group of
 eight macros of a bank, placed next to the group. The read row and enable are
-loaded at the end of the collectors' issue-stage arbitration, the write row
-and write enable at the end of write-back stage 1. The row at the macro is the
+loaded in ``orw_rf`` at the end of the cycle in which the collectors' arbiter
+grants the read, the write row and write enable in ``orw_wb`` at the end of
+write-back stage 1. The row at the macro is the
 write row when the write enable is set and the read row otherwise. The lane
 write enables and the write data reach each macro on nets of their own.
 
