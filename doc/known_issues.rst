@@ -29,10 +29,11 @@ listed here with its reason. A failing test is named by its make target in doubl
      - An exited warp's RFC entries are written back by the demotion flush instead of being
        dropped, which costs bank writes. Performance only.
    * - Younger control instructions after a fault
-     - One or two instructions can issue after a fault is seen. They are squashed in the
-       scoreboard, but a control instruction among them still acts in the stack unit (stack
-       change, redirect, exit), and a push may spill a block to the warp's own backing store.
-       A BRX whose second push traps with spill limit has applied its first push.
+     - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
+       an instruction that issues in that same cycle is only squashed in the scoreboard. When it
+       is a control instruction, the stack unit still applies it (stack change, redirect, exit,
+       a push that spills), because the stack unit does not yet check the squash. A BRX whose
+       second push traps with spill limit has applied its first push.
    * - Squashed instruction already dispatched
      - An instruction that is already in a dispatch register or a shared-port request when it is
        squashed is still sent, and write-back drops its result. A store squashed by the watchdog

@@ -117,6 +117,7 @@ module orw_partition
   logic [W-1:0][PendingEntries-1:0] sb_sched_depend;
   logic [W-1:0][PendingEntries-1:0] sb_sched_next_depend;
   logic [W-1:0][PendingEntries-1:0] sb_sched_pending;
+  logic [W-1:0] sb_sched_fault;
   logic [W-1:0] sb_sched_wait_long;
   entry_id_t [W-1:0] sb_sched_entry;
   seq_t [W-1:0] sb_sched_seq;
@@ -345,6 +346,7 @@ module orw_partition
       .sb_sched_depend           (sb_sched_depend),
       .sb_sched_next_depend      (sb_sched_next_depend),
       .sb_sched_pending          (sb_sched_pending),
+      .sb_sched_fault            (sb_sched_fault),
       .sb_sched_wait_long        (sb_sched_wait_long),
       .sb_sched_entry            (sb_sched_entry),
       .sb_sched_seq              (sb_sched_seq),
@@ -379,6 +381,7 @@ module orw_partition
       .sb_sched_depend          (sb_sched_depend),
       .sb_sched_next_depend     (sb_sched_next_depend),
       .sb_sched_pending         (sb_sched_pending),
+      .sb_sched_fault           (sb_sched_fault),
       .sb_sched_wait_long       (sb_sched_wait_long),
       .sb_sched_entry           (sb_sched_entry),
       .sb_sched_seq             (sb_sched_seq),

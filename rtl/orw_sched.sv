@@ -33,6 +33,7 @@ module orw_sched
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_depend,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_next_depend,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_fault,
     input logic      [WarpsPerPartition-1:0]                     sb_sched_wait_long,
     input entry_id_t [WarpsPerPartition-1:0]                     sb_sched_entry,
     input seq_t      [WarpsPerPartition-1:0]                     sb_sched_seq,
@@ -494,7 +495,8 @@ module orw_sched
     select_late = |(pick_depend_q & sb_sched_pending[pick_warp_q]);
     select_chained = cancel_q && cancel_warp_q == pick_warp_q;
     select_ok = pick_valid_q & decode_sched_head_valid[pick_warp_q] & ~warp_kill[pick_warp_q]
-              & ~select_late & ~select_chained & ~warp_flushing[pick_warp_q]
+              & ~sb_sched_fault[pick_warp_q] & ~sb_sched_stopped[pick_warp_q] & ~select_late
+              & ~select_chained & ~warp_flushing[pick_warp_q]
               & ~(demote_commit & demote_warp_q == pick_warp_q);
 
     if (select_head.guard == PredTrue) begin

@@ -65,6 +65,7 @@ module orw_scoreboard
     output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_depend,
     output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_next_depend,
     output logic      [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    output logic      [WarpsPerPartition-1:0]                     sb_sched_fault,
     output logic      [WarpsPerPartition-1:0]                     sb_sched_wait_long,
     output entry_id_t [WarpsPerPartition-1:0]                     sb_sched_entry,
     output seq_t      [WarpsPerPartition-1:0]                     sb_sched_seq,
@@ -515,6 +516,14 @@ module orw_scoreboard
       for (int w = 0; w < W; w++) begin
         sb_part_drained[w] <= ~|valid_q[w];
       end
+    end
+  end
+
+  // fault seen this cycle
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      sb_sched_fault[w] = |(fault_hit[w] & valid_q[w]) | (alloc_hit[w] & sched_issue.inst.fault)
+                        | trap_sb_watchdog[w] | warp_kill[w];
     end
   end
 

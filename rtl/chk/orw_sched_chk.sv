@@ -24,6 +24,8 @@ module orw_sched_chk
     input logic        [   FreeCountWidth-1:0]                     collect_sched_free_count,
     input logic        [   PendingEntries-1:0]                     pick_depend_q,
     input logic        [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    input logic        [WarpsPerPartition-1:0]                     sb_sched_fault,
+    input logic        [WarpsPerPartition-1:0]                     sb_sched_stopped,
     input logic                                                    sched_decode_pop_valid,
     input logic                                                    sched_trace_issue_valid,
     input logic                                                    sched_trace_stall_valid
@@ -77,6 +79,11 @@ module orw_sched_chk
   select_after_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     select_ok |-> (pick_depend_q & sb_sched_pending[pick_warp_q]) == '0);
+
+  // nothing of a warp issues after its fault is seen
+  select_not_faulted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select_ok |-> !sb_sched_fault[pick_warp_q] && !sb_sched_stopped[pick_warp_q]);
 
   pop_at_select_a :
   assert property (@(posedge clk) disable iff (!rst_n) sched_decode_pop_valid == select_ok);
@@ -135,6 +142,8 @@ bind orw_sched orw_sched_chk u_orw_sched_chk (
     .collect_sched_free_count(collect_sched_free_count),
     .pick_depend_q           (pick_depend_q),
     .sb_sched_pending        (sb_sched_pending),
+    .sb_sched_fault          (sb_sched_fault),
+    .sb_sched_stopped        (sb_sched_stopped),
     .sched_decode_pop_valid  (sched_decode_pop_valid),
     .sched_trace_issue_valid (sched_trace_issue_valid),
     .sched_trace_stall_valid (sched_trace_stall_valid)

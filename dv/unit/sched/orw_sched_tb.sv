@@ -71,6 +71,7 @@ module orw_sched_tb;
   logic          [             W-1:0][            E-1:0] sb_sched_depend;
   logic          [             W-1:0][            E-1:0] sb_sched_next_depend;
   logic          [             W-1:0][            E-1:0] sb_sched_pending;
+  logic          [             W-1:0]                    sb_sched_fault;
   logic          [             W-1:0]                    sb_sched_wait_long;
   entry_id_t     [             W-1:0]                    sb_sched_entry;
   seq_t          [             W-1:0]                    sb_sched_seq;
@@ -150,6 +151,7 @@ module orw_sched_tb;
       .sb_sched_depend           (sb_sched_depend),
       .sb_sched_next_depend      (sb_sched_next_depend),
       .sb_sched_pending          (sb_sched_pending),
+      .sb_sched_fault            (sb_sched_fault),
       .sb_sched_wait_long        (sb_sched_wait_long),
       .sb_sched_entry            (sb_sched_entry),
       .sb_sched_seq              (sb_sched_seq),
@@ -184,6 +186,7 @@ module orw_sched_tb;
       .sb_sched_depend          (sb_sched_depend),
       .sb_sched_next_depend     (sb_sched_next_depend),
       .sb_sched_pending         (sb_sched_pending),
+      .sb_sched_fault           (sb_sched_fault),
       .sb_sched_wait_long       (sb_sched_wait_long),
       .sb_sched_entry           (sb_sched_entry),
       .sb_sched_seq             (sb_sched_seq),
@@ -409,7 +412,7 @@ module orw_sched_tb;
         program_inst[warp][0] = with_src(with_dst(make_inst(program_pc(warp, 0), OpLd), 20), 0, 2);
         program_inst[warp][0].is_load = 1'b1;
         program_inst[warp][0].imm_valid = 1'b1;
-        program_latency[warp][0] = 12 + warp;
+        program_latency[warp][0] = 10 + int'(rnd(48));
         program_poison[warp][0] = 1'b1;
         for (int i = 1; i < length - 1; i++) begin
           case (i % 4)
@@ -417,7 +420,8 @@ module orw_sched_tb;
             1: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBra);
             2: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSync);
             default:
-            program_inst[warp][i] = with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4), 0, 5);
+            program_inst[warp][i] =
+                with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4), 0, 5);
           endcase
         end
       end
@@ -449,13 +453,13 @@ module orw_sched_tb;
   endfunction
 
   // per-warp model state
-  int          issued         [          W];
-  int          retired        [          W];
-  int          popped         [          W];
-  int          fetched        [          W];
-  int          buffered       [          W];
-  int          fault_seen     [          W];
-  int          accept_cycle   [          W] [RecordDepth];
+  int          issued             [          W];
+  int          retired            [          W];
+  int          popped             [          W];
+  int          fetched            [          W];
+  int          buffered           [          W];
+  int          fault_seen         [          W];
+  int          accept_cycle       [          W] [RecordDepth];
   int          latency_max;
   int          latency_min;
   int          back_to_back;
@@ -464,58 +468,58 @@ module orw_sched_tb;
   bit          wake_always;
   int          last_issue_warp;
   int          last_issue_cycle;
-  bit          launched       [          W];
-  bit          exited         [          W];
-  bit          stalled        [          W];
-  int          refill_wait    [          W];
-  int          launch_cycle   [          W];
-  int          first_issue    [          W];
-  int          idle_active    [          W];
-  int          trap_events    [          W];
-  int          fault_seq      [          W];
-  int          fault_cycle    [          W];
-  trap_event_t trap_seen      [          W];
-  bit          record_done    [          W] [RecordDepth];
-  bit          record_poison  [          W] [RecordDepth];
-  inst_t       record_inst    [          W] [RecordDepth];
-  lane_mask_t  record_mask    [          W] [RecordDepth];
+  bit          launched           [          W];
+  bit          exited             [          W];
+  bit          stalled            [          W];
+  int          refill_wait        [          W];
+  int          launch_cycle       [          W];
+  int          first_issue        [          W];
+  int          idle_active        [          W];
+  int          trap_events        [          W];
+  int          fault_seq          [          W];
+  int          fault_cycle        [          W];
+  trap_event_t trap_seen          [          W];
+  bit          record_done        [          W] [RecordDepth];
+  bit          record_poison      [          W] [RecordDepth];
+  inst_t       record_inst        [          W] [RecordDepth];
+  lane_mask_t  record_mask        [          W] [RecordDepth];
   int          errors;
   int          cycle;
   int          run_cycles;
-  int          stall_count    [       8];
+  int          stall_count        [          8];
 
   // collectors
-  bit          coll_valid     [          C];
-  bit          coll_request   [          C];
-  int          coll_warp      [          C];
-  int          coll_seq       [          C];
-  inst_t       coll_inst      [          C];
-  bit          coll_pending   [          C] [ NumSources];
-  int          coll_grant_at  [          C];
+  bit          coll_valid         [          C];
+  bit          coll_request       [          C];
+  int          coll_warp          [          C];
+  int          coll_seq           [          C];
+  inst_t       coll_inst          [          C];
+  bit          coll_pending       [          C] [ NumSources];
+  int          coll_grant_at      [          C];
   int          drop_seq;
 
   // execution results
-  bit          result_valid   [ MaxResults];
-  int          result_warp    [ MaxResults];
-  int          result_seq     [ MaxResults];
-  int          result_due     [ MaxResults];
-  int          result_bus     [ MaxResults];
-  bit          result_poison  [ MaxResults];
-  bit          stage_valid    [ResultBuses];
-  int          stage_warp     [ResultBuses];
-  int          stage_seq      [ResultBuses];
-  bit          stage_poison   [ResultBuses];
-  bit          accept_valid   [ResultBuses];
-  int          accept_warp    [ResultBuses];
-  int          accept_seq     [ResultBuses];
-  bit          accept_poison  [ResultBuses];
-  int          release_seq    [ResultBuses];
+  bit          result_valid       [ MaxResults];
+  int          result_warp        [ MaxResults];
+  int          result_seq         [ MaxResults];
+  int          result_due         [ MaxResults];
+  int          result_bus         [ MaxResults];
+  bit          result_poison      [ MaxResults];
+  bit          stage_valid        [ResultBuses];
+  int          stage_warp         [ResultBuses];
+  int          stage_seq          [ResultBuses];
+  bit          stage_poison       [ResultBuses];
+  bit          accept_valid       [ResultBuses];
+  int          accept_warp        [ResultBuses];
+  int          accept_seq         [ResultBuses];
+  bit          accept_poison      [ResultBuses];
+  int          release_seq        [ResultBuses];
   int          complete_seq;
 
   // control instructions at the stack unit
-  int          control_done_at[          W];
-  int          control_seq    [          W];
-  bit          control_busy   [          W];
+  int          control_done_at    [          W];
+  int          control_seq        [          W];
+  bit          control_busy       [          W];
 
   function automatic int bus_of(inst_t inst);
     case (inst.port)
@@ -796,6 +800,8 @@ module orw_sched_tb;
             || sched_trace_issue.seq != sched_issue.seq)
           fail("issue trace record");
         if (exited[w] || kill_level[w]) fail($sformatf("warp %0d issued after it ended", w));
+        if (fault_seen[w] >= 0 && cycle > fault_seen[w])
+          fail($sformatf("warp %0d issued after its fault was seen", w));
         if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
         last_issue_warp  = w;
         last_issue_cycle = cycle;
@@ -942,8 +948,9 @@ module orw_sched_tb;
           int port;
           port = shared_of(coll_inst[c]);
           // one squashed instruction is dropped per cycle, lowest collector first
-          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && drop_valid == '0
-              && rnd(2) == 0) begin
+          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && drop_valid == '0 && rnd(
+                  2
+              ) == 0) begin
             drop_valid[c] = 1'b1;
             drop_seq = coll_seq[c];
             collect_sb_drop_warp  <= warp_id_t'(coll_warp[c]);
@@ -1082,7 +1089,9 @@ module orw_sched_tb;
         // a wait for the chain's own result does not count
         if (program_kind[w] == KindChain && launched[w] && !exited[w] && sched_fetch_eligible[w]
             && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)
-            && !result_pending(w)) begin
+            && !result_pending(
+                w
+            )) begin
           idle_active[w]++;
           if (idle_active[w] == ActiveIssueGap)
             fail($sformatf("active warp %0d waited %0d cycles for issue", w, ActiveIssueGap));
@@ -1220,6 +1229,21 @@ module orw_sched_tb;
       if (retired[w] != issued[w] || !sb_part_drained[w])
         fail($sformatf("watchdog: warp %0d not drained", w));
     end
+
+    // a fault seen while control instructions of the warp are in the pick and select stages
+    for (int w = 0; w < W; w++) kinds[w] = KindFaultControl;
+    for (int round = 0; round < 8; round++) begin
+      reset_and_start(2, kinds, W);
+      wait_finished("fault at control", W);
+      for (int w = 0; w < W; w++) begin
+        if (trap_events[w] != 1 || trap_seen[w].pc != program_pc(w, 0))
+          fail($sformatf("fault at control: warp %0d events %0d", w, trap_events[w]));
+      end
+    end
+    $display("  fault seen with a control instruction in pick %0d, in select %0d",
+             control_hit_pick, control_hit_select);
+    if (control_hit_pick == 0 || control_hit_select == 0)
+      fail("fault at control: a control instruction was never in the pick or select stage");
 
     // a lone chain with every result woken at acceptance issues its dependents 3 cycles later
     kinds[0] = KindChain;
