@@ -118,9 +118,23 @@ listed here with its reason. A failing test is named by its make target in doubl
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
        the address pins of the 32 macros of a register-file bank, driven by one gate from the
        collectors' bank arbiter with no buffering (about 1.15 ns of logic and 1.66 ns on the
-       unbuffered net). The layout flow's repair was not run on the full design, and the address
-       is not yet registered. An earlier run, before the barrier counters, write-back, RFC, fetch,
-       decode, stack, scoreboard and error-queue paths were restructured, missed by 10.6 ns.
+       unbuffered net). The layout flow's repair was not run on the full design. An earlier run,
+       before the barrier counters, write-back, RFC, fetch, decode, stack, scoreboard and
+       error-queue paths were restructured, missed by 10.6 ns. Since then the bank address and
+       enables come from four flop copies per bank, and the collectors arbitrate the banks in the
+       issue cycle. ``make synth`` of the full design has not been repeated after that change (the
+       run was stopped for lack of memory on the shared machine). ``orw_collect`` synthesized alone
+       at 2.6 ns meets timing with 204 ps to spare, but there the RFC lookup of the issue cycle is
+       stood in for by the 520 ps input and output budgets, so the loop from ``sched_issue``
+       through the RFC tags to the address flops is not timed as one path. ``orw_wb`` alone
+       misses by 122 ps (total -3.4 ns) on the stage-1 decision that loads the bank write row and
+       enable and their copies, from the RFC slot state (given the same 520 ps input budget)
+       through the slot match, hit, allocation and bank grants, where the grants fan out to the
+       1024-bit data registers.
+   * - Operand value check on lane 0
+     - The partition checker compares lane 0 of every RFC capture and bank read with a shadow of
+       the last write of that register. The other lanes are checked only through the results that
+       the top-level harness compares with the reference model.
    * - Layout not run on the full design
      - The router has placed and routed an earlier version of the trap unit alone from the project's configuration
        (no DRC violation, positive setup and hold slack). The full design (1.9 million cells) and
