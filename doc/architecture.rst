@@ -386,11 +386,16 @@ without being picked is starved and goes ahead of the greedy warp. Starved
 candidates are taken in rotation over the warp numbers, so that a warp that is
 always ready cannot hold a younger starved warp back.
 
-Each partition holds one credit per shared port. It is taken at pick and given
-back at the grant of the last transfer, at the drop or withdrawal of a squashed
-instruction in a collector, or when the select is cancelled. At half rate the
-SFU credit is shared by both partitions and offered to them alternately by the
-port arbiter.
+Each partition holds one credit for the SFU and two for each of the LSU and
+media ports. A credit is taken at pick and given back at the grant of the last
+transfer, at the drop or withdrawal of a squashed instruction in a collector, or
+when the select is cancelled. A grant and a drop in the same cycle return two
+credits, so they reach the scheduler as separate signals. The collectors have
+one dispatch register per port, so a partition still presents at most one
+request per shared port to the arbiter, and the second LSU or media instruction
+waits in its collector until the first is granted. At half rate the SFU credit
+is shared by both partitions and offered to them alternately by the port
+arbiter.
 
 Every cycle in which nothing issues has a stall record (``trace_stall``), whose
 reasons and selection rule are given in the Trace section of the Interface
@@ -413,7 +418,8 @@ and never demotes the warp.
 A demotion is chosen in one cycle and committed in the next, and any demotion
 commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
-is not picked. Killed and ended warps and warps in a long wait are demoted
+is not picked, and the choice is held until it commits, so the warp chosen is
+never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
 first. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue

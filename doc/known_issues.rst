@@ -12,16 +12,13 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.07
-       warp-instructions per cycle over the whole run against the required 1.5. ``dv-top-mix``
-       prints the rate per 2,000-cycle window, which stays between 1.29 and 1.45 in the compute
-       phases and falls to about 0.8 while warps wait on loads. The bank-read target of
-       the same test is met (56% fewer reads with the RFC on). The latencies below limit the rate.
-   * - Pipeline latency above the plan
-     - Issue to dispatch takes 3 cycles when every operand comes from the RFC and 5 with a bank
-       read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
-       A warp issues at most once every 3 cycles. The figures are counted from the RTL stages and
-       work against the issue-rate target.
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.18
+       warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
+       issue, early wake-up and a second LSU and media credit per partition (1.07 before them).
+       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.48 and 1.74
+       in the compute phase and falls to 0.82 to 0.93 in the second half, where the active warps
+       wait on load results and on the order of stores and loads. The bank-read target of the same
+       test is met (55% fewer reads with the RFC on).
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.

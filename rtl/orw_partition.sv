@@ -133,6 +133,7 @@ module orw_partition
   logic [ResultBuses-1:0] sb_wb_lookup_squashed;
 
   // scheduler
+  logic [NumSharedPorts-1:0] arb_sched_last_grant;
   logic sched_decode_pop_valid;
   warp_id_t sched_decode_pop_warp;
   logic [W-1:0] sched_fetch_eligible;
@@ -363,61 +364,63 @@ module orw_partition
       .HalfRate   (HalfRate),
       .PartitionId(PartitionId)
   ) u_sched (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl                     (ctrl),
-      .launch_valid             (launch_valid),
-      .launch                   (launch),
-      .warp_kill                (warp_kill),
-      .decode_sched_head_valid  (decode_sched_head_valid),
-      .decode_sched_head        (decode_sched_head),
-      .decode_sched_next_valid  (decode_sched_next_valid),
-      .decode_sched_next        (decode_sched_next),
-      .sched_decode_pop_valid   (sched_decode_pop_valid),
-      .sched_decode_pop_warp    (sched_decode_pop_warp),
-      .sched_fetch_eligible     (sched_fetch_eligible),
-      .sb_sched_ready           (sb_sched_ready),
-      .sb_sched_next_ready      (sb_sched_next_ready),
-      .sb_sched_depend          (sb_sched_depend),
-      .sb_sched_next_depend     (sb_sched_next_depend),
-      .sb_sched_pending         (sb_sched_pending),
-      .sb_sched_fault           (sb_sched_fault),
-      .sb_sched_wait_long       (sb_sched_wait_long),
-      .sb_sched_entry           (sb_sched_entry),
-      .sb_sched_seq             (sb_sched_seq),
-      .sb_sched_stopped         (sb_sched_stopped),
-      .simt_sched_active        (simt_sched_active),
-      .simt_sched_pred          (simt_sched_pred),
-      .simt_sched_wait          (simt_sched_wait),
-      .simt_sched_wait_long     (simt_sched_wait_long),
-      .wb_simt_pred_valid       (wb_simt_pred_valid),
-      .wb_simt_pred_warp        (wb_simt_pred_warp),
-      .wb_simt_pred_index       (wb_simt_pred_index),
-      .wb_simt_pred_mask        (wb_simt_pred_mask),
-      .wb_simt_pred_value       (wb_simt_pred_value),
-      .collect_sched_free_count (collect_sched_free_count),
-      .arb_sched_grant          (arb_sched_grant),
-      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
-      .sched_arb_sfu_take       (sched_arb_sfu_take),
-      .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
-      .rfc_sched_slot_clean     (rfc_sched_slot_clean),
-      .rfc_sched_slot_flushing  (rfc_sched_slot_flushing),
-      .sched_slot_valid         (sched_slot_valid),
-      .sched_slot_warp          (sched_slot_warp),
-      .sched_warp_active        (sched_warp_active),
-      .sched_warp_slot          (sched_warp_slot),
-      .sched_rfc_bind_valid     (sched_rfc_bind_valid),
-      .sched_rfc_bind_slot      (sched_rfc_bind_slot),
-      .sched_rfc_bind_warp      (sched_rfc_bind_warp),
-      .sched_rfc_flush_valid    (sched_rfc_flush_valid),
-      .sched_rfc_flush_slot     (sched_rfc_flush_slot),
-      .sched_issue_valid        (sched_issue_valid),
-      .sched_issue              (sched_issue),
-      .sched_trace_issue_valid  (sched_trace_issue_valid),
-      .sched_trace_issue        (sched_trace_issue),
-      .sched_trace_stall_valid  (sched_trace_stall_valid),
-      .sched_trace_stall        (sched_trace_stall),
-      .sched_event_issued       (sched_event_issued)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl                       (ctrl),
+      .launch_valid               (launch_valid),
+      .launch                     (launch),
+      .warp_kill                  (warp_kill),
+      .decode_sched_head_valid    (decode_sched_head_valid),
+      .decode_sched_head          (decode_sched_head),
+      .decode_sched_next_valid    (decode_sched_next_valid),
+      .decode_sched_next          (decode_sched_next),
+      .sched_decode_pop_valid     (sched_decode_pop_valid),
+      .sched_decode_pop_warp      (sched_decode_pop_warp),
+      .sched_fetch_eligible       (sched_fetch_eligible),
+      .sb_sched_ready             (sb_sched_ready),
+      .sb_sched_next_ready        (sb_sched_next_ready),
+      .sb_sched_depend            (sb_sched_depend),
+      .sb_sched_next_depend       (sb_sched_next_depend),
+      .sb_sched_pending           (sb_sched_pending),
+      .sb_sched_fault             (sb_sched_fault),
+      .sb_sched_wait_long         (sb_sched_wait_long),
+      .sb_sched_entry             (sb_sched_entry),
+      .sb_sched_seq               (sb_sched_seq),
+      .sb_sched_stopped           (sb_sched_stopped),
+      .simt_sched_active          (simt_sched_active),
+      .simt_sched_pred            (simt_sched_pred),
+      .simt_sched_wait            (simt_sched_wait),
+      .simt_sched_wait_long       (simt_sched_wait_long),
+      .wb_simt_pred_valid         (wb_simt_pred_valid),
+      .wb_simt_pred_warp          (wb_simt_pred_warp),
+      .wb_simt_pred_index         (wb_simt_pred_index),
+      .wb_simt_pred_mask          (wb_simt_pred_mask),
+      .wb_simt_pred_value         (wb_simt_pred_value),
+      .collect_sched_free_count   (collect_sched_free_count),
+      .arb_sched_grant            (arb_sched_grant),
+      .arb_sched_last_grant       (arb_sched_last_grant),
+      .collect_sched_credit_return(collect_arb_credit_return),
+      .arb_sched_sfu_credit_turn  (arb_sched_sfu_credit_turn),
+      .sched_arb_sfu_take         (sched_arb_sfu_take),
+      .sched_arb_sfu_cancel       (sched_arb_sfu_cancel),
+      .rfc_sched_slot_clean       (rfc_sched_slot_clean),
+      .rfc_sched_slot_flushing    (rfc_sched_slot_flushing),
+      .sched_slot_valid           (sched_slot_valid),
+      .sched_slot_warp            (sched_slot_warp),
+      .sched_warp_active          (sched_warp_active),
+      .sched_warp_slot            (sched_warp_slot),
+      .sched_rfc_bind_valid       (sched_rfc_bind_valid),
+      .sched_rfc_bind_slot        (sched_rfc_bind_slot),
+      .sched_rfc_bind_warp        (sched_rfc_bind_warp),
+      .sched_rfc_flush_valid      (sched_rfc_flush_valid),
+      .sched_rfc_flush_slot       (sched_rfc_flush_slot),
+      .sched_issue_valid          (sched_issue_valid),
+      .sched_issue                (sched_issue),
+      .sched_trace_issue_valid    (sched_trace_issue_valid),
+      .sched_trace_issue          (sched_trace_issue),
+      .sched_trace_stall_valid    (sched_trace_stall_valid),
+      .sched_trace_stall          (sched_trace_stall),
+      .sched_event_issued         (sched_event_issued)
   );
 
   orw_simt #(
@@ -635,6 +638,13 @@ module orw_partition
       .wb_simt_fill              (wb_simt_fill),
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
+
+  // two lsu or media instructions can hold credits, so a last grant and a drop are counted apart
+  always_comb begin
+    for (int p = 0; p < NumSharedPorts; p++) begin
+      arb_sched_last_grant[p] = arb_collect_grant[p] & (~HalfRate | collect_arb_req[p].tag.half);
+    end
+  end
 
   // a warp has drained when nothing of it is pending, spilling or held in the cache
   logic [W-1:0] rfc_warp_held;

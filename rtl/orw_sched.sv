@@ -55,6 +55,8 @@ module orw_sched
     // collectors and shared ports
     input  logic [FreeCountWidth-1:0] collect_sched_free_count,
     input  logic [NumSharedPorts-1:0] arb_sched_grant,
+    input  logic [NumSharedPorts-1:0] arb_sched_last_grant,
+    input  logic [NumSharedPorts-1:0] collect_sched_credit_return,
     input  logic                      arb_sched_sfu_credit_turn,
     output logic                      sched_arb_sfu_take,
     output logic                      sched_arb_sfu_cancel,
@@ -249,12 +251,16 @@ module orw_sched
   end
 
   // shared-port credits and collectors
-  logic [NumSharedPorts-1:0] credit_q;
-  logic [NumSharedPorts-1:0] credit_free;
-  logic [FreeCountWidth-1:0] collectors_reserved;
-  logic                      collector_free;
+  logic [NumSharedPorts-1:0][CreditWidth-1:0] credit_count_q;
+  logic [NumSharedPorts-1:0]                  credit_q;
+  logic [NumSharedPorts-1:0]                  credit_free;
+  logic [FreeCountWidth-1:0]                  collectors_reserved;
+  logic                                       collector_free;
 
   always_comb begin
+    for (int p = 0; p < NumSharedPorts; p++) begin
+      credit_q[p] = credit_count_q[p] != '0;
+    end
     credit_free = credit_q;
     if (HalfRate) begin
       credit_free[SharedSfu] = credit_q[SharedSfu] & arb_sched_sfu_credit_turn;
@@ -573,17 +579,22 @@ module orw_sched
   assign sched_arb_sfu_take   = pick_any & need_port[pick_warp][SharedSfu];
   assign sched_arb_sfu_cancel = pick_valid_q & ~select_ok & pick_port_q[SharedSfu];
 
-  // credits are taken at the pick and given back at grant (which includes a drop) or a cancelled select
+  // credits are taken at the pick and given back at the last grant, a drop or a cancelled select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q <= '1;
+      for (int p = 0; p < NumSharedPorts; p++) begin
+        credit_count_q[p] <= port_credits(p);
+      end
     end else begin
       for (int p = 0; p < NumSharedPorts; p++) begin
-        if (pick_any && need_port[pick_warp][p]) begin
-          credit_q[p] <= 1'b0;
-        end else if (arb_sched_grant[p] || (pick_valid_q && !select_ok && pick_port_q[p])) begin
-          credit_q[p] <= 1'b1;
+        logic [CreditWidth-1:0] back;
+        if (p == int'(SharedSfu)) begin
+          back = CreditWidth'(arb_sched_grant[p]);
+        end else begin
+          back = CreditWidth'(arb_sched_last_grant[p]) + CreditWidth'(collect_sched_credit_return[p]);
         end
+        credit_count_q[p] <= credit_count_q[p] - CreditWidth'(pick_any && need_port[pick_warp][p])
+                           + CreditWidth'(pick_valid_q && !select_ok && pick_port_q[p]) + back;
       end
     end
   end
@@ -653,7 +664,7 @@ module orw_sched
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      demotable[w] = warp_run_q[w] & ~barred[w];
+      demotable[w] = warp_run_q[w];
       demote_urgent[w] = demotable[w] & (warp_kill[w] | ended[w] | sb_sched_wait_long[w]
                        | simt_sched_wait_long[w]);
     end

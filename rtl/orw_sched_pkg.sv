@@ -17,6 +17,13 @@ package orw_sched_pkg;
 
   localparam int QuantumWidth = 16;
 
+  // an lsu or media instruction can wait in its collector while another holds the dispatch register
+  localparam int CreditWidth = 2;
+
+  function automatic logic [CreditWidth-1:0] port_credits(int port);
+    return port == int'(SharedSfu) ? CreditWidth'(1) : CreditWidth'(2);
+  endfunction
+
   // fields of a pending entry that the hazard checks read
   typedef struct packed {
     logic dst_valid;

@@ -57,6 +57,8 @@ module orw_sched_tb;
   logic          [             W-1:0]                    simt_sched_wait;
   logic          [             W-1:0]                    simt_sched_wait_long;
   logic          [NumSharedPorts-1:0]                    arb_sched_grant;
+  logic          [NumSharedPorts-1:0]                    arb_sched_last_grant;
+  logic          [NumSharedPorts-1:0]                    collect_sched_credit_return;
   logic                                                  arb_sched_sfu_credit_turn;
   logic          [   ActiveSlots-1:0]                    rfc_sched_slot_clean;
 
@@ -168,61 +170,63 @@ module orw_sched_tb;
       .HalfRate   (1'b0),
       .PartitionId(1'b0)
   ) u_sched (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl                     (ctrl),
-      .launch_valid             (launch_valid),
-      .launch                   (launch),
-      .warp_kill                (warp_kill),
-      .decode_sched_head_valid  (decode_sched_head_valid),
-      .decode_sched_head        (decode_sched_head),
-      .decode_sched_next_valid  (decode_sched_next_valid),
-      .decode_sched_next        (decode_sched_next),
-      .sched_decode_pop_valid   (sched_decode_pop_valid),
-      .sched_decode_pop_warp    (sched_decode_pop_warp),
-      .sched_fetch_eligible     (sched_fetch_eligible),
-      .sb_sched_ready           (sb_sched_ready),
-      .sb_sched_next_ready      (sb_sched_next_ready),
-      .sb_sched_depend          (sb_sched_depend),
-      .sb_sched_next_depend     (sb_sched_next_depend),
-      .sb_sched_pending         (sb_sched_pending),
-      .sb_sched_fault           (sb_sched_fault),
-      .sb_sched_wait_long       (sb_sched_wait_long),
-      .sb_sched_entry           (sb_sched_entry),
-      .sb_sched_seq             (sb_sched_seq),
-      .sb_sched_stopped         (sb_sched_stopped),
-      .simt_sched_active        (simt_sched_active),
-      .simt_sched_pred          (simt_sched_pred),
-      .simt_sched_wait          (simt_sched_wait),
-      .simt_sched_wait_long     (simt_sched_wait_long),
-      .wb_simt_pred_valid       ('0),
-      .wb_simt_pred_warp        ('0),
-      .wb_simt_pred_index       ('0),
-      .wb_simt_pred_mask        ('0),
-      .wb_simt_pred_value       ('0),
-      .collect_sched_free_count (collect_sched_free_count),
-      .arb_sched_grant          (arb_sched_grant),
-      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
-      .sched_arb_sfu_take       (sched_arb_sfu_take),
-      .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
-      .rfc_sched_slot_clean     (rfc_sched_slot_clean),
-      .rfc_sched_slot_flushing  ('0),
-      .sched_slot_valid         (sched_slot_valid),
-      .sched_slot_warp          (sched_slot_warp),
-      .sched_warp_active        (sched_warp_active),
-      .sched_warp_slot          (sched_warp_slot),
-      .sched_rfc_bind_valid     (sched_rfc_bind_valid),
-      .sched_rfc_bind_slot      (sched_rfc_bind_slot),
-      .sched_rfc_bind_warp      (sched_rfc_bind_warp),
-      .sched_rfc_flush_valid    (sched_rfc_flush_valid),
-      .sched_rfc_flush_slot     (sched_rfc_flush_slot),
-      .sched_issue_valid        (sched_issue_valid),
-      .sched_issue              (sched_issue),
-      .sched_trace_issue_valid  (sched_trace_issue_valid),
-      .sched_trace_issue        (sched_trace_issue),
-      .sched_trace_stall_valid  (sched_trace_stall_valid),
-      .sched_trace_stall        (sched_trace_stall),
-      .sched_event_issued       (sched_event_issued)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl                       (ctrl),
+      .launch_valid               (launch_valid),
+      .launch                     (launch),
+      .warp_kill                  (warp_kill),
+      .decode_sched_head_valid    (decode_sched_head_valid),
+      .decode_sched_head          (decode_sched_head),
+      .decode_sched_next_valid    (decode_sched_next_valid),
+      .decode_sched_next          (decode_sched_next),
+      .sched_decode_pop_valid     (sched_decode_pop_valid),
+      .sched_decode_pop_warp      (sched_decode_pop_warp),
+      .sched_fetch_eligible       (sched_fetch_eligible),
+      .sb_sched_ready             (sb_sched_ready),
+      .sb_sched_next_ready        (sb_sched_next_ready),
+      .sb_sched_depend            (sb_sched_depend),
+      .sb_sched_next_depend       (sb_sched_next_depend),
+      .sb_sched_pending           (sb_sched_pending),
+      .sb_sched_fault             (sb_sched_fault),
+      .sb_sched_wait_long         (sb_sched_wait_long),
+      .sb_sched_entry             (sb_sched_entry),
+      .sb_sched_seq               (sb_sched_seq),
+      .sb_sched_stopped           (sb_sched_stopped),
+      .simt_sched_active          (simt_sched_active),
+      .simt_sched_pred            (simt_sched_pred),
+      .simt_sched_wait            (simt_sched_wait),
+      .simt_sched_wait_long       (simt_sched_wait_long),
+      .wb_simt_pred_valid         ('0),
+      .wb_simt_pred_warp          ('0),
+      .wb_simt_pred_index         ('0),
+      .wb_simt_pred_mask          ('0),
+      .wb_simt_pred_value         ('0),
+      .collect_sched_free_count   (collect_sched_free_count),
+      .arb_sched_grant            (arb_sched_grant),
+      .arb_sched_last_grant       (arb_sched_last_grant),
+      .collect_sched_credit_return(collect_sched_credit_return),
+      .arb_sched_sfu_credit_turn  (arb_sched_sfu_credit_turn),
+      .sched_arb_sfu_take         (sched_arb_sfu_take),
+      .sched_arb_sfu_cancel       (sched_arb_sfu_cancel),
+      .rfc_sched_slot_clean       (rfc_sched_slot_clean),
+      .rfc_sched_slot_flushing    ('0),
+      .sched_slot_valid           (sched_slot_valid),
+      .sched_slot_warp            (sched_slot_warp),
+      .sched_warp_active          (sched_warp_active),
+      .sched_warp_slot            (sched_warp_slot),
+      .sched_rfc_bind_valid       (sched_rfc_bind_valid),
+      .sched_rfc_bind_slot        (sched_rfc_bind_slot),
+      .sched_rfc_bind_warp        (sched_rfc_bind_warp),
+      .sched_rfc_flush_valid      (sched_rfc_flush_valid),
+      .sched_rfc_flush_slot       (sched_rfc_flush_slot),
+      .sched_issue_valid          (sched_issue_valid),
+      .sched_issue                (sched_issue),
+      .sched_trace_issue_valid    (sched_trace_issue_valid),
+      .sched_trace_issue          (sched_trace_issue),
+      .sched_trace_stall_valid    (sched_trace_stall_valid),
+      .sched_trace_stall          (sched_trace_stall),
+      .sched_event_issued         (sched_event_issued)
   );
 
   // random numbers from a fixed seed
@@ -698,6 +702,8 @@ module orw_sched_tb;
     simt_sched_wait <= '0;
     simt_sched_wait_long <= '0;
     arb_sched_grant <= '0;
+    arb_sched_last_grant <= '0;
+    collect_sched_credit_return <= '0;
     arb_sched_sfu_credit_turn <= 1'b1;
     rfc_sched_slot_clean <= '1;
   endtask
@@ -969,7 +975,8 @@ module orw_sched_tb;
               // bursts of port backpressure fill the collectors
               if (port < 0 && cycle % 512 < 64) coll_grant_at[c] = cycle + 64 - cycle % 512;
             end
-            if (coll_request[c] && cycle >= coll_grant_at[c]) begin
+            // a shared port grants one instruction of the partition per cycle
+            if (coll_request[c] && cycle >= coll_grant_at[c] && !(port >= 0 && grant[port])) begin
               int slot;
               int s;
               slot = -1;
@@ -996,11 +1003,14 @@ module orw_sched_tb;
         int waiting;
         waiting = 0;
         for (int c = 0; c < C; c++) if (coll_valid[c] && shared_of(coll_inst[c]) == p) waiting++;
-        if (waiting > 1) fail($sformatf("two ungranted requests on shared port %0d", p));
+        if (waiting > int'(port_credits(p)))
+          fail($sformatf("more ungranted instructions than credits on shared port %0d", p));
       end
       collect_sb_drop_valid <= |drop_valid;
       // the arbiter returns a dropped instruction's credit with its grants
       arb_sched_grant <= grant | credit_drop;
+      arb_sched_last_grant <= grant;
+      collect_sched_credit_return <= credit_drop;
       free = 0;
       for (int c = 0; c < C; c++) begin
         collect_sb_war_valid[c] <= coll_valid[c] && !drop_valid[c];
