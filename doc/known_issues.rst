@@ -124,10 +124,8 @@ listed here with its reason. A failing test is named by its make target in doubl
        at 2.6 ns meets timing with 204 ps to spare, but there the RFC lookup of the issue cycle is
        stood in for by the 520 ps input and output budgets, so the loop from ``sched_issue``
        through the RFC tags to the address flops is not timed as one path. ``orw_wb`` alone
-       misses by 122 ps (total -3.4 ns) on the stage-1 decision that loads the bank write row and
-       enable and their copies, from the RFC slot state (given the same 520 ps input budget)
-       through the slot match, hit, allocation and bank grants, where the grants fan out to the
-       1024-bit data registers.
+       meets it with 80 ps to spare, its worst path being the stage-1 decision that loads the
+       bank write data from the RFC slot state (given the same 520 ps input budget).
    * - Operand value check on lane 0
      - The partition checker compares lane 0 of every RFC capture and bank read with a shadow of
        the last write of that register. The other lanes are checked only through the results that

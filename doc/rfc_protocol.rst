@@ -94,9 +94,10 @@ with the second one.
      - In stage 1 each bank grants one write for the next cycle, to a result
        that writes the bank, to the eviction of a dirty victim or to a flush
        eviction. Results and victim evictions go first. A flush eviction takes
-       the bank when no result requests it, or when it has waited four cycles
-       for the bank, and the results then wait one cycle. A result that is not
-       granted waits in stage 1 and its bus waits in the skid buffer.
+       the bank when no result in stage 1 has its register in that bank, or
+       when it has waited four cycles for the bank, and the others then wait
+       one cycle. A result that is not granted waits in stage 1 and its bus
+       waits in the skid buffer.
    * - W9
      - A scoreboard entry is released exactly once, in the stage-2 cycle (or
        stage-1 drop) that completes its last lanes.

@@ -458,12 +458,15 @@ module orw_wb
     end
   end
 
-  // a flush eviction takes a bank that no result wants, or one it has waited on for the bound
+  // a flush eviction takes a bank that holds no stage-1 result's register, or one it has waited
+  // on for the bound. The claim leaves out hits and allocations, which come too late in the cycle.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       result_bank_request_s1[bank] = 1'b0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        result_bank_request_s1[bank] = result_bank_request_s1[bank] || bank_request_s1[bus][bank];
+        result_bank_request_s1[bank] = result_bank_request_s1[bank] ||
+            (head_valid_s1[bus] && register_s1[bus] &&
+             row_bank(row_s1[bus]) == BankWidth'(bank));
       end
       flush_take_s1[bank] = rfc_wb_flush_valid_s1[bank] &&
           (!result_bank_request_s1[bank] || 32'(flush_wait_q[bank]) == FlushWaitBound);
@@ -706,9 +709,7 @@ module orw_wb
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (bank_write_s1[bank].valid) begin
-        write_copy_row_q[bank] <= {BankGroups{bank_write_s1[bank].row}};
-      end
+      write_copy_row_q[bank] <= {BankGroups{bank_write_s1[bank].row}};
     end
   end
 
