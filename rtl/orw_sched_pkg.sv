@@ -6,10 +6,6 @@ package orw_sched_pkg;
   localparam int IssueBound = 16;
   localparam int IssueWaitWidth = $clog2(IssueBound + 1);
 
-  // simt wait cycles after which an active warp is demoted
-  localparam int WaitDemoteCycles = 8;
-  localparam int WaitCountWidth = $clog2(WaitDemoteCycles + 1);
-
   // issued instructions not yet visible in the collectors' source report
   localparam int WarShadows = 2;
 
@@ -20,6 +16,13 @@ package orw_sched_pkg;
   localparam int SettleWidth = $clog2(FlushSettle + 1);
 
   localparam int QuantumWidth = 16;
+
+  // an lsu or media instruction can wait in its collector while another holds the dispatch register
+  localparam int CreditWidth = 2;
+
+  function automatic logic [CreditWidth-1:0] port_credits(int port);
+    return port == int'(SharedSfu) ? CreditWidth'(1) : CreditWidth'(2);
+  endfunction
 
   // fields of a pending entry that the hazard checks read
   typedef struct packed {
@@ -52,8 +55,9 @@ package orw_sched_pkg;
     return entry;
   endfunction
 
+  // only a load result is a long wait, an sfu result is not
   function automatic logic entry_is_long(sb_entry_t entry);
-    return entry.port == PortSfu || (entry.port == PortLsu && entry.is_load);
+    return entry.port == PortLsu && entry.is_load;
   endfunction
 
   function automatic logic inst_needs_collector(inst_t inst);

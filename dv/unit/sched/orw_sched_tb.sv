@@ -28,19 +28,25 @@ module orw_sched_tb;
   logic          [             W-1:0]                    trap_sb_watchdog;
   logic          [             W-1:0]                    decode_sched_head_valid;
   inst_t         [             W-1:0]                    decode_sched_head;
+  logic          [             W-1:0]                    decode_sched_next_valid;
+  inst_t         [             W-1:0]                    decode_sched_next;
   pc_t           [             W-1:0]                    decode_sb_next_pc;
   logic          [             C-1:0]                    collect_sb_war_valid;
   warp_id_t      [             C-1:0]                    collect_sb_war_warp;
   reg_idx_t      [             C-1:0][   NumSources-1:0] collect_sb_war_reg;
   logic          [             C-1:0][   NumSources-1:0] collect_sb_war_pending;
-  logic          [             C-1:0]                    collect_sb_drop_valid;
-  warp_id_t      [             C-1:0]                    collect_sb_drop_warp;
-  entry_id_t     [             C-1:0]                    collect_sb_drop_entry;
+  logic                                                  collect_sb_drop_valid;
+  warp_id_t                                              collect_sb_drop_warp;
+  entry_id_t                                             collect_sb_drop_entry;
   logic          [FreeCountWidth-1:0]                    collect_sched_free_count;
   tag_t          [   ResultBuses-1:0]                    wb_sb_lookup_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
   tag_t          [   ResultBuses-1:0]                    wb_sb_release_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_poison;
+  logic          [   ResultBuses-1:0]                    wb_sb_wake_valid;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_wake_tag;
+  logic          [   ResultBuses-1:0]                    wb_sb_stall_valid;
+  tag_t          [   ResultBuses-1:0]                    wb_sb_stall_tag;
   logic                                                  simt_sb_complete_valid;
   warp_id_t                                              simt_sb_complete_warp;
   entry_id_t                                             simt_sb_complete_entry;
@@ -49,7 +55,10 @@ module orw_sched_tb;
   lane_mask_t    [             W-1:0]                    simt_sched_active;
   lane_mask_t    [             W-1:0][NumPredicates-2:0] simt_sched_pred;
   logic          [             W-1:0]                    simt_sched_wait;
+  logic          [             W-1:0]                    simt_sched_wait_long;
   logic          [NumSharedPorts-1:0]                    arb_sched_grant;
+  logic          [NumSharedPorts-1:0]                    arb_sched_last_grant;
+  logic          [NumSharedPorts-1:0]                    collect_sched_credit_return;
   logic                                                  arb_sched_sfu_credit_turn;
   logic          [   ActiveSlots-1:0]                    rfc_sched_slot_clean;
 
@@ -60,6 +69,11 @@ module orw_sched_tb;
   hint_t         [   ResultBuses-1:0]                    sb_wb_lookup_hint;
   logic          [   ResultBuses-1:0]                    sb_wb_lookup_squashed;
   logic          [             W-1:0]                    sb_sched_ready;
+  logic          [             W-1:0]                    sb_sched_next_ready;
+  logic          [             W-1:0][            E-1:0] sb_sched_depend;
+  logic          [             W-1:0][            E-1:0] sb_sched_next_depend;
+  logic          [             W-1:0][            E-1:0] sb_sched_pending;
+  logic          [             W-1:0]                    sb_sched_fault;
   logic          [             W-1:0]                    sb_sched_wait_long;
   entry_id_t     [             W-1:0]                    sb_sched_entry;
   seq_t          [             W-1:0]                    sb_sched_seq;
@@ -88,6 +102,8 @@ module orw_sched_tb;
   slot_id_t                                              sched_rfc_flush_slot;
   logic                                                  sched_trace_issue_valid;
   trace_issue_t                                          sched_trace_issue;
+  logic                                                  sched_trace_stall_valid;
+  stall_reason_e                                         sched_trace_stall;
   logic                                                  sched_event_issued;
 
   orw_scoreboard #(
@@ -101,6 +117,8 @@ module orw_sched_tb;
       .trap_sb_watchdog          (trap_sb_watchdog),
       .decode_sched_head_valid   (decode_sched_head_valid),
       .decode_sched_head         (decode_sched_head),
+      .decode_sched_next_valid   (decode_sched_next_valid),
+      .decode_sched_next         (decode_sched_next),
       .decode_sb_next_pc         (decode_sb_next_pc),
       .sched_issue_valid         (sched_issue_valid),
       .sched_issue               (sched_issue),
@@ -120,6 +138,10 @@ module orw_sched_tb;
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .simt_sb_complete_valid    (simt_sb_complete_valid),
       .simt_sb_complete_warp     (simt_sb_complete_warp),
       .simt_sb_complete_entry    (simt_sb_complete_entry),
@@ -127,6 +149,11 @@ module orw_sched_tb;
       .simt_sb_complete_cause    (simt_sb_complete_cause),
       .simt_sched_active         (simt_sched_active),
       .sb_sched_ready            (sb_sched_ready),
+      .sb_sched_next_ready       (sb_sched_next_ready),
+      .sb_sched_depend           (sb_sched_depend),
+      .sb_sched_next_depend      (sb_sched_next_depend),
+      .sb_sched_pending          (sb_sched_pending),
+      .sb_sched_fault            (sb_sched_fault),
       .sb_sched_wait_long        (sb_sched_wait_long),
       .sb_sched_entry            (sb_sched_entry),
       .sb_sched_seq              (sb_sched_seq),
@@ -143,46 +170,63 @@ module orw_sched_tb;
       .HalfRate   (1'b0),
       .PartitionId(1'b0)
   ) u_sched (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl                     (ctrl),
-      .launch_valid             (launch_valid),
-      .launch                   (launch),
-      .warp_kill                (warp_kill),
-      .decode_sched_head_valid  (decode_sched_head_valid),
-      .decode_sched_head        (decode_sched_head),
-      .sched_decode_pop_valid   (sched_decode_pop_valid),
-      .sched_decode_pop_warp    (sched_decode_pop_warp),
-      .sched_fetch_eligible     (sched_fetch_eligible),
-      .sb_sched_ready           (sb_sched_ready),
-      .sb_sched_wait_long       (sb_sched_wait_long),
-      .sb_sched_entry           (sb_sched_entry),
-      .sb_sched_seq             (sb_sched_seq),
-      .sb_sched_stopped         (sb_sched_stopped),
-      .simt_sched_active        (simt_sched_active),
-      .simt_sched_pred          (simt_sched_pred),
-      .simt_sched_wait          (simt_sched_wait),
-      .collect_sched_free_count (collect_sched_free_count),
-      .arb_sched_grant          (arb_sched_grant),
-      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
-      .sched_arb_sfu_take       (sched_arb_sfu_take),
-      .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),
-      .rfc_sched_slot_clean     (rfc_sched_slot_clean),
-      .rfc_sched_slot_flushing  ('0),
-      .sched_slot_valid         (sched_slot_valid),
-      .sched_slot_warp          (sched_slot_warp),
-      .sched_warp_active        (sched_warp_active),
-      .sched_warp_slot          (sched_warp_slot),
-      .sched_rfc_bind_valid     (sched_rfc_bind_valid),
-      .sched_rfc_bind_slot      (sched_rfc_bind_slot),
-      .sched_rfc_bind_warp      (sched_rfc_bind_warp),
-      .sched_rfc_flush_valid    (sched_rfc_flush_valid),
-      .sched_rfc_flush_slot     (sched_rfc_flush_slot),
-      .sched_issue_valid        (sched_issue_valid),
-      .sched_issue              (sched_issue),
-      .sched_trace_issue_valid  (sched_trace_issue_valid),
-      .sched_trace_issue        (sched_trace_issue),
-      .sched_event_issued       (sched_event_issued)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl                       (ctrl),
+      .launch_valid               (launch_valid),
+      .launch                     (launch),
+      .warp_kill                  (warp_kill),
+      .decode_sched_head_valid    (decode_sched_head_valid),
+      .decode_sched_head          (decode_sched_head),
+      .decode_sched_next_valid    (decode_sched_next_valid),
+      .decode_sched_next          (decode_sched_next),
+      .sched_decode_pop_valid     (sched_decode_pop_valid),
+      .sched_decode_pop_warp      (sched_decode_pop_warp),
+      .sched_fetch_eligible       (sched_fetch_eligible),
+      .sb_sched_ready             (sb_sched_ready),
+      .sb_sched_next_ready        (sb_sched_next_ready),
+      .sb_sched_depend            (sb_sched_depend),
+      .sb_sched_next_depend       (sb_sched_next_depend),
+      .sb_sched_pending           (sb_sched_pending),
+      .sb_sched_fault             (sb_sched_fault),
+      .sb_sched_wait_long         (sb_sched_wait_long),
+      .sb_sched_entry             (sb_sched_entry),
+      .sb_sched_seq               (sb_sched_seq),
+      .sb_sched_stopped           (sb_sched_stopped),
+      .simt_sched_active          (simt_sched_active),
+      .simt_sched_pred            (simt_sched_pred),
+      .simt_sched_wait            (simt_sched_wait),
+      .simt_sched_wait_long       (simt_sched_wait_long),
+      .wb_simt_pred_valid         ('0),
+      .wb_simt_pred_warp          ('0),
+      .wb_simt_pred_index         ('0),
+      .wb_simt_pred_mask          ('0),
+      .wb_simt_pred_value         ('0),
+      .collect_sched_free_count   (collect_sched_free_count),
+      .arb_sched_grant            (arb_sched_grant),
+      .arb_sched_last_grant       (arb_sched_last_grant),
+      .collect_sched_credit_return(collect_sched_credit_return),
+      .arb_sched_sfu_credit_turn  (arb_sched_sfu_credit_turn),
+      .sched_arb_sfu_take         (sched_arb_sfu_take),
+      .sched_arb_sfu_cancel       (sched_arb_sfu_cancel),
+      .rfc_sched_slot_clean       (rfc_sched_slot_clean),
+      .rfc_sched_slot_flushing    ('0),
+      .sched_slot_valid           (sched_slot_valid),
+      .sched_slot_warp            (sched_slot_warp),
+      .sched_warp_active          (sched_warp_active),
+      .sched_warp_slot            (sched_warp_slot),
+      .sched_rfc_bind_valid       (sched_rfc_bind_valid),
+      .sched_rfc_bind_slot        (sched_rfc_bind_slot),
+      .sched_rfc_bind_warp        (sched_rfc_bind_warp),
+      .sched_rfc_flush_valid      (sched_rfc_flush_valid),
+      .sched_rfc_flush_slot       (sched_rfc_flush_slot),
+      .sched_issue_valid          (sched_issue_valid),
+      .sched_issue                (sched_issue),
+      .sched_trace_issue_valid    (sched_trace_issue_valid),
+      .sched_trace_issue          (sched_trace_issue),
+      .sched_trace_stall_valid    (sched_trace_stall_valid),
+      .sched_trace_stall          (sched_trace_stall),
+      .sched_event_issued         (sched_event_issued)
   );
 
   // random numbers from a fixed seed
@@ -201,7 +245,8 @@ module orw_sched_tb;
     KindLoop,
     KindChain,
     KindPoison,
-    KindPoisonBehind
+    KindPoisonBehind,
+    KindFaultControl
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -365,6 +410,25 @@ module orw_sched_tb;
               with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 24 + i), 0, 2);
         end
       end
+      KindFaultControl: begin
+        // a poisoned load whose release meets control instructions in the pick and select stages
+        length = 40;
+        program_inst[warp][0] = with_src(with_dst(make_inst(program_pc(warp, 0), OpLd), 20), 0, 2);
+        program_inst[warp][0].is_load = 1'b1;
+        program_inst[warp][0].imm_valid = 1'b1;
+        program_latency[warp][0] = 10 + int'(rnd(48));
+        program_poison[warp][0] = 1'b1;
+        for (int i = 1; i < length - 1; i++) begin
+          case (i % 4)
+            0: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSsy);
+            1: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBra);
+            2: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSync);
+            default:
+            program_inst[warp][i] =
+                with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4), 0, 5);
+          endcase
+        end
+      end
       default: begin
         // poisoned load at 0x100, independent fma poisoned first, then younger work
         length = 8;
@@ -393,54 +457,73 @@ module orw_sched_tb;
   endfunction
 
   // per-warp model state
-  int          issued         [          W];
-  int          retired        [          W];
-  int          popped         [          W];
-  bit          launched       [          W];
-  bit          exited         [          W];
-  bit          stalled        [          W];
-  int          refill_wait    [          W];
-  int          launch_cycle   [          W];
-  int          first_issue    [          W];
-  int          idle_active    [          W];
-  int          trap_events    [          W];
-  int          fault_seq      [          W];
-  int          fault_cycle    [          W];
-  trap_event_t trap_seen      [          W];
-  bit          record_done    [          W] [RecordDepth];
-  bit          record_poison  [          W] [RecordDepth];
-  inst_t       record_inst    [          W] [RecordDepth];
-  lane_mask_t  record_mask    [          W] [RecordDepth];
+  int          issued             [          W];
+  int          retired            [          W];
+  int          popped             [          W];
+  int          fetched            [          W];
+  int          buffered           [          W];
+  int          fault_seen         [          W];
+  int          accept_cycle       [          W] [RecordDepth];
+  int          latency_max;
+  int          latency_min;
+  int          back_to_back;
+  int          control_hit_pick;
+  int          control_hit_select;
+  bit          wake_always;
+  int          last_issue_warp;
+  int          last_issue_cycle;
+  bit          launched           [          W];
+  bit          exited             [          W];
+  bit          stalled            [          W];
+  int          refill_wait        [          W];
+  int          launch_cycle       [          W];
+  int          first_issue        [          W];
+  int          idle_active        [          W];
+  int          trap_events        [          W];
+  int          fault_seq          [          W];
+  int          fault_cycle        [          W];
+  trap_event_t trap_seen          [          W];
+  bit          record_done        [          W] [RecordDepth];
+  bit          record_poison      [          W] [RecordDepth];
+  inst_t       record_inst        [          W] [RecordDepth];
+  lane_mask_t  record_mask        [          W] [RecordDepth];
   int          errors;
   int          cycle;
+  int          run_cycles;
+  int          stall_count        [          8];
 
   // collectors
-  bit          coll_valid     [          C];
-  bit          coll_request   [          C];
-  int          coll_warp      [          C];
-  int          coll_seq       [          C];
-  inst_t       coll_inst      [          C];
-  bit          coll_pending   [          C] [ NumSources];
-  int          coll_grant_at  [          C];
+  bit          coll_valid         [          C];
+  bit          coll_request       [          C];
+  int          coll_warp          [          C];
+  int          coll_seq           [          C];
+  inst_t       coll_inst          [          C];
+  bit          coll_pending       [          C] [ NumSources];
+  int          coll_grant_at      [          C];
+  int          drop_seq;
 
   // execution results
-  bit          result_valid   [ MaxResults];
-  int          result_warp    [ MaxResults];
-  int          result_seq     [ MaxResults];
-  int          result_due     [ MaxResults];
-  int          result_bus     [ MaxResults];
-  bit          result_poison  [ MaxResults];
-  bit          stage_valid    [ResultBuses];
-  int          stage_warp     [ResultBuses];
-  int          stage_seq      [ResultBuses];
-  bit          stage_poison   [ResultBuses];
-  int          release_seq    [ResultBuses];
+  bit          result_valid       [ MaxResults];
+  int          result_warp        [ MaxResults];
+  int          result_seq         [ MaxResults];
+  int          result_due         [ MaxResults];
+  int          result_bus         [ MaxResults];
+  bit          result_poison      [ MaxResults];
+  bit          stage_valid        [ResultBuses];
+  int          stage_warp         [ResultBuses];
+  int          stage_seq          [ResultBuses];
+  bit          stage_poison       [ResultBuses];
+  bit          accept_valid       [ResultBuses];
+  int          accept_warp        [ResultBuses];
+  int          accept_seq         [ResultBuses];
+  bit          accept_poison      [ResultBuses];
+  int          release_seq        [ResultBuses];
   int          complete_seq;
 
   // control instructions at the stack unit
-  int          control_done_at[          W];
-  int          control_seq    [          W];
-  bit          control_busy   [          W];
+  int          control_done_at    [          W];
+  int          control_seq        [          W];
+  bit          control_busy       [          W];
 
   function automatic int bus_of(inst_t inst);
     case (inst.port)
@@ -481,6 +564,14 @@ module orw_sched_tb;
     $display("ERROR cycle %0d: %s", cycle, message);
     if (errors > 20) $fatal(1, "too many errors");
   endtask
+
+  // an older instruction of the warp has not completed yet
+  function automatic bit result_pending(int warp);
+    for (int s = retired[warp]; s < issued[warp]; s++) begin
+      if (!record_done[warp][s%RecordDepth]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // hazard rules of the architecture, checked on every issue
   task automatic check_hazards(int warp, inst_t inst);
@@ -537,6 +628,9 @@ module orw_sched_tb;
     issued[warp] = 0;
     retired[warp] = 0;
     popped[warp] = 0;
+    fetched[warp] = 0;
+    buffered[warp] = 0;
+    fault_seen[warp] = -1;
     launched[warp] = 1'b1;
     exited[warp] = 1'b0;
     stalled[warp] = 1'b0;
@@ -566,7 +660,10 @@ module orw_sched_tb;
       coll_request[c] = 1'b0;
     end
     for (int r = 0; r < MaxResults; r++) result_valid[r] = 1'b0;
-    for (int b = 0; b < ResultBuses; b++) stage_valid[b] = 1'b0;
+    for (int b = 0; b < ResultBuses; b++) begin
+      stage_valid[b]  = 1'b0;
+      accept_valid[b] = 1'b0;
+    end
   endtask
 
   task automatic drive_idle();
@@ -589,6 +686,12 @@ module orw_sched_tb;
     wb_sb_release_valid <= '0;
     wb_sb_release_tag <= '0;
     wb_sb_release_poison <= '0;
+    wb_sb_wake_valid <= '0;
+    wb_sb_wake_tag <= '0;
+    wb_sb_stall_valid <= '0;
+    wb_sb_stall_tag <= '0;
+    decode_sched_next_valid <= '0;
+    decode_sched_next <= '0;
     simt_sb_complete_valid <= 1'b0;
     simt_sb_complete_warp <= '0;
     simt_sb_complete_entry <= '0;
@@ -597,7 +700,10 @@ module orw_sched_tb;
     simt_sched_active <= '0;
     simt_sched_pred <= '0;
     simt_sched_wait <= '0;
+    simt_sched_wait_long <= '0;
     arb_sched_grant <= '0;
+    arb_sched_last_grant <= '0;
+    collect_sched_credit_return <= '0;
     arb_sched_sfu_credit_turn <= 1'b1;
     rfc_sched_slot_clean <= '1;
   endtask
@@ -611,6 +717,7 @@ module orw_sched_tb;
     cycle++;
     if (!rst_n) begin
       // the first queued launch is presented in the last reset cycle
+      run_cycles = 0;
       drive_idle();
       if (launch_queue.size() > 0) begin
         launch_valid <= 1'b1;
@@ -622,6 +729,14 @@ module orw_sched_tb;
       logic [NumSharedPorts-1:0] grant;
       int                        free;
       logic [   ResultBuses-1:0] release_valid;
+      logic [   ResultBuses-1:0] wake_valid;
+      logic [   ResultBuses-1:0] stall_valid;
+
+      // exactly one of the issue and stall records from the first edge after reset
+      if (run_cycles > 0 && sched_trace_issue_valid == sched_trace_stall_valid)
+        fail("issue and stall trace records");
+      if (sched_trace_stall_valid) stall_count[int'(sched_trace_stall)]++;
+      run_cycles++;
 
       // launches, one per cycle
       if (launch_valid) begin
@@ -643,6 +758,14 @@ module orw_sched_tb;
           int w;
           w = int'(wb_sb_release_tag[b].warp);
           record_done[w][release_seq[b]%RecordDepth] = 1'b1;
+          if (wb_sb_release_poison[b] && fault_seen[w] < 0) begin
+            fault_seen[w] = cycle;
+            if (u_sched.pick_any && u_sched.need_control[u_sched.pick_warp]
+                && int'(u_sched.pick_warp) == w)
+              control_hit_pick++;
+            if (u_sched.pick_valid_q && u_sched.pick_control_q && int'(u_sched.pick_warp_q) == w)
+              control_hit_select++;
+          end
           if (wb_sb_release_poison[b] && (fault_seq[w] < 0 || release_seq[b] < fault_seq[w])) begin
             fault_seq[w]   = release_seq[b];
             fault_cycle[w] = cycle;
@@ -662,10 +785,7 @@ module orw_sched_tb;
       if (simt_sb_complete_valid) begin
         record_done[simt_sb_complete_warp][complete_seq%RecordDepth] = 1'b1;
       end
-      for (int c = 0; c < C; c++) begin
-        if (collect_sb_drop_valid[c])
-          record_done[collect_sb_drop_warp[c]][coll_seq[c]%RecordDepth] = 1'b1;
-      end
+      if (collect_sb_drop_valid) record_done[collect_sb_drop_warp][drop_seq%RecordDepth] = 1'b1;
 
       // issue checks
       if (sched_issue_valid) begin
@@ -686,6 +806,17 @@ module orw_sched_tb;
             || sched_trace_issue.seq != sched_issue.seq)
           fail("issue trace record");
         if (exited[w] || kill_level[w]) fail($sformatf("warp %0d issued after it ended", w));
+        if (fault_seen[w] >= 0 && cycle > fault_seen[w])
+          fail($sformatf("warp %0d issued after its fault was seen", w));
+        if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
+        last_issue_warp  = w;
+        last_issue_cycle = cycle;
+        if (program_kind[w] == KindChain && issued[w] > 0 && expected.port != PortCtrl) begin
+          int delay;
+          delay = cycle - accept_cycle[w][(issued[w]-1)%RecordDepth];
+          if (delay > latency_max) latency_max = delay;
+          if (delay < latency_min) latency_min = delay;
+        end
         check_hazards(w, expected);
         record_inst[w][issued[w]%RecordDepth]   = expected;
         record_mask[w][issued[w]%RecordDepth]   = sched_issue.mask;
@@ -747,35 +878,38 @@ module orw_sched_tb;
         kill_level[w] = 1'b1;
       end
 
-      // decode: pop and refill of the instruction buffer heads
+      // decode: a two-entry buffer per warp, popped at select and refilled one entry at a time
       if (sched_decode_pop_valid) begin
         int w;
         w = int'(sched_decode_pop_warp);
-        if (decode_sched_head_valid[w]) begin
-          inst_t head;
-          head = program_inst[w][popped[w]%program_length[w]];
+        if (buffered[w] > 0 && !kill_level[w]) begin
           popped[w]++;
-          decode_sched_head_valid[w] <= 1'b0;
-          refill_wait[w] = int'(rnd(3));
-          if (head.opcode inside {OpBar, OpExit}) stalled[w] = 1'b1;
+          buffered[w]--;
         end
       end
       for (int w = 0; w < W; w++) begin
         bit more;
-        more = launched[w] && !kill_level[w] && (program_loops[w] || popped[w] < program_length[w]);
-        if (!(sched_decode_pop_valid && int'(sched_decode_pop_warp) == w)) begin
-          if (kill_level[w]) begin
-            decode_sched_head_valid[w] <= 1'b0;
-          end else if (!decode_sched_head_valid[w] && more && !stalled[w]
-                       && sched_fetch_eligible[w]) begin
-            if (refill_wait[w] > 0) begin
-              refill_wait[w]--;
-            end else begin
-              decode_sched_head_valid[w] <= 1'b1;
-              decode_sched_head[w] <= program_inst[w][popped[w]%program_length[w]];
-            end
+        more = launched[w] && !kill_level[w] && (program_loops[w] || fetched[w] < program_length[w]);
+        if (kill_level[w]) begin
+          buffered[w] = 0;
+          fetched[w]  = popped[w];
+        end else if (buffered[w] < 2 && more && !stalled[w] && sched_fetch_eligible[w]) begin
+          if (refill_wait[w] > 0) begin
+            refill_wait[w]--;
+          end else begin
+            inst_t fetched_inst;
+            fetched_inst = program_inst[w][fetched[w]%program_length[w]];
+            fetched[w]++;
+            buffered[w]++;
+            refill_wait[w] = int'(rnd(3));
+            // fetch stops behind a redirecting instruction until it completes
+            if (fetched_inst.opcode inside {OpBra, OpSync, OpBar, OpExit}) stalled[w] = 1'b1;
           end
         end
+        decode_sched_head_valid[w] <= buffered[w] > 0;
+        decode_sched_head[w] <= program_inst[w][popped[w]%program_length[w]];
+        decode_sched_next_valid[w] <= buffered[w] > 1;
+        decode_sched_next[w] <= program_inst[w][(popped[w]+1)%program_length[w]];
         decode_sb_next_pc[w] <= program_pc(w, popped[w] % program_length[w]);
         warp_kill[w] <= kill_level[w];
       end
@@ -807,6 +941,8 @@ module orw_sched_tb;
       for (int w = 0; w < W; w++) begin
         simt_sched_wait[w] <= control_busy[w] || (sched_issue_valid && int'(sched_issue.warp) == w
                                                   && sched_issue.inst.port == PortCtrl);
+        simt_sched_wait_long[w] <= control_busy[w]
+            && record_inst[w][control_seq[w]%RecordDepth].opcode == OpBar;
       end
 
       // collectors: source reads, squash drops, dispatch and grants
@@ -817,10 +953,14 @@ module orw_sched_tb;
         if (coll_valid[c]) begin
           int port;
           port = shared_of(coll_inst[c]);
-          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && rnd(2) == 0) begin
+          // one squashed instruction is dropped per cycle, lowest collector first
+          if (sb_squash[coll_warp[c]][entry_id_t'(coll_seq[c])] && drop_valid == '0 && rnd(
+                  2
+              ) == 0) begin
             drop_valid[c] = 1'b1;
-            collect_sb_drop_warp[c]  <= warp_id_t'(coll_warp[c]);
-            collect_sb_drop_entry[c] <= entry_id_t'(coll_seq[c]);
+            drop_seq = coll_seq[c];
+            collect_sb_drop_warp  <= warp_id_t'(coll_warp[c]);
+            collect_sb_drop_entry <= entry_id_t'(coll_seq[c]);
             if (port >= 0) credit_drop[port] = 1'b1;
           end else begin
             bit all_read;
@@ -835,7 +975,8 @@ module orw_sched_tb;
               // bursts of port backpressure fill the collectors
               if (port < 0 && cycle % 512 < 64) coll_grant_at[c] = cycle + 64 - cycle % 512;
             end
-            if (coll_request[c] && cycle >= coll_grant_at[c]) begin
+            // a shared port grants one instruction of the partition per cycle
+            if (coll_request[c] && cycle >= coll_grant_at[c] && !(port >= 0 && grant[port])) begin
               int slot;
               int s;
               slot = -1;
@@ -862,11 +1003,14 @@ module orw_sched_tb;
         int waiting;
         waiting = 0;
         for (int c = 0; c < C; c++) if (coll_valid[c] && shared_of(coll_inst[c]) == p) waiting++;
-        if (waiting > 1) fail($sformatf("two ungranted requests on shared port %0d", p));
+        if (waiting > int'(port_credits(p)))
+          fail($sformatf("more ungranted instructions than credits on shared port %0d", p));
       end
-      collect_sb_drop_valid <= drop_valid;
+      collect_sb_drop_valid <= |drop_valid;
       // the arbiter returns a dropped instruction's credit with its grants
       arb_sched_grant <= grant | credit_drop;
+      arb_sched_last_grant <= grant;
+      collect_sched_credit_return <= credit_drop;
       free = 0;
       for (int c = 0; c < C; c++) begin
         collect_sb_war_valid[c] <= coll_valid[c] && !drop_valid[c];
@@ -880,10 +1024,15 @@ module orw_sched_tb;
       collect_sched_free_count <= FreeCountWidth'(free);
       for (int c = 0; c < C; c++) if (drop_valid[c]) coll_valid[c] = 1'b0;
 
-      // write-back: lookup stage, then release
+      // write-back: acceptance with an early wake-up, stage 1 lookup that may wait, then release
       release_valid = '0;
+      wake_valid = '0;
+      stall_valid = '0;
       for (int b = 0; b < ResultBuses; b++) begin
-        if (stage_valid[b]) begin
+        if (stage_valid[b] && !wake_always && rnd(16) == 0) begin
+          stall_valid[b] = 1'b1;
+          wb_sb_stall_tag[b] <= wb_sb_lookup_tag[b];
+        end else if (stage_valid[b]) begin
           inst_t inst;
           inst = record_inst[stage_warp[b]][stage_seq[b]%RecordDepth];
           if (sb_wb_lookup_dst_valid[b] != (inst.dst_valid && !inst.fault)
@@ -896,7 +1045,19 @@ module orw_sched_tb;
           wb_sb_release_poison[b] <= stage_poison[b] && !sb_wb_lookup_squashed[b];
           stage_valid[b] = 1'b0;
         end
-        if (rnd(8) != 0) begin
+        if (accept_valid[b] && !stage_valid[b]) begin
+          tag_t tag;
+          tag = '0;
+          tag.warp = warp_id_t'(accept_warp[b]);
+          tag.entry = entry_id_t'(accept_seq[b]);
+          wb_sb_lookup_tag[b] <= tag;
+          stage_valid[b] = 1'b1;
+          stage_warp[b] = accept_warp[b];
+          stage_seq[b] = accept_seq[b];
+          stage_poison[b] = accept_poison[b];
+          accept_valid[b] = 1'b0;
+        end
+        if (!accept_valid[b]) begin
           int pick;
           pick = -1;
           for (int r = 0; r < MaxResults; r++) begin
@@ -909,16 +1070,22 @@ module orw_sched_tb;
             tag = '0;
             tag.warp = warp_id_t'(result_warp[pick]);
             tag.entry = entry_id_t'(result_seq[pick]);
-            wb_sb_lookup_tag[b] <= tag;
-            stage_valid[b] = 1'b1;
-            stage_warp[b] = result_warp[pick];
-            stage_seq[b] = result_seq[pick];
-            stage_poison[b] = result_poison[pick];
+            accept_valid[b] = 1'b1;
+            accept_warp[b] = result_warp[pick];
+            accept_seq[b] = result_seq[pick];
+            accept_poison[b] = result_poison[pick];
+            accept_cycle[result_warp[pick]][result_seq[pick]%RecordDepth] = cycle + 1;
             result_valid[pick] = 1'b0;
+            if (wake_always || rnd(4) != 0) begin
+              wake_valid[b] = 1'b1;
+              wb_sb_wake_tag[b] <= tag;
+            end
           end
         end
       end
       wb_sb_release_valid <= release_valid;
+      wb_sb_wake_valid <= wake_valid;
+      wb_sb_stall_valid <= stall_valid;
 
       // every chain warp issues within the promotion bound of its launch
       for (int w = 0; w < W; w++) begin
@@ -929,8 +1096,12 @@ module orw_sched_tb;
 
       // warps that stay active but wait too long for an issue
       for (int w = 0; w < W; w++) begin
+        // a wait for the chain's own result does not count
         if (program_kind[w] == KindChain && launched[w] && !exited[w] && sched_fetch_eligible[w]
-            && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)) begin
+            && !control_busy[w] && !(sched_issue_valid && int'(sched_issue.warp) == w)
+            && !result_pending(
+                w
+            )) begin
           idle_active[w]++;
           if (idle_active[w] == ActiveIssueGap)
             fail($sformatf("active warp %0d waited %0d cycles for issue", w, ActiveIssueGap));
@@ -990,6 +1161,11 @@ module orw_sched_tb;
     end
     repeat (4) @(posedge clk);
     $display("%s: done in %0d cycles", name, cycle - start);
+    $display("  stall cycles: none %0d stack %0d buffer %0d scoreboard %0d credit %0d",
+             stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
+    $display("  stall cycles: collector %0d cancel %0d other %0d", stall_count[5], stall_count[6],
+             stall_count[7]);
+    for (int r = 0; r < 8; r++) stall_count[r] = 0;
   endtask
 
   program_kind_e kinds[W];
@@ -997,6 +1173,13 @@ module orw_sched_tb;
   initial begin
     rnd_state = 64'h0123_4567_89ab_cdef;
     errors = 0;
+    for (int r = 0; r < 8; r++) stall_count[r] = 0;
+    back_to_back = 0;
+    control_hit_pick = 0;
+    control_hit_select = 0;
+    wake_always = 1'b0;
+    last_issue_warp = -1;
+    last_issue_cycle = 0;
     cycle = 0;
     watchdog_request = '0;
     ctrl = '0;
@@ -1041,6 +1224,9 @@ module orw_sched_tb;
       if (trap_events[w] != 0) fail("loops: trap on a healthy warp");
     end
 
+    if (back_to_back == 0) fail("loops: no warp issued in consecutive cycles");
+    $display("  back-to-back issues: %0d", back_to_back);
+
     // the watchdog ends the loops with one record each
     for (int w = 0; w < ActiveSlots; w++) begin
       watchdog_request[w] = 1'b1;
@@ -1053,6 +1239,33 @@ module orw_sched_tb;
       if (retired[w] != issued[w] || !sb_part_drained[w])
         fail($sformatf("watchdog: warp %0d not drained", w));
     end
+
+    // a fault seen while control instructions of the warp are in the pick and select stages
+    for (int w = 0; w < W; w++) kinds[w] = KindFaultControl;
+    for (int round = 0; round < 8; round++) begin
+      reset_and_start(2, kinds, W);
+      wait_finished("fault at control", W);
+      for (int w = 0; w < W; w++) begin
+        if (trap_events[w] != 1 || trap_seen[w].pc != program_pc(w, 0))
+          fail($sformatf("fault at control: warp %0d events %0d", w, trap_events[w]));
+      end
+    end
+    $display("  fault seen with a control instruction in pick %0d, in select %0d",
+             control_hit_pick, control_hit_select);
+    if (control_hit_pick == 0 || control_hit_select == 0)
+      fail("fault at control: a control instruction was never in the pick or select stage");
+
+    // a lone chain with every result woken at acceptance issues its dependents 3 cycles later
+    kinds[0] = KindChain;
+    wake_always = 1'b1;
+    latency_max = 0;
+    latency_min = TestCycleLimit;
+    reset_and_start(2, kinds, 1);
+    wait_finished("wake-up latency", 1);
+    wake_always = 1'b0;
+    $display("  result acceptance to dependent issue: %0d to %0d cycles", latency_min, latency_max);
+    if (latency_min != 3 || latency_max != 3)
+      fail("wake-up latency: dependent not issued 3 cycles after its producer's acceptance");
 
     if (errors == 0) begin
       $display("PASS");
