@@ -9,7 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/orw*_pkg.sv" -match "Bits of function va
 
 // Checkers sample the asynchronous reset in disable iff, which is the intended use.
 lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
-
-// The collectors do not yet read the arbiter's hold, so a squashed request on the port is not
-// yet kept by its collector.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/orw_top.sv" -match "*'arb_collect_hold'*"

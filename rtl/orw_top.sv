@@ -200,8 +200,7 @@ module orw_top
         .collect_arb_req_valid(collect_arb_req_valid[p]),
         .collect_arb_req(collect_arb_req[p]),
         .arb_collect_grant(arb_collect_grant[p]),
-        // every request counts as shown until the arbiter reports the one on its port
-        .arb_collect_hold(collect_arb_req_valid[p]),
+        .arb_collect_hold(arb_collect_hold[p]),
         .simt_arb_req_valid(simt_arb_req_valid[p]),
         .simt_arb_req(simt_arb_req[p]),
         .arb_simt_grant(arb_simt_grant[p]),
