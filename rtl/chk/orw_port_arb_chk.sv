@@ -114,6 +114,21 @@ module orw_port_arb_chk
       cover property (@(posedge clk) disable iff (!rst_n)
           collect_arb_req_valid[partition][port] && !arb_collect_hold[partition][port] ##1
           !collect_arb_req_valid[partition][port]);
+
+      // no request is granted twice: a grant goes to a valid request, and the tag just granted
+      // is not requested again in the next cycle
+      arb_grant_valid_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_grant[partition][port] |-> collect_arb_req_valid[partition][port] &&
+          arb_collect_hold[partition][port]);
+
+      arb_grant_once_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_grant[partition][port] |=>
+          !(collect_arb_req_valid[partition][port] &&
+            collect_arb_req[partition][port].tag == $past(
+          collect_arb_req[partition][port].tag
+      )));
     end
   end
 
@@ -124,6 +139,17 @@ module orw_port_arb_chk
         simt_arb_req_valid[partition] && $stable(
         simt_arb_req[partition]
     ));
+
+    arb_simt_grant_valid_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_simt_grant[partition] |-> simt_arb_req_valid[partition]);
+
+    arb_simt_grant_once_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_simt_grant[partition] |=>
+        !(simt_arb_req_valid[partition] && simt_arb_req[partition] == $past(
+        simt_arb_req[partition]
+    )));
   end
 
   // the shared sfu credit is offered to one partition at a time and taken only when offered
