@@ -15,3 +15,12 @@ SYNTH_REF ?= gatesyn ref
 PNR_EXE ?= laypnr
 PNR_FLOW ?= $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE))
 EQUIV ?= eqcheck
+
+# equivalence of a unit's routed netlist with its RTL, after make pnr-UNIT
+PNR_CELL_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS))
+
+.PHONY: $(addprefix pnr-eqcheck-,$(PNR_UNITS))
+$(addprefix pnr-eqcheck-,$(PNR_UNITS)): pnr-eqcheck-%:
+	tools/pnr_eqcheck.sh $* \
+	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
+	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE) $(RTL_F) "$(MACROS)" $(PNR_CELL_LIBS)

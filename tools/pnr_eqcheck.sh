@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Proves the routed netlist of one unit's layout run equal to its RTL with eqcheck.
+# usage: pnr_eqcheck.sh UNIT "NAME=VALUE.." RUN_DIR FILE_LIST "MACROS.." LIBERTY..
+set -euo pipefail
+
+unit=$1
+parameters=$2
+run=$3
+file_list=$4
+macros=$5
+shift 5
+libs=("$@")
+
+nick=$(basename "$run")
+netlist="$run/results/asap7/$nick/base/6_final.v"
+stages="$run/synth/stages"
+for input in "$netlist" "$stages" "$file_list"; do
+  if [ ! -e "$input" ]; then
+    echo "pnr_eqcheck: missing $input"
+    exit 1
+  fi
+done
+
+# eqcheck refuses inputs in its own folder, so they go one folder below
+check="$(realpath "$run")/eq"
+rm -rf "$check"
+mkdir -p "$check/in"
+cp "$netlist" "$check/in/net.v"
+cp -r "$stages" "$check/in/stages"
+
+ref_args=(--top "$unit")
+for parameter in $parameters; do
+  ref_args+=(-G "$parameter")
+done
+for macro in $macros; do
+  ref_args+=(--blackbox "$macro")
+done
+gatesyn ref "${ref_args[@]}" -o "$check/in/ref.v" --findings "$check/in/ref.found" -f "$file_list"
+
+# an x, undriven net or case pragma of the reference may take any value in the netlist
+golden_x=free
+if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$check/in/ref.found"; then
+  golden_x=dont_care
+fi
+
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$check/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+reset: {rst_n: 0}
+reset_cycles: 2
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+threads: 2
+budget_wall_s: 3600
+report_json: 'report.json'
+log_file: 'eq.log'
+EOF
+
+cd "$check"
+eqcheck --config job.yaml
