@@ -28,6 +28,11 @@ SYN_SDC := syn/orw_top.sdc
 PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb
 PNR_HALF_RATE_UNITS := orw_trap orw_port_arb
 PNR_UNIT ?= orw_trap
+
+# The stack unit is 81,000 cells at 24 warps, past what one layout takes, so it is laid out at
+# 8 warps of 32 entries, which keeps its 256-word stack macro.
+PNR_PARAMS_orw_simt := Warps=8 Depth=32
+
 PNR_HALF_RATE ?= 0
 PNR_SDC := syn/orw_unit.sdc
 PNR_CONFIG := syn/config.mk

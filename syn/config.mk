@@ -31,7 +31,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The arbiter has 34,974 ports for about 13,000 cells, so its die is set by the pins. It takes no
+# fill cells, which on so empty a die would outnumber its logic many times over.
+ifeq ($(ORW_UNIT),orw_port_arb)
+export DIE_AREA = 0 0 320 320
+export CORE_AREA = 2 2 318 318
+export FILL_CELLS =
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
 export SYNTH_HIERARCHICAL = 1
 
