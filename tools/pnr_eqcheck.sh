@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of one unit's layout run equal to its RTL with eqcheck.
-# usage: pnr_eqcheck.sh UNIT "NAME=VALUE.." RUN_DIR FILE_LIST "MACROS.." LIBERTY..
+# usage: pnr_eqcheck.sh UNIT "NAME=VALUE.." RUN_DIR FILE_LIST "MACRO_MODELS.." LIBERTY..
 set -euo pipefail
 
 unit=$1
 parameters=$2
 run=$3
 file_list=$4
-macros=$5
+models=$5
 shift 5
 libs=("$@")
 
@@ -32,10 +32,12 @@ ref_args=(--top "$unit")
 for parameter in $parameters; do
   ref_args+=(-G "$parameter")
 done
-for macro in $macros; do
-  ref_args+=(--blackbox "$macro")
+# macros are compared at their pins, so their models give only the ports
+for model in $models; do
+  ref_args+=(--blackbox "$(basename "$model" .sv)")
 done
-gatesyn ref "${ref_args[@]}" -o "$check/in/ref.v" --findings "$check/in/ref.found" -f "$file_list"
+${SYNTH_REF:-gatesyn ref} "${ref_args[@]}" -o "$check/in/ref.v" --findings "$check/in/ref.found" -f "$file_list" \
+  $models
 
 # an x, undriven net or case pragma of the reference may take any value in the netlist
 golden_x=free
@@ -65,4 +67,4 @@ log_file: 'eq.log'
 EOF
 
 cd "$check"
-eqcheck --config job.yaml
+${EQUIV:-eqcheck} --config job.yaml

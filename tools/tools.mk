@@ -21,6 +21,6 @@ PNR_CELL_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS))
 
 .PHONY: $(addprefix pnr-eqcheck-,$(PNR_UNITS))
 $(addprefix pnr-eqcheck-,$(PNR_UNITS)): pnr-eqcheck-%:
-	tools/pnr_eqcheck.sh $* \
+	SYNTH_REF="$(SYNTH_REF)" EQUIV="$(EQUIV)" tools/pnr_eqcheck.sh $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
-	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE) $(RTL_F) "$(MACROS)" $(PNR_CELL_LIBS)
+	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE) $(RTL_F) "$(MACRO_MODELS)" $(PNR_CELL_LIBS)
