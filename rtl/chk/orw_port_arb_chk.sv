@@ -24,8 +24,9 @@ module orw_port_arb_chk
     input logic      media_dispatch_ready,
     input dispatch_t media_dispatch,
 
-    input logic [NumPartitions-1:0] sched_arb_sfu_issue,
-    input logic [NumPartitions-1:0] arb_sched_sfu_credit_turn
+    input logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return,
+    input logic [NumPartitions-1:0]                     sched_arb_sfu_issue,
+    input logic [NumPartitions-1:0]                     arb_sched_sfu_credit_turn
 );
 
   localparam int WaitWidth = 8;
@@ -174,6 +175,11 @@ module orw_port_arb_chk
     arb_turn_idle_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         |arb_sched_sfu_credit_turn |-> !(|sfu_request_valid));
+
+    arb_sfu_return_held_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (collect_arb_credit_return[0][SharedSfu] || collect_arb_credit_return[1][SharedSfu]) &&
+        |sfu_request_valid);
   end else begin : g_no_turn
     logic unused_issue;
     assign unused_issue = |sched_arb_sfu_issue;
@@ -205,6 +211,7 @@ bind orw_port_arb orw_port_arb_chk #(
     .media_dispatch_valid     (media_dispatch_valid),
     .media_dispatch_ready     (media_dispatch_ready),
     .media_dispatch           (media_dispatch),
+    .collect_arb_credit_return(collect_arb_credit_return),
     .sched_arb_sfu_issue      (sched_arb_sfu_issue),
     .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn)
 );
