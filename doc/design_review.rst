@@ -139,4 +139,5 @@ quotes.
      - medium
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
-     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
+     - ``test-port_arb`` (half rate, with drops before and on the port), ``arb_sfu_single_a``
+       in the arbiter checker, ``formal`` (arbiter, bounded, under the shared credit)

@@ -125,8 +125,18 @@ listed here with its reason. A failing test is named by its make target in doubl
        unbuffered net). The layout flow's repair was not run on the full design, and the address
        is not yet registered. An earlier run, before the barrier counters, write-back, RFC, fetch,
        decode, stack, scoreboard and error-queue paths were restructured, missed by 10.6 ns.
-   * - Layout not run on the full design
-     - The router has placed and routed an earlier version of the trap unit alone from the project's configuration
-       (no DRC violation, positive setup and hold slack). The full design (1.9 million cells) and
-       the equivalence check of routed netlists have not been run, and the gate-level run from
-       unknown values has not been done.
+   * - Layout of part of the design only
+     - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``. ``orw_trap``,
+       ``orw_warpctl``, ``orw_decode``, ``orw_fetch``, ``orw_simt`` and ``orw_port_arb`` route every
+       net with no DRC violation and no negative setup or hold slack at either corner, and the
+       README gives their figures. ``orw_simt`` was laid out at 8 warps of 32 stack entries, not
+       at 24 warps, and only the full-rate variant of ``orw_trap`` and ``orw_port_arb`` was laid
+       out. ``orw_collect``, ``orw_rf``, ``orw_rfc``, ``orw_wb``, ``orw_sched``,
+       ``orw_scoreboard``, ``orw_partition`` and ``orw_top`` have not been laid out, so the
+       register-file bank paths of the timing item above have not been through layout.
+   * - Gate-level runs not done
+     - The synthesized netlist of the top has not been run in the simulator, and no netlist has
+       been started from unknown values. The routed netlists of ``orw_trap``, ``orw_warpctl``,
+       ``orw_decode`` and ``orw_port_arb`` were proved equal to their RTL from reset
+       (``pnr-eqcheck-UNIT``). The proofs of ``orw_fetch`` and ``orw_simt`` had not ended when
+       these figures were recorded, so those two are unproved.
