@@ -141,7 +141,8 @@ quotes.
      - medium
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
-     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
+     - ``test-port_arb`` (half rate, with drops before and on the port), ``arb_sfu_single_a``
+       in the arbiter checker, ``formal`` (arbiter, bounded, under the shared credit)
    * - P1
      - A select is cancelled because its woken producer waits in stage 1, and
        the pick of the same cycle takes the entry behind the head. Every later
