@@ -616,6 +616,24 @@ ready is locked until the port accepts it, so the payload stays stable. A grant
 is the cycle of the transfer. ``arb_event_wait`` counts cycles in which any
 ready request was not granted.
 
+``arb_collect_hold`` is high for the collector request that is on the port in
+the current cycle, with or without a transfer. A collector can withdraw a
+request whose instruction is squashed, but only at a clock edge after a cycle in
+which its hold was low. Once held, the request stays valid and unchanged until
+its grant. A request that is not granted either keeps its payload or falls, and
+it stays low for at least one cycle before the next request, which the arbiter
+takes as a new arrival with a cleared wait count. The credit of a withdrawn
+instruction comes back through ``collect_arb_credit_return`` no earlier than
+the edge at which its request falls. The stack units never withdraw a request.
+
+At half rate the arbiter keeps the SFU credit that both partitions share, so
+at most one SFU instruction exists, from the pick that takes the credit until
+the grant of its high half. The credit is then free in the next cycle. A credit
+that comes back with a drop or a cancelled select is held until neither
+partition presents an SFU request, so a half that is still on the port when its
+instruction is dropped never waits beside the next SFU instruction. A free
+credit is offered to one partition per cycle, the partitions taking turns.
+
 Warp control
 ------------
 

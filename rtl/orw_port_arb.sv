@@ -10,6 +10,7 @@ module orw_port_arb
     input  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid,
     input  dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
+    output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
     input  logic      [NumPartitions-1:0]                     simt_arb_req_valid,
     input  dispatch_t [NumPartitions-1:0]                     simt_arb_req,
     output logic      [NumPartitions-1:0]                     arb_simt_grant,
@@ -42,12 +43,15 @@ module orw_port_arb
   logic      [ NumPartitions-1:0] sfu_valid;
   dispatch_t [ NumPartitions-1:0] sfu_request;
   logic      [ NumPartitions-1:0] sfu_grant;
+  logic      [ NumPartitions-1:0] sfu_hold;
   logic      [ LsuRequesters-1:0] lsu_valid;
   dispatch_t [ LsuRequesters-1:0] lsu_request;
   logic      [ LsuRequesters-1:0] lsu_grant;
+  logic      [ LsuRequesters-1:0] lsu_hold;
   logic      [ NumPartitions-1:0] media_valid;
   dispatch_t [ NumPartitions-1:0] media_request;
   logic      [ NumPartitions-1:0] media_grant;
+  logic      [ NumPartitions-1:0] media_hold;
   logic      [NumSharedPorts-1:0] port_waiting;
 
   // requesters of each port, collectors first
@@ -65,6 +69,10 @@ module orw_port_arb
     assign arb_collect_grant[partition][SharedLsu] = lsu_grant[partition];
     assign arb_collect_grant[partition][SharedMedia] = media_grant[partition];
     assign arb_simt_grant[partition] = lsu_grant[NumPartitions+partition];
+
+    assign arb_collect_hold[partition][SharedSfu] = sfu_hold[partition];
+    assign arb_collect_hold[partition][SharedLsu] = lsu_hold[partition];
+    assign arb_collect_hold[partition][SharedMedia] = media_hold[partition];
   end
 
   orw_port_arb_port #(
@@ -79,6 +87,7 @@ module orw_port_arb
       .port_valid   (sfu_dispatch_valid),
       .port_payload (sfu_dispatch),
       .grant        (sfu_grant),
+      .hold         (sfu_hold),
       .waiting      (port_waiting[SharedSfu])
   );
 
@@ -94,6 +103,7 @@ module orw_port_arb
       .port_valid   (lsu_dispatch_valid),
       .port_payload (lsu_dispatch),
       .grant        (lsu_grant),
+      .hold         (lsu_hold),
       .waiting      (port_waiting[SharedLsu])
   );
 
@@ -109,10 +119,15 @@ module orw_port_arb
       .port_valid   (media_dispatch_valid),
       .port_payload (media_dispatch),
       .grant        (media_grant),
+      .hold         (media_hold),
       .waiting      (port_waiting[SharedMedia])
   );
 
   assign arb_event_wait = |port_waiting;
+
+  // the stack units never withdraw a request, so they take no hold
+  logic unused_simt_hold;
+  assign unused_simt_hold = |lsu_hold[LsuRequesters-1:NumPartitions];
 
   // a credit comes back with the last transfer of an instruction or with its drop
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_credit
@@ -127,28 +142,41 @@ module orw_port_arb
   if (HalfRate) begin : g_sfu_turn
     logic credit_free_q;
     logic offer_q;
+    logic return_held_q;
     logic take;
-    logic give_back;
+    logic last_half_sent;
+    logic drop_return;
+    logic sfu_idle;
 
     assign take = |sched_arb_sfu_issue;
-    assign give_back = arb_sched_grant[0][SharedSfu] | arb_sched_grant[1][SharedSfu] | (|sched_arb_sfu_cancel);
+    assign last_half_sent = |(sfu_grant &{sfu_request[1].tag.half, sfu_request[0].tag.half});
+    assign drop_return = collect_arb_credit_return[0][SharedSfu] |
+        collect_arb_credit_return[1][SharedSfu] | (|sched_arb_sfu_cancel);
+    assign sfu_idle = ~|sfu_valid;
 
-    // an unused offer passes to the other partition, and a returned credit goes first to the
-    // partition that did not hold it
+    // A credit that comes back with a drop or a cancel is held until no sfu request is left, so
+    // a half still at the port of a dropped instruction never meets the next instruction's.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_free_q <= 1'b1;
         offer_q       <= 1'b0;
+        return_held_q <= 1'b0;
       end else if (take) begin
         credit_free_q <= 1'b0;
         offer_q       <= ~sched_arb_sfu_issue[1];
+        return_held_q <= 1'b0;
       end else if (credit_free_q) begin
         offer_q <= ~offer_q;
-      end else if (give_back) begin
+      end else if (last_half_sent | ((drop_return | return_held_q) & sfu_idle)) begin
         credit_free_q <= 1'b1;
+        return_held_q <= 1'b0;
+      end else if (drop_return) begin
+        return_held_q <= 1'b1;
       end
     end
 
+    // an unused offer passes to the other partition, and a returned credit goes first to the
+    // partition that did not hold it
     assign arb_sched_sfu_credit_turn[0] = credit_free_q & ~offer_q;
     assign arb_sched_sfu_credit_turn[1] = credit_free_q & offer_q;
   end else begin : g_sfu_free

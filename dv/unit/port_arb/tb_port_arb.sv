@@ -14,6 +14,7 @@ module tb_port_arb;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
+  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
   logic      [NumPartitions-1:0]                     simt_arb_req_valid;
   dispatch_t [NumPartitions-1:0]                     simt_arb_req;
   logic      [NumPartitions-1:0]                     arb_simt_grant;
@@ -44,6 +45,7 @@ module tb_port_arb;
       .collect_arb_req_valid    (collect_arb_req_valid),
       .collect_arb_req          (collect_arb_req),
       .arb_collect_grant        (arb_collect_grant),
+      .arb_collect_hold         (arb_collect_hold),
       .simt_arb_req_valid       (simt_arb_req_valid),
       .simt_arb_req             (simt_arb_req),
       .arb_simt_grant           (arb_simt_grant),
@@ -84,6 +86,9 @@ module tb_port_arb;
   int     errors;
   int     serial;
   int     drops;
+  int     withdrawals;
+  int     late_drops;
+  bit     returned_early       [    Requesters];
   int     request_rate;
   int     ready_rate;
   bit     running;
@@ -128,6 +133,11 @@ module tb_port_arb;
   function automatic dispatch_t get_request(int requester);
     return (requester < CollectRequesters) ? collect_arb_req[partition_of(requester)][
         port_of(requester)] : simt_arb_req[partition_of(requester)];
+  endfunction
+
+  function automatic logic get_hold(int requester);
+    return (requester < CollectRequesters) ?
+        arb_collect_hold[partition_of(requester)][port_of(requester)] : 1'b1;
   endfunction
 
   function automatic logic get_grant(int requester);
@@ -197,6 +207,29 @@ module tb_port_arb;
       if (granted[port] >= 0) grants[port]++;
     end
 
+    // a held request is the one on its port
+    for (int requester = 0; requester < CollectRequesters; requester++) begin
+      int port;
+      port = port_of(requester);
+      if (get_hold(
+              requester
+          ) && (!get_valid(
+              requester
+          ) || !port_valid[port] || port_payload[port] != get_request(
+              requester
+          ))) begin
+        fail($sformatf("requester %0d held but not on port %0d", requester, port));
+      end
+      if (get_grant(requester) && !get_hold(requester)) begin
+        fail($sformatf("requester %0d granted without a hold", requester));
+      end
+    end
+
+    // one sfu instruction at half rate, whatever its collector does with the credit
+    if (HalfRate && collect_arb_req_valid[0][SharedSfu] && collect_arb_req_valid[1][SharedSfu]) begin
+      fail("two sfu requests at half rate");
+    end
+
     // waits, leaving out cycles with the port's ready low
     for (int requester = 0; requester < Requesters; requester++) begin
       int port;
@@ -256,13 +289,37 @@ module tb_port_arb;
         Requesting: begin
           if (get_grant(requester)) begin
             transfer[requester]++;
-            if (requester < CollectRequesters && transfer[requester] < Transfers) begin
+            if (requester < CollectRequesters && transfer[requester] < Transfers &&
+                !returned_early[requester]) begin
               set_request(requester, 1'b1, new_request(requester, transfer[requester]));
             end else begin
               if (shared_sfu) sfu_credit_held = 1'b0;
+              returned_early[requester] = 1'b0;
               state[requester] = Idle;
               set_request(requester, 1'b0, '0);
             end
+          end else if (requester < CollectRequesters && transfer[requester] == 0 && !get_hold(
+                  requester
+              ) && $urandom_range(
+                  0, 29
+              ) == 0) begin
+            // squashed before it reached the port: withdrawn, and its credit comes back
+            collect_arb_credit_return[partition][port] <= 1'b1;
+            if (shared_sfu) sfu_credit_held = 1'b0;
+            returned_early[requester] = 1'b0;
+            state[requester] = Idle;
+            set_request(requester, 1'b0, '0);
+            withdrawals++;
+          end else if (shared_sfu && transfer[requester] == 0 && get_hold(
+                  requester
+              ) && !returned_early[requester] && $urandom_range(
+                  0, 29
+              ) == 0) begin
+            // squashed on the port: the low half is still sent, the high half is not, and the
+            // credit comes back before the low half has left
+            collect_arb_credit_return[partition][port] <= 1'b1;
+            returned_early[requester] = 1'b1;
+            late_drops++;
           end
         end
         Delay: begin
@@ -312,6 +369,7 @@ module tb_port_arb;
     for (int requester = 0; requester < Requesters; requester++) begin
       state[requester] = Idle;
       wait_cycles[requester] = 0;
+      returned_early[requester] = 1'b0;
     end
     sfu_credit_held = 1'b0;
     turn_wait = 0;
@@ -359,11 +417,12 @@ module tb_port_arb;
     repeat (100) @(negedge clk);
 
     $display(
-        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops",
+        "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops, %0d withdrawals, %0d sfu drops on the port",
         HalfRate, seed, grants[SharedSfu], grants[SharedLsu], grants[SharedMedia],
-        max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops);
+        max_wait[SharedSfu], max_wait[SharedLsu], max_wait[SharedMedia], SharedPortBound, drops,
+        withdrawals, late_drops);
     if (errors != 0 || grants[SharedSfu] == 0 || grants[SharedLsu] == 0 ||
-        grants[SharedMedia] == 0) begin
+        grants[SharedMedia] == 0 || withdrawals == 0 || (HalfRate && late_drops == 0)) begin
       $display("tb_port_arb: FAIL with %0d errors", errors);
       $fatal(1);
     end
