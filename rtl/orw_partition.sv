@@ -61,6 +61,7 @@ module orw_partition
     output logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     output dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input  logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input  logic      [NumSharedPorts-1:0] arb_collect_hold,
     output logic                           simt_arb_req_valid,
     output dispatch_t                      simt_arb_req,
     input  logic                           arb_simt_grant,
@@ -89,6 +90,8 @@ module orw_partition
     // trace
     output logic          trace_issue_valid,
     output trace_issue_t  trace_issue,
+    output logic          trace_stall_valid,
+    output stall_reason_e trace_stall,
     output logic          trace_retire_valid,
     output trace_retire_t trace_retire
 );
@@ -139,6 +142,8 @@ module orw_partition
   slot_id_t sched_rfc_flush_slot;
   logic sched_trace_issue_valid;
   trace_issue_t sched_trace_issue;
+  logic sched_trace_stall_valid;
+  stall_reason_e sched_trace_stall;
   logic sched_event_issued;
 
   // simt
@@ -148,6 +153,7 @@ module orw_partition
   lane_mask_t [W-1:0] simt_sched_active;
   lane_mask_t [W-1:0][NumPredicates-2:0] simt_sched_pred;
   logic [W-1:0] simt_sched_wait;
+  logic [W-1:0] simt_sched_wait_long;
   logic simt_sb_complete_valid;
   warp_id_t simt_sb_complete_warp;
   entry_id_t simt_sb_complete_entry;
@@ -175,9 +181,6 @@ module orw_partition
   logic collect_sb_drop_valid;
   warp_id_t collect_sb_drop_warp;
   entry_id_t collect_sb_drop_entry;
-  logic [NumCollectors-1:0] sb_drop_valid;
-  warp_id_t [NumCollectors-1:0] sb_drop_warp;
-  entry_id_t [NumCollectors-1:0] sb_drop_entry;
   logic [CollectorWidth:0] collect_sched_free_count;
   logic [2:0] collect_event_bank_reads;
   logic [1:0] collect_event_rfc_hits;
@@ -197,6 +200,10 @@ module orw_partition
   logic [ResultBuses-1:0] wb_sb_release_valid;
   tag_t [ResultBuses-1:0] wb_sb_release_tag;
   logic [ResultBuses-1:0] wb_sb_release_poison;
+  logic [ResultBuses-1:0] wb_sb_wake_valid;
+  tag_t [ResultBuses-1:0] wb_sb_wake_tag;
+  logic [ResultBuses-1:0] wb_sb_stall_valid;
+  tag_t [ResultBuses-1:0] wb_sb_stall_tag;
   logic [NumBanks-1:0] wb_rf_write_valid;
   bank_row_t [NumBanks-1:0] wb_rf_write_row;
   lane_mask_t [NumBanks-1:0] wb_rf_write_mask;
@@ -219,6 +226,7 @@ module orw_partition
   way_t [ActiveSlots-1:0] rfc_wb_victim;
   rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
+  logic [NumBanks-1:0] wb_rfc_flush_take_s1;
   row_addr_t [NumBanks-1:0] rfc_wb_evict_row_s2;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
@@ -300,9 +308,9 @@ module orw_partition
       .collect_sb_war_warp       (collect_sb_war_warp),
       .collect_sb_war_reg        (collect_sb_war_reg),
       .collect_sb_war_pending    (collect_sb_war_pending),
-      .collect_sb_drop_valid     (sb_drop_valid),
-      .collect_sb_drop_warp      (sb_drop_warp),
-      .collect_sb_drop_entry     (sb_drop_entry),
+      .collect_sb_drop_valid     (collect_sb_drop_valid),
+      .collect_sb_drop_warp      (collect_sb_drop_warp),
+      .collect_sb_drop_entry     (collect_sb_drop_entry),
       .wb_sb_lookup_tag          (wb_sb_lookup_tag),
       .sb_wb_lookup_dst_valid    (sb_wb_lookup_dst_valid),
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
@@ -354,6 +362,7 @@ module orw_partition
       .simt_sched_active        (simt_sched_active),
       .simt_sched_pred          (simt_sched_pred),
       .simt_sched_wait          (simt_sched_wait),
+      .simt_sched_wait_long     (simt_sched_wait_long),
       .collect_sched_free_count (collect_sched_free_count),
       .arb_sched_grant          (arb_sched_grant),
       .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
@@ -374,6 +383,8 @@ module orw_partition
       .sched_issue              (sched_issue),
       .sched_trace_issue_valid  (sched_trace_issue_valid),
       .sched_trace_issue        (sched_trace_issue),
+      .sched_trace_stall_valid  (sched_trace_stall_valid),
+      .sched_trace_stall        (sched_trace_stall),
       .sched_event_issued       (sched_event_issued)
   );
 
@@ -415,6 +426,7 @@ module orw_partition
       .simt_sched_active            (simt_sched_active),
       .simt_sched_pred              (simt_sched_pred),
       .simt_sched_wait              (simt_sched_wait),
+      .simt_sched_wait_long         (simt_sched_wait_long),
       .simt_sb_complete_valid       (simt_sb_complete_valid),
       .simt_sb_complete_warp        (simt_sb_complete_warp),
       .simt_sb_complete_entry       (simt_sb_complete_entry),
@@ -453,6 +465,7 @@ module orw_partition
       .collect_arb_req_valid      (collect_arb_req_valid),
       .collect_arb_req            (collect_arb_req),
       .arb_collect_grant          (arb_collect_grant),
+      .arb_collect_hold           (arb_collect_hold),
       .collect_simt_brx_valid     (collect_simt_brx_valid),
       .collect_simt_brx_warp      (collect_simt_brx_warp),
       .collect_simt_brx_entry     (collect_simt_brx_entry),
@@ -498,6 +511,7 @@ module orw_partition
       .sched_rfc_bind_warp     (sched_rfc_bind_warp),
       .sched_rfc_flush_valid   (sched_rfc_flush_valid),
       .sched_rfc_flush_slot    (sched_rfc_flush_slot),
+      .sched_rfc_flush_drop    (1'b0),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_warp         (sched_slot_warp),
       .sched_issue_valid       (sched_issue_valid),
@@ -511,6 +525,7 @@ module orw_partition
       .rfc_wb_victim           (rfc_wb_victim),
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
@@ -552,6 +567,10 @@ module orw_partition
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
+      .wb_sb_wake_valid          (wb_sb_wake_valid),
+      .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .wb_sb_stall_valid         (wb_sb_stall_valid),
+      .wb_sb_stall_tag           (wb_sb_stall_tag),
       .sched_warp_active         (sched_warp_active),
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
@@ -562,6 +581,7 @@ module orw_partition
       .rfc_wb_victim             (rfc_wb_victim),
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
+      .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
       .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
@@ -583,16 +603,6 @@ module orw_partition
       .wb_simt_fill              (wb_simt_fill),
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
-
-  // collectors drop at most one squashed instruction per cycle
-  always_comb begin
-    sb_drop_valid = '0;
-    sb_drop_warp = '0;
-    sb_drop_entry = '0;
-    sb_drop_valid[0] = collect_sb_drop_valid;
-    sb_drop_warp[0] = collect_sb_drop_warp;
-    sb_drop_entry[0] = collect_sb_drop_entry;
-  end
 
   // a warp has drained when nothing of it is pending, spilling or held in the cache
   logic [W-1:0] rfc_warp_held;
@@ -634,6 +644,8 @@ module orw_partition
   // trace records already carry the global warp number
   assign trace_issue_valid = sched_trace_issue_valid;
   assign trace_issue = sched_trace_issue;
+  assign trace_stall_valid = sched_trace_stall_valid;
+  assign trace_stall = sched_trace_stall;
   assign trace_retire_valid = sb_trace_retire_valid;
   assign trace_retire = sb_trace_retire;
 endmodule
