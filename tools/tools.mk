@@ -2,6 +2,9 @@
 SIM_VERILATE ?= poppy verilate
 SIM ?= poppy sim
 
+# short simulator runs of the proofs' property modules in the unit testbenches
+FORMAL_SIM ?= $(SIM) --seed 1
+
 # synthesis lint for elab: latches, loops, undriven and multiply driven nets
 SYNTH_LINT ?= gatesyn lint --rules chip --no-latches --clock clk --reset rst_n \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) \
