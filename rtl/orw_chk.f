@@ -12,4 +12,6 @@ rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_port_arb_props.sv
 rtl/chk/orw_simt_props.sv
 rtl/chk/orw_rfc_props.sv
+rtl/chk/orw_rfcwb_props.sv
+rtl/chk/orw_partition_props.sv
 rtl/chk/orw_binds.sv

@@ -2,60 +2,49 @@ module orw_rfc_props
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
 #(
+    parameter int Lanes = NumLanes,
     parameter int Slots = ActiveSlots,
     parameter int Ways  = RfcEntries
 ) (
     input logic clk,
     input logic rst_n,
 
-    // lookups and writes at the ports
-    input logic       [NumSources-1:0] collect_rfc_lookup_valid,
-    input slot_id_t   [NumSources-1:0] collect_rfc_lookup_slot,
-    input reg_idx_t   [NumSources-1:0] collect_rfc_lookup_reg,
-    input lane_mask_t [NumSources-1:0] rfc_collect_hit_mask,
-    input row_data_t  [NumSources-1:0] rfc_collect_data,
-    input logic                        sched_rfc_bind_valid,
-    input slot_id_t                    sched_rfc_bind_slot,
-    input logic       [     Slots-1:0] rfc_wb_slot_alloc_ok,
-    input way_t       [     Slots-1:0] rfc_wb_victim,
-    input logic       [Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    input logic       [Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
-    input rfc_write_t [ResultBuses-1:0]     wb_rfc_write_s2,
-    input row_data_t  [ResultBuses-1:0]     wb_rfc_write_data_s2,
+    // write-back at the ports
+    input logic       [      Slots-1:0]           rfc_wb_slot_alloc_ok,
+    input way_t       [      Slots-1:0]           rfc_wb_victim,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
+    input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
 
     // entry and slot state
-    input logic       [Slots-1:0][Ways-1:0] entry_valid_q,
-    input logic       [Slots-1:0][Ways-1:0] entry_lock_q,
-    input logic       [Slots-1:0][Ways-1:0] entry_dirty_q,
-    input reg_idx_t   [Slots-1:0][Ways-1:0] entry_reg_q,
-    input lane_mask_t [Slots-1:0][Ways-1:0] entry_lanes_q,
-    input logic       [Slots-1:0][Ways-1:0] write_hit,
-    input logic       [Slots-1:0][Ways-1:0] write_alloc,
-    input lane_mask_t [Slots-1:0][Ways-1:0] write_mask,
-    input logic       [Slots-1:0][Ways-1:0] flush_clear,
-    input logic       [Slots-1:0]           flush_end
+    input logic     [Slots-1:0][Ways-1:0]            entry_valid_q,
+    input logic     [Slots-1:0][Ways-1:0]            entry_lock_q,
+    input logic     [Slots-1:0][Ways-1:0]            entry_dirty_q,
+    input reg_idx_t [Slots-1:0][Ways-1:0]            entry_reg_q,
+    input logic     [Slots-1:0][Ways-1:0][Lanes-1:0] entry_lanes_q,
+    input logic     [Slots-1:0][Ways-1:0]            write_hit,
+    input logic     [Slots-1:0][Ways-1:0]            write_alloc,
+    input logic     [Slots-1:0][Ways-1:0][Lanes-1:0] write_mask,
+    input logic     [Slots-1:0][Ways-1:0]            flush_clear,
+    input logic     [Slots-1:0]                      flush_end,
+    input logic     [Slots-1:0]                      slot_drop_q
 );
 
-  logic     [Slots-1:0][Ways-1:0] written_q;
-  lane_mask_t [Slots-1:0][Ways-1:0] written_mask_q;
-  logic     [Slots-1:0][Ways-1:0] held_q;
-  logic     [Slots-1:0][Ways-1:0] copied_q;
-  logic     [Slots-1:0][Ways-1:0] locked_s1_q;
-  logic     [Slots-1:0][Ways-1:0] hit_s1_q;
-  slot_id_t                       track_slot;
-  reg_idx_t                       track_reg;
-  logic                           track_known_q;
-  logic     [DataWidth-1:0]       track_data_q;
-  logic                           track_write;
-  logic     [DataWidth-1:0]       track_write_data;
-  logic                           bad_target;
-  logic                           double_write;
-  logic                           double_install;
-  logic                           second_copy;
-  logic                           install_unlocked;
-  logic                           hit_unmarked;
-  logic                           lock_wrong;
-  logic                           hit_wrong;
+  logic [Slots-1:0][Ways-1:0]            written_q;
+  logic [Slots-1:0][Ways-1:0][Lanes-1:0] written_mask_q;
+  logic [Slots-1:0][Ways-1:0]            held_q;
+  logic [Slots-1:0][Ways-1:0]            copied_q;
+  logic [Slots-1:0][Ways-1:0]            locked_s1_q;
+  logic [Slots-1:0][Ways-1:0]            hit_s1_q;
+  logic                                  bad_target;
+  logic                                  double_write;
+  logic                                  double_install;
+  logic                                  second_copy;
+  logic                                  install_unlocked;
+  logic                                  hit_unmarked;
+  logic                                  lock_wrong;
+  logic                                  hit_wrong;
+  logic                                  flush_drop;
 
   // contract of write-back: a write names an existing entry, each entry takes one write and
   // each slot one install a cycle, an install goes only into the entry locked for it one
@@ -141,10 +130,11 @@ module orw_rfc_props
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
-          written_q[slot][way]      <= write_hit[slot][way] || write_alloc[slot][way];
+          written_q[slot][way] <= write_hit[slot][way] || write_alloc[slot][way];
           written_mask_q[slot][way] <= write_mask[slot][way];
-          held_q[slot][way]         <= entry_valid_q[slot][way] && entry_dirty_q[slot][way];
-          copied_q[slot][way]       <= flush_clear[slot][way] || wb_rfc_lock_s1[slot][way];
+          held_q[slot][way] <= entry_valid_q[slot][way] && entry_dirty_q[slot][way];
+          copied_q[slot][way]       <= flush_clear[slot][way] || wb_rfc_lock_s1[slot][way] ||
+              (flush_end[slot] && slot_drop_q[slot]);
         end
       end
       locked_s1_q <= wb_rfc_lock_s1;
@@ -161,92 +151,60 @@ module orw_rfc_props
           (entry_valid_q[slot][way] && entry_dirty_q[slot][way] &&
            (written_mask_q[slot][way] & ~entry_lanes_q[slot][way]) == '0));
 
-      // dirty data leaves only through an eviction copy
+      // dirty data leaves only through an eviction copy, or with the entries of an exited warp
       rfc_dirty_kept_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           !held_q[slot][way] || (entry_valid_q[slot][way] && entry_dirty_q[slot][way]) ||
           copied_q[slot][way]);
     end
 
-    // a flush ends with nothing dirty, locked or about to be written
+    // a flush ends with nothing dirty (unless it drops the entries), locked or about to be written
     rfc_flush_end_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flush_end[slot] ||
-        ((entry_valid_q[slot] & entry_dirty_q[slot]) == '0 && entry_lock_q[slot] == '0 &&
-         write_hit[slot] == '0 && write_alloc[slot] == '0 && wb_rfc_hit_s1[slot] == '0));
+        (((entry_valid_q[slot] & entry_dirty_q[slot]) == '0 || slot_drop_q[slot]) &&
+         entry_lock_q[slot] == '0 && write_hit[slot] == '0 && write_alloc[slot] == '0 &&
+         wb_rfc_hit_s1[slot] == '0));
   end
 
-  // last write of one register of one slot, lane 0
-`ifdef FORMAL
-  assign track_slot = orw_rfc_formal.track_slot;
-  assign track_reg  = orw_rfc_formal.track_reg;
-`else
-  assign track_slot = '0;
-  assign track_reg  = '0;
-`endif
+  // replacement of a dirty entry, and a flush that drops entries
+  rfc_evict_dirty_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q) != '0);
 
   always_comb begin
-    track_write      = 1'b0;
-    track_write_data = '0;
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].target.slot == track_slot &&
-          wb_rfc_write_s2[bus].mask[0] &&
-          (wb_rfc_write_s2[bus].alloc ? wb_rfc_write_s2[bus].register_index == track_reg :
-           entry_reg_q[track_slot][wb_rfc_write_s2[bus].target.way] == track_reg)) begin
-        track_write      = 1'b1;
-        track_write_data = wb_rfc_write_data_s2[bus][DataWidth-1:0];
-      end
+    flush_drop = 1'b0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      flush_drop |= flush_end[slot] && entry_valid_q[slot] != '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_known_q <= 1'b0;
-      track_data_q  <= '0;
-    end else if (track_write) begin
-      track_known_q <= 1'b1;
-      track_data_q  <= track_write_data;
-    end else if (flush_end[track_slot] ||
-                 (sched_rfc_bind_valid && sched_rfc_bind_slot == track_slot)) begin
-      track_known_q <= 1'b0;
-    end
-  end
-
-  for (genvar source = 0; source < NumSources; source++) begin : g_lookup
-    rfc_lookup_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(collect_rfc_lookup_valid[source] && collect_rfc_lookup_slot[source] == track_slot &&
-          collect_rfc_lookup_reg[source] == track_reg && rfc_collect_hit_mask[source][0] &&
-          track_known_q) ||
-        rfc_collect_data[source][DataWidth-1:0] == track_data_q);
-  end
+  rfc_flush_drop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_drop);
 
 endmodule
 
-bind orw_rfc orw_rfc_props u_orw_rfc_props (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .collect_rfc_lookup_valid(collect_rfc_lookup_valid),
-    .collect_rfc_lookup_slot (collect_rfc_lookup_slot),
-    .collect_rfc_lookup_reg  (collect_rfc_lookup_reg),
-    .rfc_collect_hit_mask    (rfc_collect_hit_mask),
-    .rfc_collect_data        (rfc_collect_data),
-    .sched_rfc_bind_valid    (sched_rfc_bind_valid),
-    .sched_rfc_bind_slot     (sched_rfc_bind_slot),
-    .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
-    .rfc_wb_victim           (rfc_wb_victim),
-    .wb_rfc_hit_s1           (wb_rfc_hit_s1),
-    .wb_rfc_lock_s1          (wb_rfc_lock_s1),
-    .wb_rfc_write_s2         (wb_rfc_write_s2),
-    .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
-    .entry_valid_q           (entry_valid_q),
-    .entry_lock_q            (entry_lock_q),
-    .entry_dirty_q           (entry_dirty_q),
-    .entry_reg_q             (entry_reg_q),
-    .entry_lanes_q           (entry_lanes_q),
-    .write_hit               (write_hit),
-    .write_alloc             (write_alloc),
-    .write_mask              (write_mask),
-    .flush_clear             (flush_clear),
-    .flush_end               (flush_end)
+bind orw_rfc orw_rfc_props #(
+    .Lanes(Lanes),
+    .Slots(Slots),
+    .Ways (Ways)
+) u_orw_rfc_props (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rfc_wb_slot_alloc_ok(rfc_wb_slot_alloc_ok),
+    .rfc_wb_victim       (rfc_wb_victim),
+    .wb_rfc_hit_s1       (wb_rfc_hit_s1),
+    .wb_rfc_lock_s1      (wb_rfc_lock_s1),
+    .wb_rfc_write_s2     (wb_rfc_write_s2),
+    .entry_valid_q       (entry_valid_q),
+    .entry_lock_q        (entry_lock_q),
+    .entry_dirty_q       (entry_dirty_q),
+    .entry_reg_q         (entry_reg_q),
+    .entry_lanes_q       (entry_lanes_q),
+    .write_hit           (write_hit),
+    .write_alloc         (write_alloc),
+    .write_mask          (write_mask),
+    .flush_clear         (flush_clear),
+    .flush_end           (flush_end),
+    .slot_drop_q         (slot_drop_q)
 );
