@@ -3,11 +3,14 @@ module orw_simt_chk
 #(
     parameter  int Warps          = WarpsPerPartition,
     parameter  int Depth          = StackEntries,
+    parameter  int Heights        = 16,
     localparam int CountWidth     = $clog2(Depth + 1),
     localparam int WarpIndexWidth = $clog2(Warps)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
+    input logic                                            launch_here,
+    input warp_id_t                                        launch_warp,
     input logic                                            issue_control,
     input logic       [WarpIndexWidth-1:0]                 issue_warp,
     input logic       [         Warps-1:0]                 slot_valid_q,
@@ -23,6 +26,12 @@ module orw_simt_chk
     input logic                                            push_merge,
     input logic                                            x_blocks,
     input logic       [    CountWidth-1:0]                 x_count_q,
+    input logic       [    CountWidth-1:0]                 x_count_d,
+    input logic                                            x_state_we,
+    input lane_mask_t                                      x_active_q,
+    input lane_mask_t                                      x_active_d,
+    input logic                                            push_reconv,
+    input lane_mask_t                                      pop_exited,
     input logic                                            x_spill_request,
     input logic                                            x_fill_request,
     input cause_e                                          x_cause,
@@ -119,6 +128,56 @@ module orw_simt_chk
   assert property (simt_sb_complete_valid |->
                    simt_sb_complete_fault == (simt_sb_complete_cause != CauseNone));
 
+  // stack height and divergence masks of every warp, up to Heights entries; a mask is read only
+  // where its reconvergence bit was written with it, so the masks are not reset
+  localparam int HeightIndexWidth = $clog2(Heights);
+
+  logic       [         Warps-1:0][        7:0] height_q;
+  logic       [         Warps-1:0][Heights-1:0] reconv_q;
+  lane_mask_t [         Warps-1:0][Heights-1:0] diverge_mask_q;
+  logic       [WarpIndexWidth-1:0]              x_warp;
+  logic                                         step_push;
+  logic                                         step_pop;
+  logic                                         pop_reconv;
+  lane_mask_t                                   pop_diverge_mask;
+
+  assign x_warp = x_warp_q[WarpIndexWidth-1:0];
+  assign step_push = x_valid_q && x_state_we && x_count_d == x_count_q + 1'b1;
+  assign step_pop = x_valid_q && x_state_we && x_count_d == x_count_q - 1'b1;
+
+  always_comb begin
+    pop_reconv = 1'b0;
+    pop_diverge_mask = '0;
+    if (height_q[x_warp] != '0 && int'(height_q[x_warp]) <= Heights) begin
+      pop_reconv = reconv_q[x_warp][HeightIndexWidth'(height_q[x_warp]-1'b1)];
+      pop_diverge_mask = diverge_mask_q[x_warp][HeightIndexWidth'(height_q[x_warp]-1'b1)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      height_q <= '0;
+      reconv_q <= '0;
+    end else begin
+      if (launch_here) begin
+        height_q[launch_warp[WarpIndexWidth-1:0]] <= '0;
+      end
+      if (step_push) begin
+        height_q[x_warp] <= height_q[x_warp] + 1'b1;
+        if (int'(height_q[x_warp]) < Heights) begin
+          reconv_q[x_warp][HeightIndexWidth'(height_q[x_warp])] <= push_reconv;
+          diverge_mask_q[x_warp][HeightIndexWidth'(height_q[x_warp])] <= x_active_q;
+        end
+      end else if (step_pop) begin
+        height_q[x_warp] <= height_q[x_warp] - 1'b1;
+      end
+    end
+  end
+
+  // reconvergence restores the divergence mask, less the lanes that exited
+  reconv_mask_restored_a :
+  assert property (step_pop && pop_reconv |-> x_active_d == (pop_diverge_mask & ~pop_exited));
+
   // interesting cases
   spill_c :
   cover property (spill_done_valid);
@@ -152,6 +211,8 @@ bind orw_simt orw_simt_chk #(
 ) u_orw_simt_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
+    .launch_here              (launch_here),
+    .launch_warp              (launch_warp),
     .issue_control            (issue_control),
     .issue_warp               (sched_issue.warp[WarpIndexWidth-1:0]),
     .slot_valid_q             (slot_valid_q),
@@ -167,6 +228,12 @@ bind orw_simt orw_simt_chk #(
     .push_merge               (push_merge),
     .x_blocks                 (x_blocks),
     .x_count_q                (x_count_q),
+    .x_count_d                (x_count_d),
+    .x_state_we               (x_state_we),
+    .x_active_q               (x_active_q),
+    .x_active_d               (x_active_d),
+    .push_reconv              (push_entry.kind == StackReconv),
+    .pop_exited               (pop_exited),
     .x_spill_request          (x_spill_request),
     .x_fill_request           (x_fill_request),
     .x_cause                  (x_cause),

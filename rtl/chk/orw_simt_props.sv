@@ -18,41 +18,43 @@ module orw_simt_props
     input warp_id_t               simt_warpctl_exit_warp,
 
     // execute stage
-    input logic                  x_valid_q,
-    input warp_id_t              x_warp_q,
-    input logic                  x_kill,
-    input logic                  x_poisoned_q,
-    input logic                  x_state_we,
-    input logic [CountWidth-1:0] x_count_q,
-    input logic [CountWidth-1:0] x_count_d,
-    input lane_mask_t            x_active_d,
-    input stack_entry_t          x_top_q,
-    input logic                  push_valid,
-    input logic                  push_merge,
-    input stack_entry_t          push_entry,
-    input logic                  pop_valid,
-    input lane_mask_t            pop_exited,
-    input logic       [Warps-1:0] spill_busy,
-    input logic       [Warps-1:0] fill_busy
+    input logic                          x_valid_q,
+    input warp_id_t                      x_warp_q,
+    input logic                          x_kill,
+    input logic                          x_poisoned_q,
+    input logic                          x_state_we,
+    input logic         [CountWidth-1:0] x_count_q,
+    input logic         [CountWidth-1:0] x_count_d,
+    input lane_mask_t                    x_active_q,
+    input lane_mask_t                    x_active_d,
+    input stack_entry_t                  x_top_q,
+    input logic                          push_valid,
+    input logic                          push_merge,
+    input stack_entry_t                  push_entry,
+    input logic                          pop_valid,
+    input lane_mask_t                    pop_exited,
+    input logic         [     Warps-1:0] spill_busy,
+    input logic         [     Warps-1:0] fill_busy
 );
 
   localparam int HeightWidth = 8;
 
-  logic                   [WarpIndexWidth-1:0] track_warp;
-  logic                   [   HeightWidth-1:0] track_push;
-  logic                                        track_valid_q;
-  logic                   [   HeightWidth-1:0] track_height_q;
-  stack_entry_t                                track_entry_q;
-  logic                   [   HeightWidth-1:0] height_q;
-  logic                   [   HeightWidth-1:0] pushes_q;
-  logic                                        step_here;
-  logic                                        step_push;
-  logic                                        step_pop;
-  logic                                        step_merge;
-  logic                                        track_pop;
-  logic                   [         Warps-1:0] live_q;
-  logic                                        track_spilled_q;
-  logic                                        track_filled_q;
+  logic         [WarpIndexWidth-1:0] track_warp;
+  logic         [   HeightWidth-1:0] track_push;
+  logic                              track_valid_q;
+  logic         [   HeightWidth-1:0] track_height_q;
+  stack_entry_t                      track_entry_q;
+  lane_mask_t                        track_active_q;
+  logic         [   HeightWidth-1:0] height_q;
+  logic         [   HeightWidth-1:0] pushes_q;
+  logic                              step_here;
+  logic                              step_push;
+  logic                              step_pop;
+  logic                              step_merge;
+  logic                              track_pop;
+  logic         [         Warps-1:0] live_q;
+  logic                              track_spilled_q;
+  logic                              track_filled_q;
 
   // the followed warp and push come from the proof's wrapper, where both are free constants;
   // simulation follows warp 0 and, after each checked pop, its next push
@@ -78,6 +80,7 @@ module orw_simt_props
       track_valid_q  <= 1'b0;
       track_height_q <= '0;
       track_entry_q  <= '0;
+      track_active_q <= '0;
     end else if (launch_here && launch_warp[WarpIndexWidth-1:0] == track_warp) begin
       height_q      <= '0;
       pushes_q      <= '0;
@@ -94,6 +97,7 @@ module orw_simt_props
         track_valid_q  <= 1'b1;
         track_height_q <= height_q + 1'b1;
         track_entry_q  <= push_entry;
+        track_active_q <= x_active_q;
       end else if (step_merge && track_valid_q && height_q == track_height_q) begin
         track_entry_q.mask <= track_entry_q.mask | push_entry.mask;
       end else if (track_pop) begin
@@ -129,6 +133,12 @@ module orw_simt_props
   simt_reconv_mask_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !track_pop || x_active_d == (track_entry_q.mask & ~pop_exited));
+
+  // reconvergence restores the active mask of the divergence point, less the lanes that exited
+  simt_reconv_active_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(track_pop && track_entry_q.kind == StackReconv) ||
+      x_active_d == (track_active_q & ~pop_exited));
 
   // an empty on-chip stack is an empty stack
   simt_no_lost_entry_a :
@@ -188,6 +198,7 @@ bind orw_simt orw_simt_props #(
     .x_state_we             (x_state_we),
     .x_count_q              (x_count_q),
     .x_count_d              (x_count_d),
+    .x_active_q             (x_active_q),
     .x_active_d             (x_active_d),
     .x_top_q                (x_top_q),
     .push_valid             (push_valid),
