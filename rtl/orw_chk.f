@@ -10,6 +10,7 @@ rtl/chk/orw_rfc_chk.sv
 rtl/chk/orw_wb_chk.sv
 rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_port_arb_props.sv
+rtl/chk/orw_port_arb_sfu_props.sv
 rtl/chk/orw_simt_props.sv
 rtl/chk/orw_rfc_props.sv
 rtl/chk/orw_rfcwb_props.sv

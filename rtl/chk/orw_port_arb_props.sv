@@ -1,7 +1,9 @@
 module orw_port_arb_props
   import orw_pkg::*;
 #(
-    parameter int Requesters = 2
+    parameter  int Requesters = 2,
+    parameter  int Occupancy  = 1,
+    localparam int TableDepth = (Occupancy > 1) ? Occupancy - 1 : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,15 +16,22 @@ module orw_port_arb_props
     input logic      [Requesters-1:0] grant,
 
     // arbiter state
-    input logic [Requesters-1:0] lock_q,
-    input logic [Requesters-1:0] pending_q
+    input logic [Requesters-1:0]                                  lock_q,
+    input logic [Requesters-1:0]                                  pending_q,
+    input logic [Requesters-1:0][                 Requesters-1:0] older_q,
+    input logic [Requesters-1:0][$clog2(StarvationBound + 1)-1:0] starve_wait_q,
+    input logic [TableDepth-1:0]                                  table_q
 );
 
   localparam int WaitWidth = $clog2(SharedPortBound + 1);
 
-  logic                                 stall_q;
-  dispatch_t                            stall_payload_q;
+  logic                                      stall_q;
+  dispatch_t                                 stall_payload_q;
   logic      [Requesters-1:0][WaitWidth-1:0] wait_q;
+  logic                                      order_broken;
+  logic                                      table_broken;
+  int                                        table_cycles;
+  int                                        older_waiting   [Requesters];
 
   // one grant per transfer, and only to a valid request
   port_grant_onehot_a :
@@ -47,6 +56,59 @@ module orw_port_arb_props
 
   port_lock_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_q & ~pending_q) == '0);
+
+  // the age order is a strict total order of the pending requests, an older request has waited
+  // at least as long, and the locked request is the oldest
+  always_comb begin
+    order_broken = 1'b0;
+    for (int row = 0; row < Requesters; row++) begin
+      order_broken |= older_q[row][row];
+      for (int column = 0; column < Requesters; column++) begin
+        if (row != column && pending_q[row] && pending_q[column]) begin
+          order_broken |= older_q[row][column] == older_q[column][row];
+          order_broken |= older_q[row][column] &&
+              (wait_q[row] < wait_q[column] || starve_wait_q[row] < starve_wait_q[column]);
+          order_broken |= lock_q[row] && older_q[column][row];
+          for (int third = 0; third < Requesters; third++) begin
+            if (third != row && third != column && pending_q[third]) begin
+              order_broken |= older_q[row][column] && older_q[column][third] &&
+                  !older_q[row][third];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  port_age_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_broken);
+
+  // The reservation table holds the busy cycles left by the last grant as a run of ones from
+  // bit 0. A waiting request sees each older request served in at most Occupancy ready cycles,
+  // so its ready cycles plus the work still ahead of it stay below Occupancy * Requesters.
+  always_comb begin
+    table_broken = 1'b0;
+    table_cycles = 0;
+    for (int cycle = 0; cycle < TableDepth; cycle++) begin
+      if (Occupancy > 1 && table_q[cycle]) begin
+        table_cycles++;
+        if (cycle > 0 && !table_q[cycle-1]) begin
+          table_broken = 1'b1;
+        end
+      end
+    end
+    for (int requester = 0; requester < Requesters; requester++) begin
+      older_waiting[requester] = 0;
+      for (int other = 0; other < Requesters; other++) begin
+        if (other != requester && pending_q[other] && older_q[other][requester]) begin
+          older_waiting[requester]++;
+        end
+      end
+    end
+  end
+
+  port_table_shape_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_broken);
 
   // a stalled transfer stays on the port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,14 +142,35 @@ module orw_port_arb_props
     end
 
     port_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[requester]) < SharedPortBound);
+
+    // ready cycles waited never pass the arbiter's own wait count until it saturates
+    port_wait_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(wait_q[requester]) < SharedPortBound);
+        32'(starve_wait_q[requester]) <= StarvationBound);
+
+    port_wait_fresh_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending_q[requester] ? starve_wait_q[requester] != '0 :
+        (starve_wait_q[requester] == '0 && wait_q[requester] == '0));
+
+    port_wait_ahead_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pending_q[requester] ||
+        32'(wait_q[requester]) + Occupancy * older_waiting[requester] + table_cycles <
+        Occupancy * Requesters);
+
+    port_wait_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(starve_wait_q[requester]) == StarvationBound ||
+        32'(wait_q[requester]) <= 32'(starve_wait_q[requester]));
   end
 
 endmodule
 
 bind orw_port_arb_port orw_port_arb_props #(
-    .Requesters(Requesters)
+    .Requesters(Requesters),
+    .Occupancy (Occupancy)
 ) u_orw_port_arb_props (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -98,5 +181,8 @@ bind orw_port_arb_port orw_port_arb_props #(
     .port_payload (port_payload),
     .grant        (grant),
     .lock_q       (lock_q),
-    .pending_q    (pending_q)
+    .pending_q    (pending_q),
+    .older_q      (older_q),
+    .starve_wait_q(wait_q),
+    .table_q      (table_q)
 );
