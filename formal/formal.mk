@@ -2,23 +2,26 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of each check; a bounded proof gives its depth in its .sby file
-FORMAL_CHECKS := orw_port_arb-full orw_port_arb-half orw_simt-prove orw_simt-cover orw_rfc-bmc
+FORMAL_CHECKS := orw_port_arb-full orw_port_arb-half orw_simt-prove orw_simt-cover orw_rfc-bmc \
+  orw_rfc-cover
 FORMAL_STATUS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_CHECKS)))
 
 .PHONY: formal $(FORMAL_STATUS)
 
 # Every check runs. A status other than PASS fails the target unless the known-issues list
-# names the check (for example ``formal-orw_simt-cover``).
+# names the check in its first column (for example ``formal-orw_simt-cover``).
 formal: $(FORMAL_STATUS)
 	@fail=0; \
 	for check in $(FORMAL_CHECKS); do \
 	  status=$$(cat $(FORMAL_BUILD)/$$check.status); \
+	  seconds=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $(FORMAL_BUILD)/$$check/logfile.txt 2>/dev/null | \
+	    grep -o '([0-9]*)' | tr -d '()'); \
 	  if [ "$$status" = PASS ]; then \
-	    echo "formal: $$check: PASS"; \
-	  elif grep -q "\`\`formal-$$check\`\`" $(KNOWN_ISSUES); then \
-	    echo "formal: $$check: $$status, known issue"; \
+	    echo "formal: $$check: PASS in $${seconds:-?} s"; \
+	  elif grep -q "^   \* - \`\`formal-$$check\`\`$$" $(KNOWN_ISSUES); then \
+	    echo "formal: $$check: $$status in $${seconds:-?} s, known issue"; \
 	  else \
-	    echo "formal: $$check: $$status"; fail=1; \
+	    echo "formal: $$check: $$status in $${seconds:-?} s"; fail=1; \
 	  fi; \
 	done; \
 	exit $$fail
@@ -31,4 +34,36 @@ $(FORMAL_STATUS): $(FORMAL_BUILD)/%.status:
 	else \
 	  grep -o 'DONE (.*)' $(FORMAL_BUILD)/$*.log | tail -n 1 > $@; \
 	  [ -s $@ ] || echo "ERROR (no status, see $(FORMAL_BUILD)/$*.log)" > $@; \
+	fi
+
+# The proofs' property modules, bound into the unit testbenches and run by the simulator
+FORMAL_SIM_BUILD := $(BUILD)/formal-sim
+FORMAL_SIM_RUNS := rfc-0 rfc-1 simt-0 port_arb-0 port_arb-1
+
+FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/orw_rfc.sv \
+  rtl/orw_wb.sv rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
+  dv/unit/rfc/tb_rfc.sv
+FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv \
+  rtl/ram/orw_ram_sp.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \
+  rtl/orw_simt_spill.sv rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_props.sv \
+  dv/unit/simt/tb_simt.sv
+FORMAL_SIM_FILES_port_arb := rtl/orw_pkg.sv rtl/orw_port_arb_port.sv rtl/orw_port_arb.sv \
+  rtl/chk/orw_port_arb_chk.sv rtl/chk/orw_port_arb_props.sv rtl/chk/orw_port_arb_sfu_props.sv \
+  dv/unit/port_arb/tb_port_arb.sv
+
+.PHONY: formal-sim $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
+
+# the run's name is the unit and the HalfRate value, which the stack unit does not take
+$(addprefix formal-sim-,$(FORMAL_SIM_RUNS)): formal-sim-%:
+	@mkdir -p $(FORMAL_SIM_BUILD)/$*
+	@unit=$(firstword $(subst -, ,$*)); rate=$(lastword $(subst -, ,$*)); \
+	files="$(foreach file,$(FORMAL_SIM_FILES_$(firstword $(subst -, ,$*))),$(CURDIR)/$(file))"; \
+	if [ $$unit = simt ]; then parameters=; else parameters="-G HalfRate=$$rate"; fi; \
+	if (cd $(FORMAL_SIM_BUILD)/$* && $(FORMAL_SIM) $$files --top tb_$$unit $$parameters +seed=1) \
+	    > $(FORMAL_SIM_BUILD)/$*.log 2>&1; then \
+	  echo "formal-sim: $*: PASS"; \
+	else \
+	  echo "formal-sim: $*: FAIL, see $(FORMAL_SIM_BUILD)/$*.log"; exit 1; \
 	fi
