@@ -55,6 +55,8 @@ FORMAL_SIM_FILES_port_arb := rtl/orw_pkg.sv rtl/orw_port_arb_port.sv rtl/orw_por
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 
+TESTS += $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
+
 # the run's name is the unit and the HalfRate value, which the stack unit does not take
 $(addprefix formal-sim-,$(FORMAL_SIM_RUNS)): formal-sim-%:
 	@mkdir -p $(FORMAL_SIM_BUILD)/$*

@@ -1,5 +1,5 @@
 # bounded: the prove task checks every property in the first 20 cycles after reset, and the
-# cover task shows what 24 cycles reach
+# cover task reaches a spill, a fill and a pop after each within 50 cycles
 [tasks]
 prove
 cover
@@ -8,14 +8,15 @@ cover
 prove: mode bmc
 cover: mode cover
 prove: depth 20
-cover: depth 24
+cover: depth 50
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL orw_pkg.sv orw_simt_pkg.sv orw_ram_sp.sv orw_simt_arb.sv orw_simt_brx.sv orw_simt_pred.sv orw_simt_spill.sv orw_simt.sv orw_simt_props.sv orw_simt_formal.sv --top orw_simt_formal
+prove: read_slang -D FORMAL orw_pkg.sv orw_simt_pkg.sv orw_ram_sp.sv orw_simt_arb.sv orw_simt_brx.sv orw_simt_pred.sv orw_simt_spill.sv orw_simt.sv orw_simt_props.sv orw_simt_formal.sv --top orw_simt_formal
+cover: read_slang -D FORMAL -D STACK_COVER orw_pkg.sv orw_simt_pkg.sv orw_ram_sp.sv orw_simt_arb.sv orw_simt_brx.sv orw_simt_pred.sv orw_simt_spill.sv orw_simt.sv orw_simt_props.sv orw_simt_formal.sv --top orw_simt_formal
 prep -top orw_simt_formal
 
 [files]

@@ -239,12 +239,45 @@ module orw_simt_formal
     end
   end
 
-  // the proof's depth reaches a full stack
+  // the proof reaches a spill and a fill
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (u_simt.x_spill_request);
+      cover (u_simt.x_fill_request);
     end
   end
+
+  // The cover task runs one warp through four SSY and then SYNC, issued as soon as the warp may
+  // issue, against a port that answers at once, so that the search reaches a pop after a fill
+  // within its depth. Its traces are traces of the full environment too.
+`ifdef STACK_COVER
+  logic       cover_launched_q;
+  logic [2:0] cover_issued_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cover_launched_q <= 1'b0;
+      cover_issued_q   <= '0;
+    end else begin
+      cover_launched_q <= cover_launched_q || launch_valid;
+      if (issue_valid && cover_issued_q != '1) begin
+        cover_issued_q <= cover_issued_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started) begin
+      assume (track_warp == '0);
+      assume (!launch_valid || (launch_warp == '0 && !cover_launched_q));
+      assume (warp_kill == '0 && bar_release == '0 && bar_timeout == '0 && !brx_valid);
+      assume (issue_valid == (live_q[0] && !simt_sched_wait[0]));
+      assume (!issue_valid || (issue_warp == '0 && issue_kind == (cover_issued_q < 3'd4 ? 3'd0 : 3'd3)));
+      assume (arb_simt_grant == simt_arb_req_valid);
+      assume (fill_valid == (out_q[fill_warp] != '0));
+    end
+  end
+`endif
 
   // assumptions on the neighbours
   always @(posedge clk) begin
