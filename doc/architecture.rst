@@ -77,9 +77,13 @@ to it (``orw_front_pkg``, ``orw_sched_pkg``, ``orw_collect_pkg``,
      - 8
      - 8
 
-The stack unit, the RFC and the port arbiter take their sizes as module
-parameters, so that the formal proofs can build them at 4 lanes, 4 warps and a
-stack depth of 3.
+The stack unit (``orw_simt``: warps, lanes, stack depth and block size), the
+RFC (``orw_rfc``: lanes, slots and entries per slot) and write-back
+(``orw_wb``: lanes, warps, slots and entries per slot) take their sizes as
+module parameters whose defaults are the values above. The formal proofs build
+the stack unit at 4 warps, 4 lanes and a stack depth of 3, and the RFC with
+write-back at 4 lanes, 4 warps, 2 slots and 2 entries per slot. The port
+arbiter is proved at its full size.
 
 Pipeline overview
 -----------------

@@ -27,7 +27,7 @@ quotes.
      - high
      - A slot takes at most one allocation per cycle, and an entry hit in that
        cycle is never the victim. Other misses of the warp write their banks.
-     - ``test-rfc`` (directed case), ``model`` and ``model-cex``, ``formal`` (RFC, bounded)
+     - ``test-rfc`` (directed case), ``model`` and ``model-cex``, ``formal`` (RFC with write-back, bounded)
    * - 2
      - A flush writes r5 back and clears dirty in the cycle that a younger
        result hits r5, so the new value is lost when the slot is freed.
@@ -43,7 +43,7 @@ quotes.
      - Every control instruction of a warp waits while its fill is
        outstanding.
      - ``test-simt`` (deep nesting with random load-store latency), ``formal`` (stack, bounded;
-       the proof does not reach a fill, see the known issues)
+       its cover reaches a fill, see the known issues)
    * - 4
      - All lanes of a RECONV entry exit early, and the pop leaves the warp
        running with an empty mask.
@@ -141,7 +141,7 @@ quotes.
      - medium
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
-     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
+     - ``test-port_arb`` (half rate), ``formal`` (arbiter, by induction)
    * - P1
      - A select is cancelled because its woken producer waits in stage 1, and
        the pick of the same cycle takes the entry behind the head. Every later

@@ -72,23 +72,42 @@ listed here with its reason. A failing test is named by its make target in doubl
        less than the trace delay is missed. WAR is checked only through operand values, BRX
        operands are not seen at the ports, and a BAR retire is not checked against the other
        warps' arrivals.
-   * - ``formal-orw_simt-cover``
-     - The bounded stack proof reaches its first spill request at step 21 and no pop after a spill
-       or a fill within 24 steps, so "no push lost during a spill or fill" and "a fill lands below
-       the on-chip entries" are not established by the proof. ``test-simt`` covers them in
-       simulation.
-   * - Proofs are bounded
-     - The arbiter and stack proofs run to depth 20 and the RFC proof to depth 8. k-induction of
-       the arbiter failed from unreachable states, and the other engine timed out at 15 minutes.
-       The RFC proof checks lane 0 data only and assumes that write-back keeps its side of the
-       protocol; the pair was not proved together.
-   * - RFC sizes are not parameters
-     - ``orw_rfc`` has no slot, way or lane parameters, so its proof runs at the full 8 slots of
-       6 entries with the data cut to lane 0.
-   * - Half-rate SFU bound assumes the shared credit
-     - The arbiter proof of the half-rate SFU assumes that only one partition holds an SFU request,
-       which the shared credit in the schedulers provides. Two simultaneous SFU requests wait up to
-       8 busy cycles plus the occupancy.
+   * - RFC proof bounded at reduced sizes
+     - The RFC and write-back are proved together for the first 8 cycles after reset
+       (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per
+       warp, 4 registers and 2 data bits in each lane. The units move data without looking at
+       it, so 2 bits tell the last write from any older one. Within those 8 cycles the cover task
+       reaches a read of every lane from the cache, the replacement of a dirty entry, an eviction
+       of the followed register and a flush that drops its entries. A flush copy in the cycle of
+       a stage-2 write into the same entry (F2) takes 9 cycles and is not reached, and the
+       half-rate variant is not proved. At 4 slots of 6 entries with 32-bit lanes a run had not
+       finished step 8 after 6 minutes. Assumptions stand for the scheduler and
+       the scoreboard: a slot is bound when free and clean, to a warp that holds no other slot, a
+       warp has at most one pending write of a register and reads none while it is pending, and
+       the slot of an exited warp is not read.
+   * - Stack proof bounded
+     - The stack proof checks every property for the first 20 cycles after reset
+       (``formal-orw_simt-prove``, about 150 seconds), at 4 warps, 4 lanes and a stack depth of 3.
+       Its cover task (``formal-orw_simt-cover``) drives one warp through four SSY and then SYNC
+       against a port that answers at once, and reaches a spill request at step 21, a fill
+       request and a pop after a spill at step 38 and a pop after a fill at step 49. These covers
+       lie beyond the 20 proved cycles, so the stack properties are not proved across a spill or
+       a fill, and the rule that a bounded proof reaches each of its covers is not met.
+       ``test-simt`` and ``formal-sim-simt-0`` check the properties there in simulation.
+       k-induction fails on ``simt_no_lost_entry_a`` from unreachable states, and the invariants
+       of the spill unit that it needs have not been written.
+   * - Arbiter proof environment
+     - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
+       contract: a request the port has shown stays with its payload until its grant, any other
+       waiting request keeps its payload or falls, and at half rate an SFU instruction takes the
+       shared credit on its partition's turn, presents its low and then its high half, or
+       withdraws the low half before it is shown and returns the credit after its request fell.
+       A select is never cancelled and a credit is never returned early. The invariants of this
+       model are asserted in the proof only, not in simulation.
+   * - Properties in simulation follow a few registers
+     - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
+       of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
+       ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
    * - Mutant ``m07`` survives
      - Forcing the reservation-table update enable high changes nothing, because the register
        keeps its value when the enable is low. Proved equivalent for the two-requester ports;
