@@ -41,8 +41,8 @@ module orw_port_arb_formal
   logic      [NumPartitions-1:0]                     simt_wait_q;
   dispatch_t [NumPartitions-1:0]                     simt_req_q;
 
-  // the arbiter passes the payload through untouched, so a few distinct bits stand for it; at
-  // half rate the sfu model sets which half a request carries
+  // The arbiter passes the payload through untouched, so a few distinct bits stand for it. At
+  // half rate the sfu model sets which half a request carries.
   logic      [NumPartitions-1:0]                     own_q;
   logic      [NumPartitions-1:0]                     low_sent_q;
   logic      [NumPartitions-1:0]                     dropped_q;

@@ -389,7 +389,7 @@ module orw_rfc_formal
         end
       end
 
-      // a result belongs to an issued instruction and is produced once; fills use the LSU port
+      // a result belongs to an issued instruction and is produced once, and fills use the LSU port
       for (int port = 0; port < Ports; port++) begin
         if (result_valid[port] && !result_simt[port]) begin
           assume (!pending_q[result_warp[port]][result_entry[port]]);
@@ -418,6 +418,7 @@ module orw_rfc_formal
           end
         end
       end
+
       // an exited warp, whose slot drops its entries, reads no register
       for (int source = 0; source < NumSources; source++) begin
         if (lookup_valid[source]) begin

@@ -128,8 +128,8 @@ module orw_simt_chk
   assert property (simt_sb_complete_valid |->
                    simt_sb_complete_fault == (simt_sb_complete_cause != CauseNone));
 
-  // stack height and divergence masks of every warp, up to Heights entries; a mask is read only
-  // where its reconvergence bit was written with it, so the masks are not reset
+  // Stack height and divergence masks of every warp, up to Heights entries. A mask is read only
+  // where its reconvergence bit was written with it, so the masks are not reset.
   localparam int HeightIndexWidth = $clog2(Heights);
 
   logic       [         Warps-1:0][        7:0] height_q;
