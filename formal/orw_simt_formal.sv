@@ -26,25 +26,25 @@ module orw_simt_formal
     input logic [         Warps-1:0] warp_kill,
 
     // control issue
-    input logic                      issue_valid,
-    input logic [WarpIndexWidth-1:0] issue_warp,
-    input entry_id_t                 issue_entry,
-    input logic [               2:0] issue_kind,
-    input logic [               5:0] issue_pc_word,
-    input logic [               3:0] issue_offset,
-    input logic [         Lanes-1:0] issue_mask,
+    input logic                           issue_valid,
+    input logic      [WarpIndexWidth-1:0] issue_warp,
+    input entry_id_t                      issue_entry,
+    input logic      [               2:0] issue_kind,
+    input logic      [               5:0] issue_pc_word,
+    input logic      [               3:0] issue_offset,
+    input logic      [         Lanes-1:0] issue_mask,
 
     // branch targets
-    input logic                            brx_valid,
-    input logic [WarpIndexWidth-1:0]       brx_warp,
-    input logic [         Lanes-1:0][ 5:0] brx_target_word,
+    input logic                           brx_valid,
+    input logic [WarpIndexWidth-1:0]      brx_warp,
+    input logic [         Lanes-1:0][5:0] brx_target_word,
 
     // barriers
     input logic [Warps-1:0] bar_release,
     input logic [Warps-1:0] bar_timeout,
 
     // load-store port
-    input logic                                arb_simt_grant,
+    input logic                      arb_simt_grant,
     input logic                      fill_valid,
     input logic [WarpIndexWidth-1:0] fill_warp
 );
@@ -52,47 +52,47 @@ module orw_simt_formal
   localparam logic [31:0] StackBase = 32'h100;
   localparam logic [31:0] StackLimit = StackBase + 32'(Blocks * BlockBytes);
 
-  launch_t                                        launch;
-  warp_info_t [Warps-1:0]                         warp_info;
-  issue_t                                         sched_issue;
-  row_data_t                                      collect_simt_brx_target;
-  result_t                                        wb_simt_fill;
-  logic                                           simt_arb_req_valid;
-  dispatch_t                                      simt_arb_req;
-  logic                                           simt_fetch_redirect_valid;
-  warp_id_t                                       simt_fetch_redirect_warp;
-  pc_t                                            simt_fetch_redirect_pc;
-  lane_mask_t [Warps-1:0]                         simt_sched_active;
-  lane_mask_t [Warps-1:0][NumPredicates-2:0]      simt_sched_pred;
-  logic       [Warps-1:0]                         simt_sched_wait;
-  logic                                           simt_sb_complete_valid;
-  warp_id_t                                       simt_sb_complete_warp;
-  entry_id_t                                      simt_sb_complete_entry;
-  logic                                           simt_sb_complete_fault;
-  cause_e                                         simt_sb_complete_cause;
-  logic                                           simt_warpctl_bar_arrive_valid;
-  warp_id_t                                       simt_warpctl_bar_arrive_warp;
-  logic                                           simt_warpctl_exit_valid;
-  warp_id_t                                       simt_warpctl_exit_warp;
-  logic       [Warps-1:0]                         simt_part_idle;
-  logic                                           simt_event_spill;
-  logic                                           simt_event_fill;
+  launch_t launch;
+  warp_info_t [Warps-1:0] warp_info;
+  issue_t sched_issue;
+  row_data_t collect_simt_brx_target;
+  result_t wb_simt_fill;
+  logic simt_arb_req_valid;
+  dispatch_t simt_arb_req;
+  logic simt_fetch_redirect_valid;
+  warp_id_t simt_fetch_redirect_warp;
+  pc_t simt_fetch_redirect_pc;
+  lane_mask_t [Warps-1:0] simt_sched_active;
+  lane_mask_t [Warps-1:0][NumPredicates-2:0] simt_sched_pred;
+  logic [Warps-1:0] simt_sched_wait;
+  logic simt_sb_complete_valid;
+  warp_id_t simt_sb_complete_warp;
+  entry_id_t simt_sb_complete_entry;
+  logic simt_sb_complete_fault;
+  cause_e simt_sb_complete_cause;
+  logic simt_warpctl_bar_arrive_valid;
+  warp_id_t simt_warpctl_bar_arrive_warp;
+  logic simt_warpctl_exit_valid;
+  warp_id_t simt_warpctl_exit_warp;
+  logic [Warps-1:0] simt_part_idle;
+  logic simt_event_spill;
+  logic simt_event_fill;
 
-  logic                                           started = 1'b0;
-  logic       [WarpIndexWidth-1:0]                track_warp_q;
-  logic       [7:0]                               track_push_q;
-  logic       [Warps-1:0]                         live_q;
-  logic       [Warps-1:0]                         kill_q;
-  logic       [Warps-1:0]                         brx_wait_q;
-  entry_id_t  [Warps-1:0]                         brx_entry_q;
-  lane_mask_t [Warps-1:0]                         brx_mask_q;
-  logic       [Warps-1:0][2:0]                    out_q;
-  logic       [Warps-1:0][31:0]                   load_addr_q;
-  logic       [Warps-1:0][Blocks-1:0][32*BlockWords-1:0] memory_q;
-  logic       [WarpIndexWidth-1:0]                request_warp;
-  logic       [31:0]                              request_addr;
-  logic       [31:0]                              load_index;
-  opcode_e                                        issue_opcode;
+  logic started = 1'b0;
+  logic [WarpIndexWidth-1:0] track_warp_q;
+  logic [7:0] track_push_q;
+  logic [Warps-1:0] live_q;
+  logic [Warps-1:0] kill_q;
+  logic [Warps-1:0] brx_wait_q;
+  entry_id_t [Warps-1:0] brx_entry_q;
+  lane_mask_t [Warps-1:0] brx_mask_q;
+  logic [Warps-1:0][2:0] out_q;
+  logic [Warps-1:0][31:0] load_addr_q;
+  logic [Warps-1:0][Blocks-1:0][32*BlockWords-1:0] memory_q;
+  logic [WarpIndexWidth-1:0] request_warp;
+  logic [31:0] request_addr;
+  logic [31:0] load_index;
+  opcode_e issue_opcode;
 
   // stimulus into the unit's types
   always_comb begin
@@ -120,31 +120,31 @@ module orw_simt_formal
       default: issue_opcode = OpNop;
     endcase
 
-    sched_issue                  = '0;
-    sched_issue.warp             = warp_id_t'(issue_warp);
-    sched_issue.entry            = issue_entry;
-    sched_issue.mask             = lane_mask_t'(issue_mask);
-    sched_issue.inst.pc          = pc_t'({issue_pc_word, 3'b000});
-    sched_issue.inst.opcode      = issue_opcode;
-    sched_issue.inst.port        = PortCtrl;
-    sched_issue.inst.is_control  = 1'b1;
-    sched_issue.inst.imm         = ImmWidth'($signed(issue_offset));
-    sched_issue.inst.imm_valid   = 1'b1;
+    sched_issue                 = '0;
+    sched_issue.warp            = warp_id_t'(issue_warp);
+    sched_issue.entry           = issue_entry;
+    sched_issue.mask            = lane_mask_t'(issue_mask);
+    sched_issue.inst.pc         = pc_t'({issue_pc_word, 3'b000});
+    sched_issue.inst.opcode     = issue_opcode;
+    sched_issue.inst.port       = PortCtrl;
+    sched_issue.inst.is_control = 1'b1;
+    sched_issue.inst.imm        = ImmWidth'($signed(issue_offset));
+    sched_issue.inst.imm_valid  = 1'b1;
 
-    collect_simt_brx_target = '0;
+    collect_simt_brx_target     = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       collect_simt_brx_target[32*lane+:32] = {23'd0, brx_target_word[lane], 3'b000};
     end
 
-    request_warp = simt_arb_req.tag.warp[WarpIndexWidth-1:0];
-    request_addr = simt_arb_req.operand[0][31:0];
+    request_warp                         = simt_arb_req.tag.warp[WarpIndexWidth-1:0];
+    request_addr                         = simt_arb_req.operand[0][31:0];
 
     // a fill reads back what its warp stored
-    load_index   = (load_addr_q[fill_warp] - StackBase) / BlockBytes;
-    wb_simt_fill              = '0;
-    wb_simt_fill.tag.simt     = 1'b1;
-    wb_simt_fill.tag.warp     = warp_id_t'(fill_warp);
-    wb_simt_fill.mask         = lane_mask_t'((64'(1) << BlockWords) - 1);
+    load_index                           = (load_addr_q[fill_warp] - StackBase) / BlockBytes;
+    wb_simt_fill                         = '0;
+    wb_simt_fill.tag.simt                = 1'b1;
+    wb_simt_fill.tag.warp                = warp_id_t'(fill_warp);
+    wb_simt_fill.mask                    = lane_mask_t'((64'(1) << BlockWords) - 1);
     wb_simt_fill.data[32*BlockWords-1:0] = memory_q[fill_warp][load_index];
   end
 
@@ -273,6 +273,8 @@ module orw_simt_formal
       assume (warp_kill == '0 && bar_release == '0 && bar_timeout == '0 && !brx_valid);
       assume (issue_valid == (live_q[0] && !simt_sched_wait[0]));
       assume (!issue_valid || (issue_warp == '0 && issue_kind == (cover_issued_q < 3'd4 ? 3'd0 : 3'd3)));
+      assume (launch_pc_word == '0 && launch_mask == '1 && issue_pc_word == '0 && issue_offset == '0);
+      assume (issue_mask == '1);
       assume (arb_simt_grant == simt_arb_req_valid);
       assume (fill_valid == (out_q[fill_warp] != '0));
     end
