@@ -87,7 +87,7 @@ listed here with its reason. A failing test is named by its make target in doubl
        the slot of an exited warp is not read.
    * - Stack proof bounded
      - The stack proof checks every property for the first 20 cycles after reset
-       (``formal-orw_simt-prove``, about 150 seconds), at 4 warps, 4 lanes and a stack depth of 3.
+       (``formal-orw_simt-prove``, 158 seconds), at 4 warps, 4 lanes and a stack depth of 3.
        Its cover task (``formal-orw_simt-cover``) drives one warp through four SSY and then SYNC
        against a port that answers at once, and reaches a spill request at step 21, a fill
        request and a pop after a spill at step 38 and a pop after a fill at step 49. These covers
