@@ -386,13 +386,20 @@ write-back instead, so a predicate released in the select cycle is seen.
 
 The greedy warp keeps priority while it stays a candidate or has an
 instruction in the pick or select stage. A candidate that has waited 16 cycles
-without being picked is starved and goes ahead of the greedy warp.
+without being picked is starved and goes ahead of the greedy warp. Starved
+candidates are taken in rotation over the warp numbers, so that a warp that is
+always ready cannot hold a younger starved warp back.
 
-Each partition holds one credit per shared port. It is taken at pick and given
-back at the grant of the last transfer, at the drop or withdrawal of a squashed
-instruction in a collector, or when the select is cancelled. At half rate the
-SFU credit is shared by both partitions and offered to them alternately by the
-port arbiter.
+Each partition holds one credit for the SFU and two for each of the LSU and
+media ports. A credit is taken at pick and given back at the grant of the last
+transfer, at the drop or withdrawal of a squashed instruction in a collector, or
+when the select is cancelled. A grant and a drop in the same cycle return two
+credits, so they reach the scheduler as separate signals. The collectors have
+one dispatch register per port, so a partition still presents at most one
+request per shared port to the arbiter, and the second LSU or media instruction
+waits in its collector until the first is granted. At half rate the SFU credit
+is shared by both partitions and offered to them alternately by the port
+arbiter.
 
 Every cycle in which nothing issues has a stall record (``trace_stall``), whose
 reasons and selection rule are given in the Trace section of the Interface
@@ -415,7 +422,8 @@ and never demotes the warp.
 A demotion is chosen in one cycle and committed in the next, and any demotion
 commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
-is not picked. Killed and ended warps and warps in a long wait are demoted
+is not picked, and the choice is held until it commits, so the warp chosen is
+never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
 first. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
@@ -530,8 +538,9 @@ Operand collectors
 ------------------
 
 ``orw_collect`` has eight collector units (``orw_collect_unit``). Each holds
-one instruction, three 1024-bit operand rows, a pending and an in-flight bit
-per source, the RFC hit mask and the bank and row of each source. An 8x8 age
+one instruction, three 1024-bit operand rows, three bits per source that
+follow its bank read (pending, issued to the address flops, returning from the
+macros), the RFC hit mask and the bank and row of each source. An 8x8 age
 matrix orders the units by allocation. Every issued instruction that is not a
 fault entry and not a control instruction other than BRX takes the lowest free
 unit.
@@ -623,8 +632,9 @@ a bank is treated as void. Read data appears in the cycle after the read.
 
 The address and enables of every macro come from flops, one copy per group of
 eight macros of a bank, placed next to the group. The read row and enable are
-loaded at the end of the collectors' issue-stage arbitration, the write row
-and write enable at the end of write-back stage 1. The row at the macro is the
+loaded in ``orw_rf`` at the end of the cycle in which the collectors' arbiter
+grants the read, the write row and write enable in ``orw_wb`` at the end of
+write-back stage 1. The row at the macro is the
 write row when the write enable is set and the read row otherwise. The lane
 write enables and the write data reach each macro on nets of their own.
 

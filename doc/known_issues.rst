@@ -12,30 +12,25 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.07
-       warp-instructions per cycle over the whole run against the required 1.5. ``dv-top-mix``
-       prints the rate per 2,000-cycle window, which stays between 1.29 and 1.45 in the compute
-       phases and falls to about 0.8 while warps wait on loads. The bank-read target of
-       the same test is met (56% fewer reads with the RFC on). The latencies below limit the rate.
-   * - Pipeline latency above the plan
-     - Issue to dispatch takes 3 cycles when every operand comes from the RFC and 5 with a bank
-       read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
-       A warp issues at most once every 3 cycles. The figures are counted from the RTL stages and
-       work against the issue-rate target.
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.18
+       warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
+       issue, early wake-up and a second LSU and media credit per partition (1.07 before them).
+       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.48 and 1.74
+       in the compute phase and falls to 0.82 to 0.93 in the second half, where the active warps
+       wait on load results and on the order of stores and loads. The bank-read target of the same
+       test is met (55% fewer reads with the RFC on).
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
    * - Exited warps' RFC entries written back
      - An exited warp's RFC entries are written back by the demotion flush instead of being
        dropped, which costs bank writes. Performance only.
-   * - Flush writes take the banks first
-     - Write-back gives RFC flush writes priority over results at each bank, where the RFC
-       protocol puts them last. No data is lost but results wait while a slot flushes.
    * - Younger control instructions after a fault
-     - One or two instructions can issue after a fault is seen. They are squashed in the
-       scoreboard, but a control instruction among them still acts in the stack unit (stack
-       change, redirect, exit), and a push may spill a block to the warp's own backing store.
-       A BRX whose second push traps with spill limit has applied its first push.
+     - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
+       an instruction that issues in that same cycle is only squashed in the scoreboard. When it
+       is a control instruction, the stack unit still applies it (stack change, redirect, exit,
+       a push that spills), because the stack unit does not yet check the squash. A BRX whose
+       second push traps with spill limit has applied its first push.
    * - Squashed instruction already dispatched
      - An instruction that is already in a dispatch register or a shared-port request when it is
        squashed is still sent, and write-back drops its result. A store squashed by the watchdog
@@ -135,9 +130,23 @@ listed here with its reason. A failing test is named by its make target in doubl
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
        the address pins of the 32 macros of a register-file bank, driven by one gate from the
        collectors' bank arbiter with no buffering (about 1.15 ns of logic and 1.66 ns on the
-       unbuffered net). The layout flow's repair was not run on the full design, and the address
-       is not yet registered. An earlier run, before the barrier counters, write-back, RFC, fetch,
-       decode, stack, scoreboard and error-queue paths were restructured, missed by 10.6 ns.
+       unbuffered net). The layout flow's repair was not run on the full design. An earlier run,
+       before the barrier counters, write-back, RFC, fetch, decode, stack, scoreboard and
+       error-queue paths were restructured, missed by 10.6 ns. Since then the bank address and
+       enables come from four flop copies per bank, and the collectors arbitrate the banks in the
+       issue cycle. ``make synth`` of the full design has not been repeated after that change (the
+       run was stopped for lack of memory on the shared machine). ``orw_collect`` synthesized alone
+       at 2.6 ns meets timing with 204 ps to spare, but there the RFC lookup of the issue cycle is
+       stood in for by the 520 ps input and output budgets, so the loop from ``sched_issue``
+       through the RFC tags to the address flops is not timed as one path. ``orw_wb`` alone
+       misses by 122 ps (total -3.4 ns) on the stage-1 decision that loads the bank write row and
+       enable and their copies, from the RFC slot state (given the same 520 ps input budget)
+       through the slot match, hit, allocation and bank grants, where the grants fan out to the
+       1024-bit data registers.
+   * - Operand value check on lane 0
+     - The partition checker compares lane 0 of every RFC capture and bank read with a shadow of
+       the last write of that register. The other lanes are checked only through the results that
+       the top-level harness compares with the reference model.
    * - Layout not run on the full design
      - The router has placed and routed an earlier version of the trap unit alone from the project's configuration
        (no DRC violation, positive setup and hold slack). The full design (1.9 million cells) and
