@@ -84,7 +84,7 @@ module orw_rfc_formal
   rfc_index_t       [   NumBanks-1:0]                                  wb_rfc_evict_index_s1;
   logic             [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1;
   logic             [   NumBanks-1:0]                                  wb_rfc_flush_take_s1;
-  row_addr_t        [   NumBanks-1:0]                                  rfc_wb_evict_row_s2;
+  row_addr_t        [   NumBanks-1:0]                                  rfc_wb_flush_row_s1;
   lane_mask_t       [   NumBanks-1:0]                                  rfc_wb_evict_mask_s2;
   row_data_t        [   NumBanks-1:0]                                  rfc_wb_evict_data_s2;
   logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_hit_s1;
@@ -107,8 +107,8 @@ module orw_rfc_formal
   tag_t             [ResultBuses-1:0]                                  wb_sb_wake_tag;
   logic             [ResultBuses-1:0]                                  wb_sb_stall_valid;
   tag_t             [ResultBuses-1:0]                                  wb_sb_stall_tag;
-  logic             [   NumBanks-1:0]                                  wb_rf_write_valid;
-  bank_row_t        [   NumBanks-1:0]                                  wb_rf_write_row;
+  logic             [   NumBanks-1:0][    BankGroups-1:0]              wb_rf_write_valid;
+  bank_row_t        [   NumBanks-1:0][    BankGroups-1:0]              wb_rf_write_row;
   lane_mask_t       [   NumBanks-1:0]                                  wb_rf_write_mask;
   row_data_t        [   NumBanks-1:0]                                  wb_rf_write_data;
   logic             [   NumBanks-1:0]                                  wb_collect_bank_busy;
@@ -226,7 +226,7 @@ module orw_rfc_formal
       .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
-      .rfc_wb_evict_row_s2     (rfc_wb_evict_row_s2),
+      .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
@@ -286,7 +286,7 @@ module orw_rfc_formal
       .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
-      .rfc_wb_evict_row_s2       (rfc_wb_evict_row_s2),
+      .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),

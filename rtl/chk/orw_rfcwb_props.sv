@@ -32,12 +32,12 @@ module orw_rfcwb_props
     input logic       [     Slots-1:0] rfc_wb_slot_bound,
     input warp_id_t   [     Slots-1:0] rfc_wb_slot_warp,
 
-    // bank writes
-    input logic       [NumBanks-1:0] wb_rf_write_valid,
-    input logic       [NumBanks-1:0] wb_bank_evict_q,
-    input bank_row_t  [NumBanks-1:0] wb_rf_write_row,
-    input lane_mask_t [NumBanks-1:0] wb_rf_write_mask,
-    input row_data_t  [NumBanks-1:0] wb_rf_write_data
+    // bank writes, whose address copies are alike, so the first is read
+    input logic       [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid,
+    input logic       [NumBanks-1:0]                 wb_bank_evict_q,
+    input bank_row_t  [NumBanks-1:0][BankGroups-1:0] wb_rf_write_row,
+    input lane_mask_t [NumBanks-1:0]                 wb_rf_write_mask,
+    input row_data_t  [NumBanks-1:0]                 wb_rf_write_data
 );
 
   for (genvar track = 0; track < Tracks; track++) begin : g_track
@@ -104,8 +104,8 @@ module orw_rfcwb_props
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
         rfc_evict_last_a :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !(wb_rf_write_valid[bank] && wb_bank_evict_q[bank] &&
-              wb_rf_write_row[bank] == row_in_bank(
+            !(wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
+              wb_rf_write_row[bank][0] == row_in_bank(
             track_row[track]
         ) && BankWidth'(bank) == row_bank(
             track_row[track]
@@ -126,8 +126,8 @@ module orw_rfcwb_props
       end
       evict_track = 1'b0;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        evict_track |= wb_rf_write_valid[bank] && wb_bank_evict_q[bank] &&
-            wb_rf_write_row[bank] == row_in_bank(track_row[track]) &&
+        evict_track |= wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
+            wb_rf_write_row[bank][0] == row_in_bank(track_row[track]) &&
             BankWidth'(bank) == row_bank(track_row[track]);
       end
     end
