@@ -15,6 +15,7 @@
 #include "orw_expect.h"
 #include "orw_model.h"
 #include "orw_ports.h"
+#include "orw_probe.h"
 #include "orw_regtest.h"
 #include "orw_workload.h"
 #include "verilated.h"
@@ -55,6 +56,7 @@ struct Options {
   int fuzz_bound = -1;
   int port_bound = -1;
   bool eager = false;
+  ProbeOptions probe;
 };
 
 struct Options options;
@@ -276,6 +278,7 @@ class Harness {
   uint64_t worst_issue_distance_ = 0;
   uint32_t worst_warp_ = 0, worst_pc_ = 0;
   std::map<uint32_t, uint64_t> fuzz_causes_;
+  Probes probes_;
 };
 
 constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
@@ -323,6 +326,7 @@ void Harness::reset(int cycles) {
          static_cast<unsigned>(top_->barrier_free));
   if (top_->exit_valid || top_->trace_issue_valid || top_->trace_retire_valid)
     fail("an exit or trace record is presented in the first cycle after reset");
+  probes_.restart();
 }
 
 // the first access comes in the first cycle after reset
@@ -334,6 +338,8 @@ void Harness::configure(bool rfc) {
   apb_queue(true, kApbCodeLimit, workload_.code_limit, kApbConfig);
   apb_queue(true, kApbWatchdog, workload_.watchdog, kApbConfig);
   apb_queue(true, kApbBarTimeout, workload_.barrier_timeout, kApbConfig);
+  if (options.probe.quantum >= 0)
+    apb_queue(true, kApbQuantum, static_cast<uint32_t>(options.probe.quantum), kApbConfig);
   apb_queue(true, kApbCtrl, (rfc ? 1u : 0u) | 4u, kApbConfig);
 
   // with early launches the counters keep counting from reset, so issue records and counters still agree
@@ -569,7 +575,7 @@ void Harness::drive_units() {
   uint32_t alu_ready = 0, fma_ready = 0;
   for (int unit = 0; unit < kUnits; ++unit) {
     dispatch_ready_[unit] = !stall();
-    if (unit == 4 && cycle < sfu_free_cycle_) dispatch_ready_[unit] = false;
+    if (unit == 4 && (cycle < sfu_free_cycle_ || probes_.sfu_held(cycle))) dispatch_ready_[unit] = false;
   }
   if (dispatch_ready_[0]) alu_ready |= 1;
   if (dispatch_ready_[1]) alu_ready |= 2;
@@ -934,7 +940,7 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
 void Harness::drive_launch() {
   const bool first = options.eager && cycle == release_cycle_;
   if (!launch_valid_ && (configured_ || options.eager) && next_launch_ < workload_.launches.size() &&
-      (first || !stall())) {
+      (first || !stall()) && probes_.may_launch(cycle)) {
     const Launch &launch = workload_.launches[next_launch_];
     const bool free = (top_->warp_free >> launch.warp & 1u) && !slot_busy_[launch.warp];
     if (free || launch.force) {
@@ -1285,6 +1291,7 @@ void Harness::drive() {
 }
 
 void Harness::sample() {
+  probes_.sample(*top_, cycle);
   check_handshakes();
   sample_trace();
   sample_axi();
@@ -1387,6 +1394,8 @@ int Harness::run() {
   top_->clk = 0;
   top_->rst_n = 0;
   top_->eval();
+  options.probe.breakdown = !options.mix_dir.empty() && !options.containment;
+  probes_.configure(workload_, options.probe, options.rfc >= 0 ? options.rfc != 0 : workload_.rfc_enable);
   restart();
   reset(8);
   run_start_ = cycle;
@@ -1440,6 +1449,7 @@ int Harness::run() {
     if (finished() && !final_requested_) {
       final_requested_ = true;
       done_cycle = cycle;
+      probes_.freeze();
       draining_ = true;
       apb_queue(false, kApbErrqStatus, 0, kApbStatus);
       for (uint32_t addr : {kApbCycles, kApbIssuedP0, kApbIssuedP1, kApbBankReads, kApbRfcHits, kApbSpills, kApbFills,
@@ -1448,7 +1458,6 @@ int Harness::run() {
     }
     if (final_requested_ && apb_queue_.empty() && apb_phase_ == 0 && !draining_) break;
   }
-  (void)kApbQuantum;
 
   if (!done_cycle) done_cycle = cycle;
   final_checks();
@@ -1482,6 +1491,7 @@ int Harness::run() {
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
   report_ports();
   if (options.containment) report_containment();
+  failures += probes_.report();
   std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
               static_cast<unsigned long long>(done_cycle - run_start_), static_cast<unsigned long long>(issued_),
               static_cast<unsigned long long>(retired_), cycles > 0 ? static_cast<double>(issued_) / cycles : 0.0);
@@ -1514,6 +1524,13 @@ int main(int argc, char **argv) {
     else if (arg == "--fuzz-bound") options.fuzz_bound = std::stoi(value());
     else if (arg == "--port-bound") options.port_bound = std::stoi(value());
     else if (arg == "--eager") options.eager = true;
+    else if (arg == "--latency") options.probe.latency = true;
+    else if (arg == "--picks") options.probe.picks = true;
+    else if (arg == "--picks-order") options.probe.picks = options.probe.picks_order = true;
+    else if (arg == "--halves") options.probe.halves = true;
+    else if (arg == "--quantum") options.probe.quantum = std::stoll(value(), nullptr, 0);
+    else if (arg == "--launch-gap") options.probe.launch_gap = std::stoull(value());
+    else if (arg == "--hold-sfu") options.probe.hold_sfu = std::stoull(value());
     else if (arg == "--regs") options.image = "regs";
     else if (arg == "--first-launch") options.image = "first-launch";
     else if (arg.rfind("+", 0) == 0) continue;
