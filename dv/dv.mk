@@ -135,3 +135,57 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
 
 TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+
+# issue, operand and wake-up budgets of one dependent chain per partition, with the RFC on and off
+dv-top-latency: $(DV_SIM_FULL) $(DV_BUILD)/latency_chain.img
+	@status=0; for rfc in 1 0; do \
+	  echo "== RFC_EN $$rfc"; \
+	  $(DV_SIM_FULL) --image $(DV_BUILD)/latency_chain.img --seed 5 --stall 0 --rfc $$rfc --latency $(DV_COV) || status=1; \
+	done; exit $$status
+
+# promotion and quantum demotion from reset and from a reset in mid-traffic, at a short quantum and the longest;
+# the order variant also checks that each quantum demotes the warp bound longest
+dv-top-picks: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
+	@status=0; for run in "128 1200" "0xffff 1500"; do \
+	  set -- $$run; echo "== QUANTUM $$1, reset at $$2"; \
+	  $(DV_SIM_FULL) --image $(DV_BUILD)/pick_rotation.img --seed 5 --stall 0 --launch-gap 16 --picks --quantum $$1 \
+	    --reset-at $$2 $(DV_COV) || status=1; \
+	done; exit $$status
+
+dv-top-picks-order: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
+	$(DV_SIM_FULL) --image $(DV_BUILD)/pick_rotation.img --seed 5 --stall 0 --launch-gap 16 --picks-order --quantum 128 \
+	  --reset-at 1200 $(DV_COV)
+
+.PHONY: dv-top-latency dv-top-picks dv-top-picks-order
+TESTS += dv-top-latency dv-top-picks dv-top-picks-order
+
+# a poisoned result at half rate, with younger instructions between their two port transfers
+dv-top-trap_poison-half: $(DV_SIM_HALF) $(DV_BUILD)/trap_poison.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_COV)
+
+dv-top-poison_halves-half: $(DV_SIM_HALF) $(DV_BUILD)/poison_halves.img
+	@status=0; for seed in 5 6 7; do \
+	  $(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed $$seed --halves $(DV_COV) || status=1; \
+	done; exit $$status
+
+.PHONY: dv-top-trap_poison-half dv-top-poison_halves-half
+TESTS += dv-top-trap_poison-half dv-top-poison_halves-half
+
+# the first pick of a partition whose warps all wait on the shared SFU credit, after reset and after a reset in mid-run
+dv-top-first-pick-half: $(DV_SIM_HALF) $(DV_BUILD)/first_pick.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/first_pick.img --seed 5 --stall 0 --launch-gap 100 --hold-sfu 1100 \
+	  --reset-at 1125 $(DV_COV)
+
+.PHONY: dv-top-first-pick-half
+TESTS += dv-top-first-pick-half
+
+# the issue-stage cases of the design review without random stalls, so results meet in the cycles the cases name
+DV_ISSUE_CASES := cancel_livelock entry_wrap ssy_bra
+
+dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_ISSUE_CASES)))
+	@status=0; for name in $(DV_ISSUE_CASES); do \
+	  echo "== $$name"; $(DV_SIM_FULL) --image $(DV_BUILD)/$$name.img --seed 5 --stall 0 $(DV_COV) || status=1; \
+	done; exit $$status
+
+.PHONY: dv-top-issue-cases
+TESTS += dv-top-issue-cases
