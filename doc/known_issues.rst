@@ -23,6 +23,18 @@ listed here with its reason. A failing test is named by its make target in doubl
        read, and a result reaches a dependent issue after 6 cycles, where the plan counts 3 and 3.
        A warp issues at most once every 3 cycles. The figures are counted from the RTL stages and
        work against the issue-rate target.
+   * - ``dv-top-latency``
+     - Every measured case misses its budget of the Latencies table. A warp issues an
+       instruction that has no hazard on the one before it 3 cycles later (budget 1), dispatch is
+       valid 3 cycles after issue with RFC operands (budget 2) and 5 with a conflict-free bank read
+       (budget 3), and a dependent issues 6 cycles after its producer's result is accepted
+       (budget 3). The RTL still has the one-issue-per-three-cycles spacing, the wake-up at the
+       write-back release and the five-cycle operand path.
+   * - ``dv-top-picks-order``
+     - A quantum demotion does not always take the warp bound longest. With nine warps per
+       partition and QUANTUM at 128, 27 of 59 swaps demote another warp while the one bound
+       longest keeps issuing, and that warp is passed over again at later swaps. The swap timing
+       is right (``dv-top-picks`` passes). The cause has not been traced.
    * - Demotion on every SFU wait
      - The scheduler demotes a warp whose head waits on an SFU result as well as on a load, which
        flushes its RFC slot each time and costs bank reads.
@@ -109,8 +121,13 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Mutants ``m10``, ``m11`` and ``m12`` survive
      - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
        order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
-       after reset, so these survive. They need a directed test of the first picks after reset,
-       or a proof of equivalence, which have not been written.
+       after reset. The directed tests ``dv-top-picks``, ``dv-top-picks-order`` and
+       ``dv-top-first-pick-half`` check the first picks, promotions and quantum demotions after
+       reset and after a reset in mid-traffic, and their output on each mutant is identical to
+       that on the unmutated RTL. The reset values appear to be overwritten before they are
+       used (the quantum count while no warp is pending, the age order of a slot at its bind, the
+       greedy warp at the first pick), so the mutants look equivalent. No proof of equivalence
+       has been run.
    * - Mutant ``m14`` cannot be applied
      - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
        applies and has not been replaced by a new draw.
