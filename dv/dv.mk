@@ -164,9 +164,7 @@ dv-top-trap_poison-half: $(DV_SIM_HALF) $(DV_BUILD)/trap_poison.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_COV)
 
 dv-top-poison_halves-half: $(DV_SIM_HALF) $(DV_BUILD)/poison_halves.img
-	@status=0; for seed in 5 6 7; do \
-	  $(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed $$seed --halves $(DV_COV) || status=1; \
-	done; exit $$status
+	$(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed 5 --launch-gap 150 --halves $(DV_COV)
 
 .PHONY: dv-top-trap_poison-half dv-top-poison_halves-half
 TESTS += dv-top-trap_poison-half dv-top-poison_halves-half

@@ -88,9 +88,12 @@ PortCycle read_ports(const Vorw_top &top, uint64_t cycle) {
     ports.result_transfer[partition] =
         get_bits(top.alu_result_valid, partition, 1) && get_bits(top.alu_result_ready, partition, 1);
     ports.result[partition] = tag_at(top.alu_result, result_bits::kWidth * partition + result_bits::kTag);
+    ports.result_poison[partition] = get_bits(top.alu_result, result_bits::kWidth * partition + result_bits::kPoison, 1);
     ports.result_transfer[2 + partition] =
         get_bits(top.fma_result_valid, partition, 1) && get_bits(top.fma_result_ready, partition, 1);
     ports.result[2 + partition] = tag_at(top.fma_result, result_bits::kWidth * partition + result_bits::kTag);
+    ports.result_poison[2 + partition] =
+        get_bits(top.fma_result, result_bits::kWidth * partition + result_bits::kPoison, 1);
   }
   ports.dispatch_valid[4] = top.sfu_dispatch_valid;
   ports.dispatch[4] = tag_at(top.sfu_dispatch, dispatch_bits::kTag);
@@ -104,6 +107,9 @@ PortCycle read_ports(const Vorw_top &top, uint64_t cycle) {
   ports.result[5] = tag_at(top.lsu_result, result_bits::kTag);
   ports.result_transfer[6] = top.media_result_valid && top.media_result_ready;
   ports.result[6] = tag_at(top.media_result, result_bits::kTag);
+  ports.result_poison[4] = get_bits(top.sfu_result, result_bits::kPoison, 1);
+  ports.result_poison[5] = get_bits(top.lsu_result, result_bits::kPoison, 1);
+  ports.result_poison[6] = get_bits(top.media_result, result_bits::kPoison, 1);
 
   for (int partition = 0; partition < 2; ++partition) {
     ports.fetch_request[partition] =
@@ -282,9 +288,20 @@ int FirstPickCheck::report() const {
 void HalfCheck::restart() {
   for (auto &warp : entries_)
     for (auto &entry : warp) entry = Entry();
+  for (auto &cycle : poison_) cycle = 0;
 }
 
+// a pair straddles a fault when its low half was presented before the warp's poisoned result could be
+// seen (two cycles after its transfer) and its high half after
 void HalfCheck::sample(const PortCycle &ports) {
+  constexpr uint64_t kFaultSeen = 2;
+  for (int unit = 0; unit < 7; ++unit) {
+    const TagSeen &tag = ports.result[unit];
+    if (ports.result_transfer[unit] && ports.result_poison[unit] && !tag.simt && tag.warp < kWarps &&
+        !poison_[tag.warp])
+      poison_[tag.warp] = ports.cycle + 1;
+  }
+
   for (int unit = 0; unit < 7; ++unit) {
     if (!ports.dispatch_valid[unit]) continue;
     const TagSeen &tag = ports.dispatch[unit];
@@ -296,6 +313,8 @@ void HalfCheck::sample(const PortCycle &ports) {
     } else if (tag.half && !entry.high) {
       entry.high = true;
       if (entry.low) ++pairs_;
+      const uint64_t seen = poison_[tag.warp] ? poison_[tag.warp] - 1 + kFaultSeen : 0;
+      if (entry.low && seen && entry.low_cycle <= seen && ports.cycle > seen) ++straddles_;
     }
   }
 
@@ -324,10 +343,11 @@ int HalfCheck::report() const {
                   index);
     }
   }
-  std::printf("halves: %llu instructions presented both halves\n", static_cast<unsigned long long>(pairs_));
-  if (pairs_ == 0) {
+  std::printf("halves: %llu instructions presented both halves, %llu of them on both sides of their warp's poisoned "
+              "result\n", static_cast<unsigned long long>(pairs_), static_cast<unsigned long long>(straddles_));
+  if (straddles_ == 0) {
     ++errors;
-    probe_error(0, "halves: no instruction was seen with both halves, so the check did not run");
+    probe_error(0, "halves: no instruction had its halves on both sides of a fault, so the case was not reached");
   }
   return errors;
 }

@@ -41,6 +41,7 @@ struct PortCycle {
   TagSeen dispatch[7];
   bool result_transfer[7] = {};
   TagSeen result[7];
+  bool result_poison[7] = {};
   bool launch_transfer = false;
   uint32_t launch_warp = 0;
   // instruction-fetch bursts: address requests and last beats, by partition
@@ -115,7 +116,10 @@ class HalfCheck {
     uint64_t low_cycle = 0;
   };
   Entry entries_[kWarps][8];
+  // first poisoned result of each warp since reset, plus one
+  uint64_t poison_[kWarps] = {};
   uint64_t pairs_ = 0;
+  uint64_t straddles_ = 0;
   int errors_ = 0;
 };
 
