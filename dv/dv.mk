@@ -159,12 +159,13 @@ dv-top-picks-order: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
 .PHONY: dv-top-latency dv-top-picks dv-top-picks-order
 TESTS += dv-top-latency dv-top-picks dv-top-picks-order
 
-# a poisoned result at half rate, with younger instructions between their two port transfers
+# a poisoned result at half rate, with younger instructions between their two port transfers and the slot
+# launched again at once
 dv-top-trap_poison-half: $(DV_SIM_HALF) $(DV_BUILD)/trap_poison.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_COV)
 
 dv-top-poison_halves-half: $(DV_SIM_HALF) $(DV_BUILD)/poison_halves.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed 5 --launch-gap 150 --halves $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed 5 --halves $(DV_COV)
 
 .PHONY: dv-top-trap_poison-half dv-top-poison_halves-half
 TESTS += dv-top-trap_poison-half dv-top-poison_halves-half
