@@ -224,8 +224,10 @@ struct LatencyCheck::State {
     warp.records[record.seq] = record;
   }
 
-  // a dependent issues within the budget of its youngest producer's result, when nothing else held it
+  // a dependent issues within the budget of its youngest producer's result, when nothing else held it; a store
+  // or BAR waits for the producer's retire instead
   void check_wake(uint64_t cycle, uint32_t warp_id, const WarpState &warp, const Record &record) {
+    if (record.inst.opcode == kSt || record.inst.opcode == kBar) return;
     const Record *youngest = nullptr;
     for (int slot = 0; slot < 3; ++slot) {
       const Record *producer = producer_of(warp_id, record.producer[slot]);
