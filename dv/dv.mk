@@ -159,8 +159,8 @@ dv-top-picks-order: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
 .PHONY: dv-top-latency dv-top-picks dv-top-picks-order
 TESTS += dv-top-latency dv-top-picks dv-top-picks-order
 
-# a poisoned result at half rate, with younger instructions between their two port transfers and the slot
-# launched again at once
+# poisoned results at half rate; in the second, younger instructions lie between their two port transfers and
+# each slot is launched again at once
 dv-top-trap_poison-half: $(DV_SIM_HALF) $(DV_BUILD)/trap_poison.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_COV)
 
