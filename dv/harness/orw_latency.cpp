@@ -28,6 +28,8 @@ constexpr uint64_t kRefillToBuffer = 8;
 
 enum Class { kClassRfc, kClassBank, kClassExcluded };
 
+constexpr uint32_t kStallBuffer = 2;
+
 struct Record {
   uint32_t seq = 0;
   uint32_t entry = 0;
@@ -120,6 +122,16 @@ struct LatencyCheck::State {
     probe_error(cycle, "warp %u seq %u pc %08x %s: %s took %llu cycles, the budget is %llu", warp, record.seq,
                 record.pc, opcode_name(record.inst.opcode), what, static_cast<unsigned long long>(value),
                 static_cast<unsigned long long>(limit));
+  }
+
+  bool only_buffer_stalls(int partition, uint64_t from, uint64_t to) const {
+    uint64_t buffer = 0;
+    for (const auto &stall : stalls[partition]) {
+      if (stall.first <= from || stall.first >= to) continue;
+      if (stall.second != kStallBuffer) return false;
+      ++buffer;
+    }
+    return buffer == to - from - 1;
   }
 
   void print_stalls(int partition, uint64_t from, uint64_t to) const {
@@ -288,7 +300,13 @@ struct LatencyCheck::State {
       if (overwritten && overwritten->port && overwritten->result == 0) return;
     }
 
+    // the budget holds only while the instruction sits in the buffer, which the stall trace reports, so idle
+    // cycles that all name an empty buffer leave the pair out
     const uint64_t gap = cycle - previous->issue;
+    if (gap > kBackToBack && only_buffer_stalls(partition, previous->issue, cycle)) {
+      ++fetch_bound;
+      return;
+    }
     back_to_back.add(gap, kBackToBack);
     if (gap > kBackToBack) {
       fault(cycle, "issue after an instruction it has no hazard on", warp_id, record, gap, kBackToBack);
@@ -373,7 +391,7 @@ int LatencyCheck::report() const {
   line("issue to dispatch valid, conflict-free bank read", state.from_bank, kDispatchFromBank);
   line("result accepted to dependent issue", state.wake, kWakeToIssue);
   std::printf("latency: %llu dispatches of the region left out (bank conflict possible or RFC contents unknown), "
-              "%llu issues left out (line refilled too late)\n",
+              "%llu issues left out (line refilled too late or buffer empty)\n",
               static_cast<unsigned long long>(state.excluded), static_cast<unsigned long long>(state.fetch_bound));
 
   // every budget that the run is meant to measure must have been seen often enough
