@@ -26,15 +26,16 @@ constexpr uint32_t kLeastSwapsQuantum = 256;
 // than a bound warp waits for an instruction-cache refill
 constexpr uint64_t kSilence = 64;
 
-// a promotion is at least this far ahead of the promoted warp's first issue, and the quantum count of the
-// next demotion starts no earlier than the promotion
+// until the demoted warp is known, the next quantum count is taken to start this long before the promoted
+// warp's first issue
 constexpr uint64_t kPromotionToIssue = 4;
 
 struct Partition {
   std::deque<uint32_t> bound;
   int pending = -1;
-  // the quantum count cannot have started before this cycle
+  // the quantum count cannot have started before count_from nor after count_by
   uint64_t count_from = 0;
+  uint64_t count_by = 0;
   bool exit_seen = false;
   uint64_t first_exit = 0;
   bool done = false;
@@ -70,7 +71,7 @@ struct PickCheck::State {
       state.bound.push_back(warp);
     } else if (state.pending < 0) {
       state.pending = static_cast<int>(warp);
-      state.count_from = cycle;
+      state.count_from = state.count_by = cycle;
     } else {
       ++errors;
       probe_error(cycle, "warp %u launched while warp %d is already pending, where the program launches nine warps "
@@ -79,7 +80,7 @@ struct PickCheck::State {
   }
 
   // the last cycle in which the pending warp may start: a full quantum and a swap after the count began
-  uint64_t latest_start(const Partition &state) const { return state.count_from + quantum + kSwapSlack; }
+  uint64_t latest_start(const Partition &state) const { return state.count_by + quantum + kSwapSlack; }
 
   void on_issue(uint64_t cycle, int partition, const IssueSeen &seen) {
     Partition &state = current(partition);
@@ -119,9 +120,10 @@ struct PickCheck::State {
       print_last_issues(state, cycle);
     } else if (cycle > latest_start(state)) {
       ++errors;
-      probe_error(cycle, "partition %d: warp %u issued %llu cycles after it became pending, over the quantum of %u "
-                  "cycles and %llu for the swap", partition, seen.warp, static_cast<unsigned long long>(waited),
-                  quantum, static_cast<unsigned long long>(kSwapSlack));
+      probe_error(cycle, "partition %d: warp %u issued %llu cycles after the last promotion, over the quantum of %u "
+                  "cycles and %llu for the swap", partition, seen.warp,
+                  static_cast<unsigned long long>(cycle - state.count_by), quantum,
+                  static_cast<unsigned long long>(kSwapSlack));
     }
     state.swaps.push_back(waited);
 
@@ -135,6 +137,7 @@ struct PickCheck::State {
     state.bound.push_back(seen.warp);
     state.pending = static_cast<int>(demoted);
     state.count_from = cycle - kPromotionToIssue;
+    state.count_by = cycle;
   }
 
   // the demoted warp is the one of the bound warps before the swap that has issued nothing since
@@ -148,6 +151,9 @@ struct PickCheck::State {
     std::vector<uint32_t> silent;
     for (uint32_t warp : state.bound_before)
       if (state.last_issue[warp] < state.swap_cycle) silent.push_back(warp);
+    // the next quantum count starts after the demoted warp's slot has flushed, so after its last issue
+    if (silent.size() == 1) state.count_from = std::min(state.count_from, state.last_issue[silent.front()]);
+
     const uint32_t expected = state.bound_before.front();
     if (silent.size() == 1 && silent.front() == expected) return;
     ++state.wrong_victims;
