@@ -107,8 +107,13 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Mutants ``m10``, ``m11`` and ``m12`` survive
      - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
        order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
-       after reset, so these survive. They need a directed test of the first picks after reset,
-       or a proof of equivalence, which have not been written.
+       after reset. The directed tests ``dv-top-picks``, ``dv-top-picks-order`` and
+       ``dv-top-first-pick-half`` check the first picks, promotions and quantum demotions after
+       reset and after a reset in mid-traffic, and their output on each mutant is identical to
+       that on the unmutated RTL. The reset values appear to be overwritten before they are
+       used (the quantum count while no warp is pending, the age order of a slot at its bind, the
+       greedy warp at the first pick), so the mutants look equivalent. No proof of equivalence
+       has been run.
    * - Mutant ``m14`` cannot be applied
      - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
        applies and has not been replaced by a new draw.
