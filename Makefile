@@ -54,13 +54,18 @@ elab: $(addprefix elab-,$(VARIANTS))
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	$(SYNTH_LINT) --top $(TOP) -G HalfRate=$* -f $(RTL_F)
 
-# A failed test whose name is the first column of a known-issues row is counted and reported but
-# does not fail the run.
+# Tests run in parallel, each at most once, and a test passed when its mark is made. A failed test
+# whose name is the first column of a known-issues row is counted and reported but does not fail
+# the run.
+TEST_PASSED := $(BUILD)/passed
+
 test:
+	@if [ -z "$(strip $(TESTS))" ]; then echo "test: no test target is registered"; exit 1; fi
+	@rm -rf $(TEST_PASSED) $(COV_RUNS); mkdir -p $(TEST_PASSED) $(COV_RUNS)
+	-@$(MAKE) --no-print-directory -k -j $(DV_JOBS) --output-sync=target $(addprefix $(TEST_PASSED)/,$(TESTS))
 	@pass=0; fail=0; unknown=0; \
-	if [ -z "$(strip $(TESTS))" ]; then echo "test: no test target is registered"; exit 1; fi; \
 	for name in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$name; then \
+	  if [ -f $(TEST_PASSED)/$$name ]; then \
 	    pass=$$((pass + 1)); \
 	  else \
 	    fail=$$((fail + 1)); \
@@ -73,6 +78,9 @@ test:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$unknown -eq 0 ]
+
+$(TEST_PASSED)/%: %
+	@touch $@
 
 synth: $(addprefix synth-,$(VARIANTS))
 

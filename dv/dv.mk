@@ -12,19 +12,17 @@ DV_DIRECTED := $(filter-out $(DV_KERNELS),$(basename $(notdir $(wildcard dv/test
 DV_IMAGES := $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_KERNELS) $(DV_DIRECTED)))
 DV_SEEDS := 1 2 3
 
-# COVERAGE=1 adds line and branch coverage to the simulation build
-COVERAGE ?= 0
+# One build of each testbench and variant serves the tests and the coverage report, so every
+# build counts lines, branches and cover points.
+DV_VERILATE ?= $(VERILATOR)
+DV_COVERAGE ?= --coverage-line --coverage-user
 # the generated model is large, so only its per-cycle code is optimized, and it is compiled in parallel
 DV_JOBS ?= $(shell nproc)
 DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --assert -Wno-fatal --x-assign unique --x-initial unique \
   -O3 --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F)
-ifeq ($(COVERAGE),1)
-DV_VFLAGS += --coverage-line
-endif
-DV_COV_SUFFIX := $(if $(filter 1,$(COVERAGE)),_cov)
-DV_SIM_FULL := $(DV_BUILD)/full$(DV_COV_SUFFIX)/Vorw_top
-DV_SIM_HALF := $(DV_BUILD)/half$(DV_COV_SUFFIX)/Vorw_top
-DV_COV = $(if $(DV_COV_SUFFIX),--coverage $(DV_BUILD)/coverage_$@.dat)
+DV_SIM_FULL := $(DV_BUILD)/full/Vorw_top
+DV_SIM_HALF := $(DV_BUILD)/half/Vorw_top
+DV_COV = --coverage $(call cov_file,$@$${seed:+.$$seed})
 
 # containment in CI runs a shorter span than the million cycles of dv-top-containment-full
 DV_CONTAIN_CYCLES := 100000
@@ -44,7 +42,7 @@ $(DV_BUILD)/orw_run: $(DV_MODEL_SRC) $(wildcard dv/model/*.h)
 $(DV_BUILD)/%/Vorw_top: $(DV_HARNESS_SRC) $(wildcard dv/harness/*.h) include/orw_regs.h $(DV_MODEL_LIB) $(wildcard dv/model/*.h) \
   $(shell cat $(RTL_F) $(SIM_F) $(CHK_F) 2>/dev/null | grep -v '^-')
 	@mkdir -p $(DV_BUILD)/$*
-	$(VERILATOR) $(DV_VFLAGS) -GHalfRate=$(if $(filter half%,$*),1,0) --Mdir $(DV_BUILD)/$* \
+	$(DV_VERILATE) $(DV_COVERAGE) $(DV_VFLAGS) -GHalfRate=$(if $(filter half%,$*),1,0) --Mdir $(DV_BUILD)/$* \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness -I$(CURDIR)/include -DORW_HALF_RATE=$(if $(filter half%,$*),1,0)" \
 	  $(addprefix $(CURDIR)/,$(DV_HARNESS_SRC) $(DV_MODEL_LIB))
 
@@ -108,7 +106,7 @@ dv-top-containment: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_CHECK) $(DV_BUILD)/top_containment.dump
 
 dv-top-containment-full: $(DV_SIM_FULL) $(DV_IMAGES)
-	$(DV_SIM_FULL) --containment $(DV_BUILD) --seed 8 --run-cycles 1000000 --max-cycles 1500000 --fuzz-bound 64 \
+	$(DV_SIM_FULL) --containment $(DV_BUILD) --seed 8 --run-cycles 1000000 --max-cycles 1500000 --fuzz-bound 64 $(DV_COV) \
 	  --dump $(DV_BUILD)/top_containment_full.dump
 	$(DV_CHECK) $(DV_BUILD)/top_containment_full.dump
 
@@ -130,8 +128,8 @@ dv-top-reset-eager: $(DV_SIM_FULL) $(DV_IMAGES)
 
 # issue rate and bank reads against the requirement's targets
 dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
-	@$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 > $(DV_BUILD)/targets_rfc_on.log; \
-	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 > $(DV_BUILD)/targets_rfc_off.log; \
+	@$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 --coverage $(call cov_file,$@.1) > $(DV_BUILD)/targets_rfc_on.log; \
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 --coverage $(call cov_file,$@.0) > $(DV_BUILD)/targets_rfc_off.log; \
 	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
 
 TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets

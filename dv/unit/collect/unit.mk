@@ -11,13 +11,14 @@ COLLECT_SEEDS := 1 2 3
 test-collect: $(COLLECT_BUILD)/full/Vtb_collect $(COLLECT_BUILD)/half/Vtb_collect
 	@for variant in full half; do \
 	  for seed in $(COLLECT_SEEDS); do \
-	    $(COLLECT_BUILD)/$$variant/Vtb_collect +seed=$$seed || exit 1; \
+	    $(COLLECT_BUILD)/$$variant/Vtb_collect +seed=$$seed \
+	      +verilator+coverage+file+$(call cov_file,test-collect.$$variant.$$seed) || exit 1; \
 	  done; \
 	done
 
 $(COLLECT_BUILD)/%/Vtb_collect: $(COLLECT_SOURCES) $(COLLECT_DIR)/unit.mk
 	mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -j 2 --build-jobs 2 -CFLAGS -O0 --top-module tb_collect -Mdir $(COLLECT_BUILD)/$* \
 	  -GHalfRate=$(if $(filter half,$*),1,0) $(COLLECT_SOURCES)
 

@@ -10,13 +10,13 @@ FETCH_SOURCES := rtl/orw_pkg.sv rtl/orw_front_pkg.sv rtl/ram/orw_ram_sp.sv \
 
 $(FETCH_BUILD)/tb_front: $(FETCH_SOURCES) $(FETCH_TB_DIR)/unit.mk
 	mkdir -p $(FETCH_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_front -Mdir $(FETCH_BUILD) -o tb_front $(FETCH_SOURCES)
 
 test-fetch: $(FETCH_BUILD)/tb_front
 	@for seed in $(FETCH_SEEDS); do \
 	  echo "test-fetch: seed $$seed"; \
-	  $(FETCH_BUILD)/tb_front +seed=$$seed || exit 1; \
+	  $(FETCH_BUILD)/tb_front +seed=$$seed +verilator+coverage+file+$(call cov_file,test-fetch.$$seed) || exit 1; \
 	done
 
 TESTS += test-fetch

@@ -9,14 +9,15 @@ RFC_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/orw_rfc.s
 
 $(RFC_BUILD)/halfrate%/tb_rfc: $(RFC_SOURCES) $(RFC_TB_DIR)/unit.mk
 	mkdir -p $(RFC_BUILD)/halfrate$*
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 --build-jobs 2 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --unroll-count 8 --top-module tb_rfc -GHalfRate=$* -Mdir $(RFC_BUILD)/halfrate$* -o tb_rfc $(RFC_SOURCES)
 
 test-rfc: $(foreach variant,$(RFC_VARIANTS),$(RFC_BUILD)/halfrate$(variant)/tb_rfc)
 	@for variant in $(RFC_VARIANTS); do \
 	  for seed in $(RFC_SEEDS); do \
 	    echo "test-rfc: half rate $$variant, seed $$seed"; \
-	    $(RFC_BUILD)/halfrate$$variant/tb_rfc +seed=$$seed || exit 1; \
+	    $(RFC_BUILD)/halfrate$$variant/tb_rfc +seed=$$seed \
+	      +verilator+coverage+file+$(call cov_file,test-rfc.$$variant.$$seed) || exit 1; \
 	  done; \
 	done
 

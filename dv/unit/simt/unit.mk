@@ -10,11 +10,12 @@ SIMT_TB := dv/unit/simt/tb_simt.sv
 test-simt: $(SIMT_BUILD)/Vtb_simt
 	@for seed in $(SIMT_SEEDS); do \
 	  echo "test-simt: seed $$seed"; \
-	  $(SIMT_BUILD)/Vtb_simt +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 || exit 1; \
+	  $(SIMT_BUILD)/Vtb_simt +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(call cov_file,test-simt.$$seed) || exit 1; \
 	done
 
 $(SIMT_BUILD)/Vtb_simt: $(SIMT_RTL) $(SIMT_TB) dv/unit/simt/unit.mk
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -Irtl --top-module tb_simt \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -Irtl --top-module tb_simt \
 	  -Mdir $(SIMT_BUILD) -o Vtb_simt $(SIMT_RTL) $(SIMT_TB)
 
 TESTS += test-simt
