@@ -1,9 +1,14 @@
 MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 900
+# a list of row ids here runs those rows only
+MUTANT_ROWS ?=
 
-# a list of test targets here limits the run to their rows, the others are reported as not run
-MUTANT_TESTS ?=
+# Each row builds its tests in a copy of the repository with the simulator of record, which counts
+# no coverage. A row that does not build or runs past MUTANT_TIMEOUT seconds is not killed.
+MUTANT_MAKE_ARGS = DV_VERILATE="$(SIM_VERILATE)" DV_COVERAGE= DV_JOBS=1
 
 .PHONY: mutants
 
 mutants:
-	MUTANT_TESTS="$(MUTANT_TESTS)" python3 dv/mutants/draw.py run $(MUTANT_BUILD)
+	MUTANT_MAKE_ARGS='$(MUTANT_MAKE_ARGS)' MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  $(DV_PYTHON) dv/mutants/draw.py run $(MUTANT_BUILD) $(DV_JOBS) $(MUTANT_ROWS)
