@@ -39,6 +39,7 @@ module orw_collect
     output logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     output dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input  logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input  logic      [NumSharedPorts-1:0] arb_collect_hold,
 
     // indirect branch
     output logic       collect_simt_brx_valid,
@@ -74,19 +75,16 @@ module orw_collect
   collector_info_t                                                         alloc_info;
   logic                                                                    alloc_squash;
 
-  logic                                                                    lookup_valid_q;
-  logic                                                                    lookup_slot_valid_q;
-  slot_id_t                                                                lookup_slot_q;
-  warp_id_t                                                                lookup_warp_q;
-  lane_mask_t                                                              lookup_mask_q;
-  logic            [     NumSources-1:0]                                   lookup_src_valid_q;
-  reg_idx_t        [     NumSources-1:0]                                   lookup_src_q;
-  row_addr_t                                                               lookup_base;
-  lane_mask_t      [     NumSources-1:0]                                   lookup_hit_mask;
-  logic            [     NumSources-1:0]                                   lookup_read;
-  logic            [     NumSources-1:0]                                   lookup_rfc_served;
-  logic            [     NumSources-1:0][    BankWidth-1:0]                lookup_bank;
-  bank_row_t       [     NumSources-1:0]                                   lookup_row;
+  logic                                                                    issue_lookup;
+  row_addr_t                                                               issue_base;
+  lane_mask_t      [     NumSources-1:0]                                   issue_hit_mask;
+  logic            [     NumSources-1:0]                                   issue_read;
+  logic            [     NumSources-1:0]                                   issue_request;
+  logic            [     NumSources-1:0]                                   issue_grant;
+  logic            [     NumSources-1:0][   NumSources-1:0]                issue_follow;
+  logic            [     NumSources-1:0]                                   issue_rfc_served;
+  logic            [     NumSources-1:0][    BankWidth-1:0]                issue_bank;
+  bank_row_t       [     NumSources-1:0]                                   issue_row;
 
   logic            [  NumCollectors-1:0]                                   unit_valid;
   logic            [  NumCollectors-1:0]                                   unit_ready;
@@ -94,7 +92,8 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_droppable;
   collector_info_t [  NumCollectors-1:0]                                   unit_info;
   reg_idx_t        [  NumCollectors-1:0][   NumSources-1:0]                unit_src;
-  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_pending;
+  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_unread;
+  logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_read_now;
   logic            [  NumCollectors-1:0][   NumSources-1:0]                unit_read_request;
   logic            [  NumCollectors-1:0][   NumSources-1:0][BankWidth-1:0] unit_read_bank;
   bank_row_t       [  NumCollectors-1:0][   NumSources-1:0]                unit_read_row;
@@ -104,6 +103,7 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_send;
   logic            [  NumCollectors-1:0]                                   unit_send_final;
   logic            [  NumCollectors-1:0]                                   unit_drop;
+  logic            [  NumCollectors-1:0]                                   unit_withdraw;
   logic            [  NumCollectors-1:0]                                   valid_next;
 
   logic            [  NumCollectors-1:0][NumCollectors-1:0]                older_q;
@@ -113,6 +113,13 @@ module orw_collect
   logic            [NumDestinations-1:0]                                   destination_ready;
   logic            [NumDestinations-1:0]                                   destination_valid;
   dispatch_t       [NumDestinations-1:0]                                   destination_payload;
+  logic            [NumDestinations-1:0]                                   destination_hold;
+  logic            [NumDestinations-1:0]                                   destination_squash;
+  logic            [NumDestinations-1:0][NumCollectors-1:0]                destination_owner;
+  logic            [NumDestinations-1:0]                                   destination_drop;
+  warp_id_t        [NumDestinations-1:0]                                   destination_drop_warp;
+  entry_id_t       [NumDestinations-1:0]                                   destination_drop_entry;
+  logic            [NumDestinations-1:0]                                   destination_taken;
 
   logic            [  NumCollectors-1:0]                                   brx_candidate;
   logic            [  NumCollectors-1:0]                                   brx_pick;
@@ -126,6 +133,10 @@ module orw_collect
 
   logic            [  NumCollectors-1:0]                                   drop_pick;
   collector_info_t                                                         drop_info;
+  logic                                                                    drop_any;
+  warp_id_t                                                                drop_warp;
+  entry_id_t                                                               drop_entry;
+  port_e                                                                   drop_port;
   logic                                                                    drop_valid_q;
   warp_id_t                                                                drop_warp_q;
   entry_id_t                                                               drop_entry_q;
@@ -170,45 +181,43 @@ module orw_collect
 
   assign alloc_squash = sb_squash[sched_issue.warp][sched_issue.entry];
 
-  // lookup stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-    end else if (issue_take | lookup_valid_q) begin
-      lookup_valid_q <= issue_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_take) begin
-      lookup_slot_valid_q <= sched_issue.slot_valid;
-      lookup_slot_q       <= sched_issue.slot;
-      lookup_warp_q       <= sched_issue.warp;
-      lookup_mask_q       <= sched_issue.mask;
-      lookup_src_valid_q  <= sched_issue.inst.src_valid;
-      lookup_src_q        <= sched_issue.inst.src;
-    end
-  end
-
-  assign lookup_base = warp_info[lookup_warp_q].reg_base;
+  // rfc lookup and capture at issue, in parallel with the bank request
+  assign issue_lookup = issue_take & ~alloc_squash;
+  assign issue_base   = warp_info[sched_issue.warp].reg_base;
 
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
       row_addr_t row;
 
-      collect_rfc_lookup_valid[source] = lookup_valid_q & lookup_slot_valid_q &
-          lookup_src_valid_q[source];
-      collect_rfc_lookup_slot[source] = lookup_slot_q;
-      collect_rfc_lookup_reg[source] = lookup_src_q[source];
-      lookup_hit_mask[source] = collect_rfc_lookup_valid[source] ?
-          rfc_collect_hit_mask[source] : '0;
-      lookup_read[source] = lookup_src_valid_q[source] &
-          |(lookup_mask_q & ~lookup_hit_mask[source]);
-      lookup_rfc_served[source] = collect_rfc_lookup_valid[source] & ~lookup_read[source] &
-          |(lookup_mask_q & lookup_hit_mask[source]);
-      row = lookup_base + RowAddrWidth'(lookup_src_q[source]);
-      lookup_bank[source] = row_bank(row);
-      lookup_row[source] = row_in_bank(row);
+      collect_rfc_lookup_valid[source] = issue_lookup & sched_issue.slot_valid &
+          sched_issue.inst.src_valid[source];
+      collect_rfc_lookup_slot[source] = sched_issue.slot;
+      collect_rfc_lookup_reg[source] = sched_issue.inst.src[source];
+      issue_hit_mask[source] = collect_rfc_lookup_valid[source] ? rfc_collect_hit_mask[source] : '0;
+      issue_read[source] = sched_issue.inst.src_valid[source] &
+          |(sched_issue.mask & ~issue_hit_mask[source]);
+      issue_rfc_served[source] = collect_rfc_lookup_valid[source] & ~issue_read[source] &
+          |(sched_issue.mask & issue_hit_mask[source]);
+      row = issue_base + RowAddrWidth'(sched_issue.inst.src[source]);
+      issue_bank[source] = row_bank(row);
+      issue_row[source] = row_in_bank(row);
+    end
+  end
+
+  // a register named again takes its lanes from the first source that names it
+  always_comb begin
+    issue_follow = '0;
+    for (int source = 1; source < NumSources; source++) begin
+      for (int first = source - 1; first >= 0; first--) begin
+        if (sched_issue.inst.src_valid[first] &&
+            sched_issue.inst.src[first] == sched_issue.inst.src[source]) begin
+          issue_follow[source]        = '0;
+          issue_follow[source][first] = 1'b1;
+        end
+      end
+    end
+    for (int source = 0; source < NumSources; source++) begin
+      issue_request[source] = issue_lookup & issue_read[source] & ~|issue_follow[source];
     end
   end
 
@@ -218,35 +227,39 @@ module orw_collect
         sb_squash[unit_info[collector].warp][unit_info[collector].entry];
 
     orw_collect_unit u_unit (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .alloc_valid    (alloc[collector]),
-        .alloc_info     (alloc_info),
-        .alloc_src_valid(sched_issue.inst.src_valid),
-        .alloc_src      (sched_issue.inst.src),
-        .alloc_squash   (alloc_squash),
-        .lookup_hit_mask(lookup_hit_mask),
-        .lookup_data    (rfc_collect_data),
-        .lookup_read    (lookup_read),
-        .lookup_bank    (lookup_bank),
-        .lookup_row     (lookup_row),
-        .read_grant     (read_grant[collector]),
-        .read_data      (rf_collect_read_data),
-        .squash         (unit_squash[collector]),
-        .send           (unit_send[collector]),
-        .send_final     (unit_send_final[collector]),
-        .drop           (unit_drop[collector]),
-        .valid          (unit_valid[collector]),
-        .operands_ready (unit_ready[collector]),
-        .half_sent      (unit_half_sent[collector]),
-        .droppable      (unit_droppable[collector]),
-        .info           (unit_info[collector]),
-        .src            (unit_src[collector]),
-        .read_pending   (unit_pending[collector]),
-        .read_request   (unit_read_request[collector]),
-        .read_bank      (unit_read_bank[collector]),
-        .read_row       (unit_read_row[collector]),
-        .operand        (unit_operand[collector])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc_valid   (alloc[collector]),
+        .alloc_info    (alloc_info),
+        .alloc_src     (sched_issue.inst.src),
+        .alloc_squash  (alloc_squash),
+        .alloc_hit_mask(issue_hit_mask),
+        .alloc_data    (rfc_collect_data),
+        .alloc_request (issue_request),
+        .alloc_grant   (issue_grant),
+        .alloc_follow  (issue_follow),
+        .alloc_bank    (issue_bank),
+        .alloc_row     (issue_row),
+        .read_grant    (read_grant[collector]),
+        .bank_busy     (wb_collect_bank_busy),
+        .read_data     (rf_collect_read_data),
+        .squash        (unit_squash[collector]),
+        .send          (unit_send[collector]),
+        .send_final    (unit_send_final[collector]),
+        .drop          (unit_drop[collector]),
+        .withdraw      (unit_withdraw[collector]),
+        .valid         (unit_valid[collector]),
+        .operands_ready(unit_ready[collector]),
+        .half_sent     (unit_half_sent[collector]),
+        .droppable     (unit_droppable[collector]),
+        .info          (unit_info[collector]),
+        .src           (unit_src[collector]),
+        .unread        (unit_unread[collector]),
+        .read_now      (unit_read_now[collector]),
+        .read_request  (unit_read_request[collector]),
+        .read_bank     (unit_read_bank[collector]),
+        .read_row      (unit_read_row[collector]),
+        .operand       (unit_operand[collector])
     );
   end
 
@@ -267,16 +280,19 @@ module orw_collect
     end
   end
 
-  // bank reads
+  // bank reads, granted to the address flops of the banks for the next cycle
   orw_collect_bank_arb u_bank_arb (
       .read_request   (unit_read_request),
       .read_bank      (unit_read_bank),
       .read_row       (unit_read_row),
       .older          (older_q),
-      .bank_busy      (wb_collect_bank_busy),
+      .issue_request  (issue_request),
+      .issue_bank     (issue_bank),
+      .issue_row      (issue_row),
       .bank_read_valid(collect_rf_read_valid),
       .bank_read_row  (collect_rf_read_row),
       .read_grant     (read_grant),
+      .issue_grant    (issue_grant),
       .conflict       (conflict)
   );
 
@@ -289,8 +305,14 @@ module orw_collect
     alu_dispatch_ready
   };
 
+  // own ports show the dispatch register directly, so it is always held
+  assign destination_hold = {arb_collect_hold, 2'b11};
+
   for (genvar destination = 0; destination < NumDestinations; destination++) begin : g_port
     logic [NumCollectors-1:0] candidate;
+
+    assign destination_squash[destination] =
+        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry];
 
     always_comb begin
       for (int collector = 0; collector < NumCollectors; collector++) begin
@@ -304,18 +326,25 @@ module orw_collect
         .HalfRate (HalfRate),
         .Partition(PartitionId)
     ) u_dispatch (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .candidate   (candidate),
-        .half_sent   (unit_half_sent),
-        .older       (older_q),
-        .info        (unit_info),
-        .operand     (unit_operand),
-        .port_ready  (destination_ready[destination]),
-        .port_valid  (destination_valid[destination]),
-        .port_payload(destination_payload[destination]),
-        .send        (destination_send[destination]),
-        .send_final  (destination_final[destination])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .candidate     (candidate),
+        .half_sent     (unit_half_sent),
+        .older         (older_q),
+        .info          (unit_info),
+        .operand       (unit_operand),
+        .port_ready    (destination_ready[destination]),
+        .port_hold     (destination_hold[destination]),
+        .held_squash   (destination_squash[destination]),
+        .port_valid    (destination_valid[destination]),
+        .port_payload  (destination_payload[destination]),
+        .send          (destination_send[destination]),
+        .send_final    (destination_final[destination]),
+        .withdraw_owner(destination_owner[destination]),
+        .drop_request  (destination_drop[destination]),
+        .drop_warp     (destination_drop_warp[destination]),
+        .drop_entry    (destination_drop_entry[destination]),
+        .drop_taken    (destination_taken[destination])
     );
   end
 
@@ -376,11 +405,26 @@ module orw_collect
   assign collect_simt_brx_mask   = brx_mask_q;
   assign collect_simt_brx_target = brx_target_q;
 
-  // squashed instructions leave one per cycle, lowest collector first
+  // a withdrawn half-rate low half frees its collector, and the dispatch register reports the drop
   always_comb begin
+    unit_withdraw = '0;
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      unit_withdraw |= destination_owner[destination];
+    end
+  end
+
+  // squashed instructions leave one per cycle, withdrawn requests first, then the lowest collector
+  always_comb begin
+    destination_taken = '0;
+    for (int destination = NumDestinations - 1; destination >= 0; destination--) begin
+      if (destination_drop[destination]) begin
+        destination_taken              = '0;
+        destination_taken[destination] = 1'b1;
+      end
+    end
     drop_pick = '0;
     for (int collector = NumCollectors - 1; collector >= 0; collector--) begin
-      if (unit_droppable[collector]) begin
+      if (unit_droppable[collector] && !(|destination_drop)) begin
         drop_pick            = '0;
         drop_pick[collector] = 1'b1;
       end
@@ -389,6 +433,18 @@ module orw_collect
     for (int collector = 0; collector < NumCollectors; collector++) begin
       if (drop_pick[collector]) begin
         drop_info |= unit_info[collector];
+      end
+    end
+    drop_any   = |drop_pick;
+    drop_warp  = drop_info.warp;
+    drop_entry = drop_info.entry;
+    drop_port  = drop_info.port;
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      if (destination_taken[destination]) begin
+        drop_any   = 1'b1;
+        drop_warp  = destination_drop_warp[destination];
+        drop_entry = destination_drop_entry[destination];
+        drop_port  = Destination[destination];
       end
     end
   end
@@ -400,10 +456,10 @@ module orw_collect
       drop_valid_q    <= 1'b0;
       credit_return_q <= '0;
     end else begin
-      drop_valid_q    <= |drop_pick;
+      drop_valid_q    <= drop_any;
       credit_return_q <= '0;
-      if (|drop_pick) begin
-        case (drop_info.port)
+      if (drop_any) begin
+        case (drop_port)
           PortSfu:   credit_return_q[SharedSfu] <= 1'b1;
           PortLsu:   credit_return_q[SharedLsu] <= 1'b1;
           PortMedia: credit_return_q[SharedMedia] <= 1'b1;
@@ -414,9 +470,9 @@ module orw_collect
   end
 
   always_ff @(posedge clk) begin
-    if (|drop_pick) begin
-      drop_warp_q  <= drop_info.warp;
-      drop_entry_q <= drop_info.entry;
+    if (drop_any) begin
+      drop_warp_q  <= drop_warp;
+      drop_entry_q <= drop_entry;
     end
   end
 
@@ -439,7 +495,7 @@ module orw_collect
     unit_send |= brx_pick;
   end
 
-  assign valid_next = (unit_valid | alloc) & ~(unit_send_final | unit_drop);
+  assign valid_next = (unit_valid | alloc) & ~(unit_send_final | unit_drop | unit_withdraw);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,17 +513,12 @@ module orw_collect
       collect_sb_war_valid[collector]   = unit_valid[collector];
       collect_sb_war_warp[collector]    = unit_info[collector].warp;
       collect_sb_war_reg[collector]     = unit_src[collector];
-      collect_sb_war_pending[collector] = unit_pending[collector];
+      collect_sb_war_pending[collector] = unit_unread[collector];
     end
   end
 
-  // events
-  always_comb begin
-    bank_reads = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      bank_reads += 3'(collect_rf_read_valid[bank]);
-    end
-  end
+  // events, a read counted in its macro cycle unless write-back took the bank
+  assign bank_reads = 3'($countones(unit_read_now));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,7 +527,7 @@ module orw_collect
       conflict_q   <= 1'b0;
     end else begin
       bank_reads_q <= bank_reads;
-      rfc_hits_q   <= 2'($countones(lookup_rfc_served));
+      rfc_hits_q   <= 2'($countones(issue_rfc_served));
       conflict_q   <= conflict;
     end
   end

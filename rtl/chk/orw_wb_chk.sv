@@ -32,7 +32,7 @@ module orw_wb_chk
 
     input logic [ResultBuses-1:0] wb_sb_release_valid,
     input tag_t [ResultBuses-1:0] wb_sb_release_tag,
-    input logic [NumBanks-1:0]    wb_rf_write_valid,
+    input logic [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid,
     input logic [NumBanks-1:0]    wb_collect_bank_busy,
 
     input result_t [ResultBuses-1:0] head_s1,
@@ -41,7 +41,14 @@ module orw_wb_chk
     input logic    [ResultBuses-1:0] sb_wb_lookup_squashed,
 
     input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
-    input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1
+    input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1,
+    input logic [NumBanks-1:0]                  wb_rfc_flush_take_s1,
+    input logic [NumBanks-1:0]                  result_bank_request_s1,
+
+    input logic [ResultBuses-1:0] wb_sb_wake_valid,
+    input tag_t [ResultBuses-1:0] wb_sb_wake_tag,
+    input logic [ResultBuses-1:0] wb_sb_stall_valid,
+    input tag_t [ResultBuses-1:0] wb_sb_stall_tag
 );
 
   logic [ResultBuses-1:0] result_valid;
@@ -91,9 +98,12 @@ module orw_wb_chk
   wb_ready_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> result_ready == '0);
 
-  // collectors see every bank write
-  wb_bank_busy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_collect_bank_busy == wb_rf_write_valid);
+  // collectors see every bank write, and every copy of a bank's enable agrees
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_copy
+    wb_bank_busy_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wb_rf_write_valid[bank] == {BankGroups{wb_collect_bank_busy[bank]}});
+  end
 
   // predicates come from the alu and fma buses, stack fills from the lsu bus
   always_comb begin
@@ -152,7 +162,7 @@ module orw_wb_chk
 
   // traffic seen
   wb_four_bank_writes_c :
-  cover property (@(posedge clk) disable iff (!rst_n) &wb_rf_write_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) &wb_collect_bank_busy);
 
   wb_stall_c :
   cover property (@(posedge clk) disable iff (!rst_n) |(head_valid_s1 & ~go_s1));
@@ -166,14 +176,53 @@ module orw_wb_chk
   wb_all_valid_c :
   cover property (@(posedge clk) disable iff (!rst_n) &result_valid);
 
-  // one bank write per bank and cycle, none beside a flush eviction
+  // one bank write per bank and cycle, and a flush eviction waits for results at most the bound
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     wb_bank_one_grant_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant_s1[bank]));
 
-    wb_bank_flush_first_a :
+    wb_bank_flush_take_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rfc_wb_flush_valid_s1[bank] |-> bank_grant_s1[bank] == '0);
+                     wb_rfc_flush_take_s1[bank] |->
+                     rfc_wb_flush_valid_s1[bank] && bank_grant_s1[bank] == '0);
+
+    wb_bank_results_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rfc_wb_flush_valid_s1[bank] && !result_bank_request_s1[bank] |->
+                     wb_rfc_flush_take_s1[bank]);
+
+    wb_bank_flush_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
+                     |=> !rfc_wb_flush_valid_s1[bank] || wb_rfc_flush_take_s1[bank]);
+
+    wb_bank_flush_wait_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
+                    ##1 wb_rfc_flush_take_s1[bank]);
+  end
+
+  // a woken result is released two cycles later, unless it is reported as stalled then
+  for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_wake
+    wb_wake_release_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_sb_wake_valid[bus] |-> ##2
+        (wb_sb_release_valid[bus] && wb_sb_release_tag[bus] == $past(
+        wb_sb_wake_tag[bus], 2
+    )) || (wb_sb_stall_valid[bus] && wb_sb_stall_tag[bus] == $past(
+        wb_sb_wake_tag[bus], 2
+    )));
+
+    wb_wake_simt_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wb_sb_wake_valid[bus] |-> !wb_sb_wake_tag[bus].simt);
+
+    wb_wake_c :
+    cover property (@(posedge clk) disable iff (!rst_n) wb_sb_wake_valid[bus]);
+
+    wb_wake_stall_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    wb_sb_wake_valid[bus] ##2 wb_sb_stall_valid[bus]);
   end
 
 endmodule
@@ -213,5 +262,11 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
     .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
     .bank_grant_s1             (bank_grant_s1),
-    .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1)
+    .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
+    .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
+    .result_bank_request_s1    (result_bank_request_s1),
+    .wb_sb_wake_valid          (wb_sb_wake_valid),
+    .wb_sb_wake_tag            (wb_sb_wake_tag),
+    .wb_sb_stall_valid         (wb_sb_stall_valid),
+    .wb_sb_stall_tag           (wb_sb_stall_tag)
 );
