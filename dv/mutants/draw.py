@@ -25,6 +25,7 @@ EXCLUDED = {"orw_top.sv", "orw_partition.sv"}
 MOST_WAIVED = 2
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 MAKE_ARGS = shlex.split(os.environ.get("MUTANT_MAKE_ARGS", ""))
+FALLBACK_ARGS = shlex.split(os.environ.get("MUTANT_FALLBACK_ARGS", ""))
 
 # the tests that exercise each unit, by file name prefix; trap and warp control exist only at the top
 TRAP_TESTS = "dv-top-regs dv-top-trap_timing dv-top-trap_illegal dv-top-trap_barrier dv-top-containment"
@@ -239,12 +240,12 @@ def execute(command, log, cwd=None):
             return None
 
 
-def make(root, goals, log):
-    return execute(["make", "--no-print-directory", "-C", str(root), "BUILD=build"] + MAKE_ARGS + goals, log)
+def make(root, goals, log, arguments):
+    return execute(["make", "--no-print-directory", "-C", str(root), "BUILD=build"] + arguments + goals, log)
 
 
-def simulators(root, test):
-    listing = subprocess.run(["make", "--no-print-directory", "-C", str(root), "BUILD=build", "-pq"] + MAKE_ARGS + [test],
+def simulators(root, test, arguments):
+    listing = subprocess.run(["make", "--no-print-directory", "-C", str(root), "BUILD=build", "-pq"] + arguments + [test],
                              capture_output=True, text=True).stdout
     rule = re.search(rf"^{re.escape(test)}:(?!=)(.*)$", listing, re.MULTILINE)
     return [name for name in rule.group(1).split() if name.startswith("build/")] if rule else None
@@ -267,7 +268,7 @@ def equivalent(build, name, root, log):
     return "survived, proved equivalent by eqy"
 
 
-def trial(build, name, row):
+def trial(build, name, row, arguments):
     """Copy the repository, apply the row if any, build and run its tests."""
     root, log = build / name, build / f"{name}.log"
     shutil.rmtree(root, ignore_errors=True)
@@ -283,16 +284,16 @@ def trial(build, name, row):
         lines[index] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
     try:
-        for test in row["tests"] if row else [name[len("base-"):]]:
-            binaries = simulators(root, test)
+        for test in row["tests"] if row else [name.split("-", 2)[2]]:
+            binaries = simulators(root, test, arguments[test])
             if binaries is None:
                 return f"no test {test}"
-            code = make(root, binaries, log) if binaries else 0
+            code = make(root, binaries, log, arguments[test]) if binaries else 0
             if code is None:
                 return f"time-out building {test}, no kill"
             if code:
                 return f"build error in {test}, no kill"
-            code = make(root, [test], log)
+            code = make(root, [test], log, arguments[test])
             if code is None:
                 return f"time-out in {test}, no kill"
             if code:
@@ -309,15 +310,28 @@ def run(build, jobs, selected):
     waived = set(re.findall(r"^ *\* - ``(m\d+)`` *$", KNOWN_ISSUES.read_text(), re.MULTILINE)) & set(rows)
     tests = sorted({test for row in rows.values() for test in row["tests"]})
 
+    # a test that fails unmodified under the first simulator gets the fallback build
+    def baseline(test):
+        outcome = trial(build, f"base-first-{test}", None, {test: MAKE_ARGS})
+        if outcome != "survived" and FALLBACK_ARGS:
+            print(f"baseline {test}: {outcome} with {shlex.join(MAKE_ARGS)}, trying {shlex.join(FALLBACK_ARGS)}", flush=True)
+            arguments[test] = FALLBACK_ARGS
+            outcome = trial(build, f"base-fallback-{test}", None, {test: FALLBACK_ARGS})
+        print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome}", flush=True)
+        return outcome
+
+    def mutant(identifier):
+        outcome = trial(build, identifier, rows[identifier], arguments)
+        print(f"{identifier}: {outcome}", flush=True)
+        return outcome
+
+    arguments = {test: MAKE_ARGS for test in tests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda test: trial(build, f"base-{test}", None), tests)))
-        for test, outcome in baseline.items():
-            print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome}", flush=True)
-        runnable = {identifier: row for identifier, row in rows.items()
-                    if all(baseline[test] == "survived" for test in row["tests"])}
-        futures = {identifier: pool.submit(trial, build, identifier, row) for identifier, row in runnable.items()}
-        results = {identifier: futures[identifier].result() if identifier in futures else "not run, a test fails unmodified"
-                   for identifier in rows}
+        passing = dict(zip(tests, pool.map(baseline, tests)))
+        runnable = [identifier for identifier, row in rows.items()
+                    if all(passing[test] == "survived" for test in row["tests"])]
+        results = dict(zip(runnable, pool.map(mutant, runnable)))
+    results = {identifier: results.get(identifier, "not run, a test fails unmodified") for identifier in rows}
 
     failing = []
     report = []
