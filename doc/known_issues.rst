@@ -83,28 +83,23 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The arbiter proof of the half-rate SFU assumes that only one partition holds an SFU request,
        which the shared credit in the schedulers provides. Two simultaneous SFU requests wait up to
        8 busy cycles plus the occupancy.
-   * - Mutant ``m07`` survives
-     - Forcing the reservation-table update enable high changes nothing, because the register
-       keeps its value when the enable is low. Proved equivalent for the two-requester ports;
-       the four-requester LSU proof timed out at 120 seconds.
    * - Mutants ``m10``, ``m11`` and ``m12`` survive
      - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
-       order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
-       after reset, so these survive. They need a directed test of the first picks after reset,
-       or a proof of equivalence, which have not been written.
-   * - Mutant ``m14`` cannot be applied
-     - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
-       applies and has not been replaced by a new draw.
-   * - Mutants not run
-     - ``m23``, ``m24``, ``m25``, ``m26``, ``m27`` and ``m28`` (trap and warp-control rows, which
-       name the whole suite) have not been run. Of the 30 rows, 19 were killed, 4 survived (m07,
-       m10, m11, m12) and m14 no longer applies.
-   * - Coverage and mutants outside CI
-     - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
-       with coverage, and each mutant rebuilds its unit test, so CI runs lint, elab, test and
-       formal only. Coverage was last measured at 99.6% of lines and 99.0% of branches with all
-       42 cover points hit. Of the 30 mutants, the rows of the warp-control and trap units name
-       the whole test suite and have not been run.
+       order, and ``test-sched`` passes on each. No test of the first picks after reset kills
+       them and no equivalence proof has been run, so ``make mutants`` fails on them.
+   * - Mutant ``m17`` survives
+     - It makes the scoreboard's load-after-store order condition true for any load or any store
+       entry (``|`` for ``&``), which only adds stalls. ``test-sched`` checks hazards and order,
+       not the stalls, and passes on it.
+   * - Mutant ``m25`` survives
+     - It delays the watchdog's firing by one cycle (``>`` for ``>=``). No test checks the cycle
+       at which the watchdog fires.
+   * - Mutant ``m28`` survives
+     - It sets a warp's barrier-arrival flag when the warp leaves at exit, where the RTL clears it.
+       The warp-control tests pass on it.
+   * - Mutant ``m33`` survives
+     - It delays a barrier timeout by one cycle (``>`` for ``>=``). No test checks the cycle at
+       which a barrier times out.
    * - Timing at the slow corner
      - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on

@@ -274,16 +274,16 @@ def trial(build, name, row, arguments):
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(REPO, root, ignore=lambda folder, entries: {"build", ".git"} & set(entries))
     log.write_text("")
-    if row:
-        path = root / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        index = find_line(lines, row)
-        if index is None:
-            return "line gone"
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        path.write_text("".join(lines))
     try:
+        if row:
+            path = root / row["file"]
+            lines = path.read_text().splitlines(keepends=True)
+            index = find_line(lines, row)
+            if index is None:
+                return "line gone"
+            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + row["new"] + "\n"
+            path.write_text("".join(lines))
         for test in row["tests"] if row else [name.split("-", 2)[2]]:
             binaries = simulators(root, test, arguments[test])
             if binaries is None:
