@@ -83,10 +83,21 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The arbiter proof of the half-rate SFU assumes that only one partition holds an SFU request,
        which the shared credit in the schedulers provides. Two simultaneous SFU requests wait up to
        8 busy cycles plus the occupancy.
-   * - Mutants ``m10``, ``m11`` and ``m12`` survive
-     - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
-       order, and ``test-sched`` passes on each. No test of the first picks after reset kills
-       them and no equivalence proof has been run, so ``make mutants`` fails on them.
+   * - ``m10``
+     - Waived mutant. It resets the scheduler's greedy warp number to all ones instead of zero.
+       The number is read only while the greedy flag is set, the flag resets low, and the number
+       is written in the cycle that sets the flag, so the reset value is never used. This is
+       reasoned from the RTL. eqy on ``orw_sched`` proves about six partitions a minute and was
+       stopped after 7 minutes, undecided.
+   * - ``m12``
+     - Waived mutant. It resets the slot age matrix to all ones. An entry is read only for two
+       slots that both run a warp, and binding a warp to a slot writes that slot's row to zero
+       and its column to one, so every entry that is read was written after reset. This is
+       reasoned from the RTL, and no proof was run.
+   * - Mutant ``m11`` survives
+     - It resets the scheduler's quantum count to all ones, and ``test-sched`` passes on it. No
+       test of the first demotion after reset kills it and no proof has been run, so
+       ``make mutants`` fails on it.
    * - Mutant ``m17`` survives
      - It makes the scoreboard's load-after-store order condition true for any load or any store
        entry (``|`` for ``&``), which only adds stalls. ``test-sched`` checks hazards and order,
