@@ -908,7 +908,8 @@ bit (``warp_kill``), which stops fetch, decode, issue and the stack unit of
 that warp and demotes it, and which clears when the slot leaves residence. The
 watchdog counts cycles without issue while the warp is resident, not waiting at
 a barrier, not ended and not killed, and pulses ``trap_sb_watchdog`` once at the
-limit.
+limit. The pulse comes in cycle c + WATCHDOG + 2, where c is the last cycle in
+which the warp issued or was not counted.
 
 Ordering rules
 --------------
