@@ -886,8 +886,12 @@ arrived and ended warps with a 24-bit timer.
 A barrier releases when at least one warp has arrived and arrivals plus ended
 warps equal the CTA warp count. An ended warp that had arrived is moved from
 the arrived to the ended count. The timer runs while any warp has arrived,
-and the release wins over a timeout in the same cycle. A barrier id is free
-once every warp of its CTA has ended.
+and the release wins over a timeout in the same cycle. With the first arrival
+(``simt_warpctl_bar_arrive_valid``) in cycle a, the timeout
+(``warpctl_simt_bar_timeout``) is raised in cycle a + BAR_TIMEOUT + 2, and the
+release (``warpctl_simt_bar_release``) comes in the second cycle after the
+arrival that completes the barrier. A barrier id is free once every warp of its
+CTA has ended.
 
 A warp ends on its exit event or when the trap unit kills it. Its exit record
 is loaded, lowest slot first, once the partition has reported it drained for

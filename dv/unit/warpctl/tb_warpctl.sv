@@ -1,0 +1,372 @@
+module tb_warpctl;
+  import orw_pkg::*;
+
+  logic                                         clk;
+  logic                                         rst_n;
+
+  ctrl_t                                        ctrl;
+  logic                                         launch_valid;
+  logic                                         launch_ready;
+  launch_t                                      launch;
+  logic                                         exit_valid;
+  logic                                         exit_ready;
+  exit_t                                        exit_record;
+  logic          [             NumWarps-1:0]    warp_free;
+  logic          [          NumBarriers-1:0]    barrier_free;
+  logic                                         warpctl_launch_valid;
+  launch_t                                      warpctl_launch;
+  warp_info_t    [             NumWarps-1:0]    warp_info;
+  logic          [             NumWarps-1:0]    warpctl_part_ended;
+  logic          [        NumPartitions-1:0]    arrive_valid;
+  warp_id_t      [        NumPartitions-1:0]    arrive_warp;
+  logic          [        NumPartitions-1:0]    exit_event_valid;
+  warp_id_t      [        NumPartitions-1:0]    exit_event_warp;
+  logic          [             NumWarps-1:0]    drained;
+  logic          [             NumWarps-1:0]    release_pulse;
+  logic          [             NumWarps-1:0]    timeout_pulse;
+  logic          [             NumWarps-1:0]    kill;
+  cause_e        [             NumWarps-1:0]    kill_cause;
+  logic                                         error_valid;
+  error_record_t                                error_record;
+  logic          [             NumWarps-1:0]    resident;
+  logic          [             NumWarps-1:0]    bar_wait;
+  logic          [             NumWarps-1:0]    draining;
+
+  orw_warpctl u_warpctl (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ctrl                         (ctrl),
+      .launch_valid                 (launch_valid),
+      .launch_ready                 (launch_ready),
+      .launch                       (launch),
+      .exit_valid                   (exit_valid),
+      .exit_ready                   (exit_ready),
+      .exit                         (exit_record),
+      .warp_free                    (warp_free),
+      .barrier_free                 (barrier_free),
+      .warpctl_launch_valid         (warpctl_launch_valid),
+      .warpctl_launch               (warpctl_launch),
+      .warp_info                    (warp_info),
+      .warpctl_part_ended           (warpctl_part_ended),
+      .simt_warpctl_bar_arrive_valid(arrive_valid),
+      .simt_warpctl_bar_arrive_warp (arrive_warp),
+      .simt_warpctl_exit_valid      (exit_event_valid),
+      .simt_warpctl_exit_warp       (exit_event_warp),
+      .part_warpctl_drained         (drained),
+      .warpctl_simt_bar_release     (release_pulse),
+      .warpctl_simt_bar_timeout     (timeout_pulse),
+      .trap_warpctl_kill            (kill),
+      .trap_warpctl_cause           (kill_cause),
+      .warpctl_trap_error_valid     (error_valid),
+      .warpctl_trap_error           (error_record),
+      .warpctl_trap_resident        (resident),
+      .warpctl_trap_bar_wait        (bar_wait),
+      .warpctl_trap_draining        (draining)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // cycle n runs from the n-th rising edge; inputs change at the falling edge
+  int cycle;
+  int errors;
+  int releases     [NumWarps];
+  int last_release [NumWarps];
+  int timeouts     [NumWarps];
+  int last_timeout [NumWarps];
+  int exits        [NumWarps];
+  int exit_cycle   [NumWarps];
+  int free_cycle   [NumWarps];
+  int launched     [NumWarps];
+  int launch_errors;
+  exit_t last_exit [NumWarps];
+  logic [NumWarps-1:0] free_before;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < NumWarps; w++) begin
+        if (release_pulse[w]) begin
+          releases[w]++;
+          last_release[w] = cycle;
+        end
+        if (timeout_pulse[w]) begin
+          timeouts[w]++;
+          last_timeout[w] = cycle;
+        end
+        if (warp_free[w] && !free_before[w]) free_cycle[w] = cycle;
+      end
+      if (exit_valid && exit_ready) begin
+        exits[exit_record.warp]++;
+        exit_cycle[exit_record.warp] = cycle;
+        last_exit[exit_record.warp]  = exit_record;
+      end
+      if (warpctl_launch_valid) launched[warpctl_launch.warp]++;
+      if (error_valid) launch_errors++;
+    end
+    free_before = warp_free;
+    cycle <= cycle + 1;
+  end
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("tb_warpctl: cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic step(int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic clear_counts();
+    for (int w = 0; w < NumWarps; w++) begin
+      releases[w]     = 0;
+      last_release[w] = -1;
+      timeouts[w]     = 0;
+      last_timeout[w] = -1;
+      exits[w]        = 0;
+      launched[w]     = 0;
+    end
+    launch_errors = 0;
+  endtask
+
+  task automatic start_warp(int warp, int cta, int barrier, int cta_warps);
+    int accepted_before;
+    accepted_before                = launched[warp];
+    launch                = '0;
+    launch.warp           = global_warp_t'(warp);
+    launch.cta            = cta;
+    launch.barrier        = barrier;
+    launch.cta_warps      = cta_warps;
+    launch.start_pc       = 32'h100;
+    launch.mask           = '1;
+    launch.reg_count      = 16;
+    launch.stack_base     = 32'h1000;
+    launch.stack_limit    = 32'h2000;
+    launch_valid          = 1'b1;
+    while (!launch_ready) step();
+    step();
+    launch_valid = 1'b0;
+    step(2);
+    if (launched[warp] != accepted_before + 1 || launch_errors != 0)
+      fail($sformatf("launch of warp %0d into CTA %0d: accepted %0d times, %0d errors", warp, cta,
+                     launched[warp] - accepted_before, launch_errors));
+    if (!resident[warp]) fail($sformatf("warp %0d not resident after its launch", warp));
+  endtask
+
+  task automatic arrive(int warp);
+    arrive_valid[warp/WarpsPerPartition] = 1'b1;
+    arrive_warp[warp/WarpsPerPartition]  = warp_id_t'(warp % WarpsPerPartition);
+    step();
+    arrive_valid = '0;
+  endtask
+
+  task automatic end_warp(int warp);
+    exit_event_valid[warp/WarpsPerPartition] = 1'b1;
+    exit_event_warp[warp/WarpsPerPartition]  = warp_id_t'(warp % WarpsPerPartition);
+    step();
+    exit_event_valid = '0;
+  endtask
+
+  // waits for the exit record of a warp and checks that the slot is free in the cycle after it
+  task automatic wait_exit(int warp, logic trapped, cause_e cause);
+    int limit;
+    limit = cycle + 20;
+    while (exits[warp] == 0 && cycle < limit) step();
+    step();
+    if (exits[warp] != 1) fail($sformatf("warp %0d: %0d exit records", warp, exits[warp]));
+    else begin
+      if (last_exit[warp].trapped != trapped || (trapped && last_exit[warp].cause != cause))
+        fail($sformatf("warp %0d: exit record trapped %0b cause %0d", warp,
+                       last_exit[warp].trapped, last_exit[warp].cause));
+      if (free_cycle[warp] != exit_cycle[warp] + 1)
+        fail($sformatf("warp %0d: record accepted in cycle %0d, slot free in cycle %0d", warp,
+                       exit_cycle[warp], free_cycle[warp]));
+    end
+    kill[warp] = 1'b0;
+  endtask
+
+  task automatic expect_release(int warp, int count, int at, string name);
+    if (releases[warp] != count || (count != 0 && last_release[warp] != at))
+      fail($sformatf("%s: warp %0d: %0d releases, last in cycle %0d, expected %0d in cycle %0d",
+                     name, warp, releases[warp], last_release[warp], count, at));
+  endtask
+
+  task automatic expect_timeout(int warp, int count, int at, string name);
+    if (timeouts[warp] != count || (count != 0 && last_timeout[warp] != at))
+      fail($sformatf("%s: warp %0d: %0d timeouts, last in cycle %0d, expected %0d in cycle %0d",
+                     name, warp, timeouts[warp], last_timeout[warp], count, at));
+  endtask
+
+  // release in the second cycle after the arrival that completes the barrier
+  localparam int ReleaseDelay = 2;
+
+  function automatic int timeout_cycle(int first_arrival, int timeout);
+    return first_arrival + timeout + 2;
+  endfunction
+
+  task automatic timeout_case(int warp, int other, int barrier, int timeout);
+    int arrival;
+    ctrl.barrier_timeout = timeout;
+    clear_counts();
+    start_warp(warp, 100 + barrier, barrier, 2);
+    start_warp(other, 100 + barrier, barrier, 2);
+    step(3);
+    arrival = cycle;
+    arrive(warp);
+    if (!bar_wait[warp]) fail($sformatf("warp %0d not waiting after its arrival", warp));
+    step(timeout + 4);
+    expect_timeout(warp, 1, timeout_cycle(arrival, timeout), $sformatf("timeout %0d", timeout));
+    expect_timeout(other, 0, 0, $sformatf("timeout %0d, not arrived", timeout));
+    expect_release(warp, 0, 0, $sformatf("timeout %0d", timeout));
+
+    // the trap unit kills the waiting warp, and the other one exits
+    kill[warp] = 1'b1;
+    kill_cause[warp] = CauseBarrierTimeout;
+    wait_exit(warp, 1'b1, CauseBarrierTimeout);
+    end_warp(other);
+    wait_exit(other, 1'b0, CauseNone);
+    step(2);
+    expect_timeout(warp, 1, timeout_cycle(arrival, timeout), $sformatf("timeout %0d, once", timeout));
+    if (!barrier_free[barrier]) fail($sformatf("barrier %0d not free after its CTA ended", barrier));
+  endtask
+
+  initial begin
+    int arrival;
+    int last_arrival;
+
+    rst_n            = 1'b0;
+    ctrl             = '0;
+    launch_valid     = 1'b0;
+    launch           = '0;
+    exit_ready       = 1'b1;
+    arrive_valid     = '0;
+    arrive_warp      = '0;
+    exit_event_valid = '0;
+    exit_event_warp  = '0;
+    drained          = '1;
+    kill             = '0;
+    kill_cause       = '{default: CauseNone};
+    errors           = 0;
+    cycle            = 0;
+    free_before      = '0;
+    for (int w = 0; w < NumWarps; w++) free_cycle[w] = -1;
+    clear_counts();
+    step(3);
+    rst_n = 1'b1;
+    step(3);
+
+    // release of a two-warp CTA, one warp per partition
+    ctrl.barrier_timeout = 24'd1000;
+    clear_counts();
+    start_warp(0, 1, 1, 2);
+    start_warp(24, 1, 1, 2);
+    arrive(0);
+    step(4);
+    if (!bar_wait[0] || bar_wait[24]) fail("release: waiting flags after the first arrival");
+    last_arrival = cycle;
+    arrive(24);
+    step(3);
+    expect_release(0, 1, last_arrival + ReleaseDelay, "release");
+    expect_release(24, 1, last_arrival + ReleaseDelay, "release");
+    if (bar_wait[0] || bar_wait[24]) fail("release: still waiting after the release");
+    end_warp(0);
+    end_warp(24);
+    wait_exit(0, 1'b0, CauseNone);
+    wait_exit(24, 1'b0, CauseNone);
+    step(2);
+    if (!barrier_free[1]) fail("barrier 1 not free after its CTA ended");
+
+    // exact timeout cycle for several limits
+    timeout_case(1, 25, 2, 20);
+    timeout_case(47, 2, 5, 7);
+    timeout_case(13, 14, 6, 33);
+
+    // the release wins over a timeout in the same cycle
+    ctrl.barrier_timeout = 24'd20;
+    clear_counts();
+    start_warp(2, 3, 3, 2);
+    start_warp(26, 3, 3, 2);
+    step(2);
+    arrival = cycle;
+    arrive(2);
+    step(timeout_cycle(arrival, 20) - ReleaseDelay - cycle);
+    arrive(26);
+    step(40);
+    expect_release(2, 1, timeout_cycle(arrival, 20), "release and timeout");
+    expect_release(26, 1, timeout_cycle(arrival, 20), "release and timeout");
+    expect_timeout(2, 0, 0, "release and timeout");
+    expect_timeout(26, 0, 0, "release and timeout");
+    end_warp(2);
+    end_warp(26);
+    wait_exit(2, 1'b0, CauseNone);
+    wait_exit(26, 1'b0, CauseNone);
+
+    // an ended warp that had arrived counts as ended
+    ctrl.barrier_timeout = 24'd1000;
+    clear_counts();
+    start_warp(5, 4, 7, 3);
+    start_warp(6, 4, 7, 3);
+    start_warp(30, 4, 7, 3);
+    arrive(5);
+    step(2);
+    kill[5] = 1'b1;
+    kill_cause[5] = CausePoison;
+    wait_exit(5, 1'b1, CausePoison);
+    arrive(6);
+    step(4);
+    expect_release(6, 0, 0, "ended warp");
+    last_arrival = cycle;
+    arrive(30);
+    step(3);
+    expect_release(6, 1, last_arrival + ReleaseDelay, "ended warp");
+    expect_release(30, 1, last_arrival + ReleaseDelay, "ended warp");
+    end_warp(6);
+    end_warp(30);
+    wait_exit(6, 1'b0, CauseNone);
+    wait_exit(30, 1'b0, CauseNone);
+
+    // a slot launched again in the cycle it is free starts with no arrival
+    clear_counts();
+    start_warp(9, 5, 8, 1);
+    last_arrival = cycle;
+    arrive(9);
+    step(3);
+    expect_release(9, 1, last_arrival + ReleaseDelay, "single warp");
+    end_warp(9);
+    while (exits[9] == 0) step();
+    while (!warp_free[9]) step();
+    clear_counts();
+    start_warp(9, 6, 8, 2);
+    start_warp(33, 6, 8, 2);
+    step(5);
+    if (bar_wait[9]) fail("relaunched warp 9 waits at a barrier before it arrived");
+    arrive(33);
+    step(10);
+    expect_release(33, 0, 0, "relaunch, one of two arrived");
+    expect_release(9, 0, 0, "relaunch, one of two arrived");
+    if (bar_wait[9] || !bar_wait[33]) fail("relaunch: waiting flags after the first arrival");
+    last_arrival = cycle;
+    arrive(9);
+    step(3);
+    expect_release(9, 1, last_arrival + ReleaseDelay, "relaunch");
+    expect_release(33, 1, last_arrival + ReleaseDelay, "relaunch");
+    end_warp(9);
+    end_warp(33);
+    wait_exit(9, 1'b0, CauseNone);
+    wait_exit(33, 1'b0, CauseNone);
+    step(2);
+    if (!barrier_free[8]) fail("barrier 8 not free after its CTA ended");
+
+    if (errors != 0) begin
+      $display("tb_warpctl: FAIL with %0d errors", errors);
+      $fatal(1);
+    end
+    $display("tb_warpctl: PASS (%0d cycles)", cycle);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("tb_warpctl: FAIL, cycle limit reached");
+    $fatal(1);
+  end
+endmodule
