@@ -3,31 +3,31 @@ module tb_trap;
 
   localparam logic [ApbAddrWidth-1:0] WatchdogOffset = 12'h014;
 
-  logic                                          clk;
-  logic                                          rst_n;
+  logic                              clk;
+  logic                              rst_n;
 
-  logic                                          apb_psel;
-  logic                                          apb_penable;
-  logic                                          apb_pwrite;
-  logic          [          ApbAddrWidth-1:0]    apb_paddr;
-  logic          [          ApbDataWidth-1:0]    apb_pwdata;
-  logic          [        ApbDataWidth/8-1:0]    apb_pstrb;
-  logic          [          ApbDataWidth-1:0]    apb_prdata;
-  logic                                          apb_pready;
-  logic                                          apb_pslverr;
-  logic                                          irq;
-  ctrl_t                                         ctrl;
-  logic          [         NumPartitions-1:0]    sb_trap_event_valid;
-  trap_event_t   [         NumPartitions-1:0]    sb_trap_event;
-  warp_info_t    [              NumWarps-1:0]    warp_info;
-  logic          [              NumWarps-1:0]    resident;
-  logic          [              NumWarps-1:0]    bar_wait;
-  logic          [              NumWarps-1:0]    draining;
-  logic          [              NumWarps-1:0]    issued;
-  part_events_t  [         NumPartitions-1:0]    part_events;
-  logic          [              NumWarps-1:0]    trap_warp_kill;
-  cause_e        [              NumWarps-1:0]    trap_warpctl_cause;
-  logic          [              NumWarps-1:0]    trap_sb_watchdog;
+  logic                              apb_psel;
+  logic                              apb_penable;
+  logic                              apb_pwrite;
+  logic         [  ApbAddrWidth-1:0] apb_paddr;
+  logic         [  ApbDataWidth-1:0] apb_pwdata;
+  logic         [ApbDataWidth/8-1:0] apb_pstrb;
+  logic         [  ApbDataWidth-1:0] apb_prdata;
+  logic                              apb_pready;
+  logic                              apb_pslverr;
+  logic                              irq;
+  ctrl_t                             ctrl;
+  logic         [ NumPartitions-1:0] sb_trap_event_valid;
+  trap_event_t  [ NumPartitions-1:0] sb_trap_event;
+  warp_info_t   [      NumWarps-1:0] warp_info;
+  logic         [      NumWarps-1:0] resident;
+  logic         [      NumWarps-1:0] bar_wait;
+  logic         [      NumWarps-1:0] draining;
+  logic         [      NumWarps-1:0] issued;
+  part_events_t [ NumPartitions-1:0] part_events;
+  logic         [      NumWarps-1:0] trap_warp_kill;
+  cause_e       [      NumWarps-1:0] trap_warpctl_cause;
+  logic         [      NumWarps-1:0] trap_sb_watchdog;
 
   orw_trap #(
       .HalfRate(1'b0)
@@ -121,8 +121,15 @@ module tb_trap;
 
   task automatic expect_pulse(int warp, int count, int at, string name);
     if (pulses[warp] != count || (count != 0 && last_pulse[warp] != at))
-      fail($sformatf("%s: warp %0d: %0d watchdog pulses, last in cycle %0d, expected %0d in cycle %0d",
-                     name, warp, pulses[warp], last_pulse[warp], count, at));
+      fail($sformatf(
+           "%s: warp %0d: %0d watchdog pulses, last in cycle %0d, expected %0d in cycle %0d",
+           name,
+           warp,
+           pulses[warp],
+           last_pulse[warp],
+           count,
+           at
+           ));
   endtask
 
   // the pulse follows WATCHDOG + 1 counted cycles without issue
@@ -242,8 +249,12 @@ module tb_trap;
     apb_write(WatchdogOffset, 20);
     step(5);
     if (pulses[20] != 1 || last_pulse[20] < write_cycle || last_pulse[20] > write_cycle + 4)
-      fail($sformatf("lowered limit: %0d pulses, last in cycle %0d, write started in cycle %0d",
-                     pulses[20], last_pulse[20], write_cycle));
+      fail($sformatf(
+           "lowered limit: %0d pulses, last in cycle %0d, write started in cycle %0d",
+           pulses[20],
+           last_pulse[20],
+           write_cycle
+           ));
     resident[20] = 1'b0;
     step(4);
 

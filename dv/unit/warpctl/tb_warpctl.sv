@@ -1,36 +1,36 @@
 module tb_warpctl;
   import orw_pkg::*;
 
-  logic                                         clk;
-  logic                                         rst_n;
+  logic                              clk;
+  logic                              rst_n;
 
-  ctrl_t                                        ctrl;
-  logic                                         launch_valid;
-  logic                                         launch_ready;
-  launch_t                                      launch;
-  logic                                         exit_valid;
-  logic                                         exit_ready;
-  exit_t                                        exit_record;
-  logic          [             NumWarps-1:0]    warp_free;
-  logic          [          NumBarriers-1:0]    barrier_free;
-  logic                                         warpctl_launch_valid;
-  launch_t                                      warpctl_launch;
-  warp_info_t    [             NumWarps-1:0]    warp_info;
-  logic          [             NumWarps-1:0]    warpctl_part_ended;
-  logic          [        NumPartitions-1:0]    arrive_valid;
-  warp_id_t      [        NumPartitions-1:0]    arrive_warp;
-  logic          [        NumPartitions-1:0]    exit_event_valid;
-  warp_id_t      [        NumPartitions-1:0]    exit_event_warp;
-  logic          [             NumWarps-1:0]    drained;
-  logic          [             NumWarps-1:0]    release_pulse;
-  logic          [             NumWarps-1:0]    timeout_pulse;
-  logic          [             NumWarps-1:0]    kill;
-  cause_e        [             NumWarps-1:0]    kill_cause;
-  logic                                         error_valid;
-  error_record_t                                error_record;
-  logic          [             NumWarps-1:0]    resident;
-  logic          [             NumWarps-1:0]    bar_wait;
-  logic          [             NumWarps-1:0]    draining;
+  ctrl_t                             ctrl;
+  logic                              launch_valid;
+  logic                              launch_ready;
+  launch_t                           launch;
+  logic                              exit_valid;
+  logic                              exit_ready;
+  exit_t                             exit_record;
+  logic          [     NumWarps-1:0] warp_free;
+  logic          [  NumBarriers-1:0] barrier_free;
+  logic                              warpctl_launch_valid;
+  launch_t                           warpctl_launch;
+  warp_info_t    [     NumWarps-1:0] warp_info;
+  logic          [     NumWarps-1:0] warpctl_part_ended;
+  logic          [NumPartitions-1:0] arrive_valid;
+  warp_id_t      [NumPartitions-1:0] arrive_warp;
+  logic          [NumPartitions-1:0] exit_event_valid;
+  warp_id_t      [NumPartitions-1:0] exit_event_warp;
+  logic          [     NumWarps-1:0] drained;
+  logic          [     NumWarps-1:0] release_pulse;
+  logic          [     NumWarps-1:0] timeout_pulse;
+  logic          [     NumWarps-1:0] kill;
+  cause_e        [     NumWarps-1:0] kill_cause;
+  logic                              error_valid;
+  error_record_t                     error_record;
+  logic          [     NumWarps-1:0] resident;
+  logic          [     NumWarps-1:0] bar_wait;
+  logic          [     NumWarps-1:0] draining;
 
   orw_warpctl u_warpctl (
       .clk                          (clk),
@@ -68,19 +68,19 @@ module tb_warpctl;
   always #5 clk = !clk;
 
   // cycle n runs from the n-th rising edge; inputs change at the falling edge
-  int cycle;
-  int errors;
-  int releases     [NumWarps];
-  int last_release [NumWarps];
-  int timeouts     [NumWarps];
-  int last_timeout [NumWarps];
-  int exits        [NumWarps];
-  int exit_cycle   [NumWarps];
-  int free_cycle   [NumWarps];
-  int launched     [NumWarps];
-  int launch_errors;
-  exit_t last_exit [NumWarps];
-  logic [NumWarps-1:0] free_before;
+  int                   cycle;
+  int                   errors;
+  int                   releases      [NumWarps];
+  int                   last_release  [NumWarps];
+  int                   timeouts      [NumWarps];
+  int                   last_timeout  [NumWarps];
+  int                   exits         [NumWarps];
+  int                   exit_cycle    [NumWarps];
+  int                   free_cycle    [NumWarps];
+  int                   launched      [NumWarps];
+  int                   launch_errors;
+  exit_t                last_exit     [NumWarps];
+  logic  [NumWarps-1:0] free_before;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -130,25 +130,30 @@ module tb_warpctl;
 
   task automatic start_warp(int warp, int cta, int barrier, int cta_warps);
     int accepted_before;
-    accepted_before                = launched[warp];
-    launch                = '0;
-    launch.warp           = global_warp_t'(warp);
-    launch.cta            = cta;
-    launch.barrier        = barrier;
-    launch.cta_warps      = cta_warps;
-    launch.start_pc       = 32'h100;
-    launch.mask           = '1;
-    launch.reg_count      = 16;
-    launch.stack_base     = 32'h1000;
-    launch.stack_limit    = 32'h2000;
-    launch_valid          = 1'b1;
+    accepted_before    = launched[warp];
+    launch             = '0;
+    launch.warp        = global_warp_t'(warp);
+    launch.cta         = cta;
+    launch.barrier     = barrier;
+    launch.cta_warps   = cta_warps;
+    launch.start_pc    = 32'h100;
+    launch.mask        = '1;
+    launch.reg_count   = 16;
+    launch.stack_base  = 32'h1000;
+    launch.stack_limit = 32'h2000;
+    launch_valid       = 1'b1;
     while (!launch_ready) step();
     step();
     launch_valid = 1'b0;
     step(2);
     if (launched[warp] != accepted_before + 1 || launch_errors != 0)
-      fail($sformatf("launch of warp %0d into CTA %0d: accepted %0d times, %0d errors", warp, cta,
-                     launched[warp] - accepted_before, launch_errors));
+      fail($sformatf(
+           "launch of warp %0d into CTA %0d: accepted %0d times, %0d errors",
+           warp,
+           cta,
+           launched[warp] - accepted_before,
+           launch_errors
+           ));
     if (!resident[warp]) fail($sformatf("warp %0d not resident after its launch", warp));
   endtask
 
@@ -175,25 +180,47 @@ module tb_warpctl;
     if (exits[warp] != 1) fail($sformatf("warp %0d: %0d exit records", warp, exits[warp]));
     else begin
       if (last_exit[warp].trapped != trapped || (trapped && last_exit[warp].cause != cause))
-        fail($sformatf("warp %0d: exit record trapped %0b cause %0d", warp,
-                       last_exit[warp].trapped, last_exit[warp].cause));
+        fail($sformatf(
+             "warp %0d: exit record trapped %0b cause %0d",
+             warp,
+             last_exit[warp].trapped,
+             last_exit[warp].cause
+             ));
       if (free_cycle[warp] != exit_cycle[warp] + 1)
-        fail($sformatf("warp %0d: record accepted in cycle %0d, slot free in cycle %0d", warp,
-                       exit_cycle[warp], free_cycle[warp]));
+        fail($sformatf(
+             "warp %0d: record accepted in cycle %0d, slot free in cycle %0d",
+             warp,
+             exit_cycle[warp],
+             free_cycle[warp]
+             ));
     end
     kill[warp] = 1'b0;
   endtask
 
   task automatic expect_release(int warp, int count, int at, string name);
     if (releases[warp] != count || (count != 0 && last_release[warp] != at))
-      fail($sformatf("%s: warp %0d: %0d releases, last in cycle %0d, expected %0d in cycle %0d",
-                     name, warp, releases[warp], last_release[warp], count, at));
+      fail($sformatf(
+           "%s: warp %0d: %0d releases, last in cycle %0d, expected %0d in cycle %0d",
+           name,
+           warp,
+           releases[warp],
+           last_release[warp],
+           count,
+           at
+           ));
   endtask
 
   task automatic expect_timeout(int warp, int count, int at, string name);
     if (timeouts[warp] != count || (count != 0 && last_timeout[warp] != at))
-      fail($sformatf("%s: warp %0d: %0d timeouts, last in cycle %0d, expected %0d in cycle %0d",
-                     name, warp, timeouts[warp], last_timeout[warp], count, at));
+      fail($sformatf(
+           "%s: warp %0d: %0d timeouts, last in cycle %0d, expected %0d in cycle %0d",
+           name,
+           warp,
+           timeouts[warp],
+           last_timeout[warp],
+           count,
+           at
+           ));
   endtask
 
   // release in the second cycle after the arrival that completes the barrier
@@ -225,8 +252,10 @@ module tb_warpctl;
     end_warp(other);
     wait_exit(other, 1'b0, CauseNone);
     step(2);
-    expect_timeout(warp, 1, timeout_cycle(arrival, timeout), $sformatf("timeout %0d, once", timeout));
-    if (!barrier_free[barrier]) fail($sformatf("barrier %0d not free after its CTA ended", barrier));
+    expect_timeout(warp, 1, timeout_cycle(arrival, timeout), $sformatf("timeout %0d, once", timeout
+                   ));
+    if (!barrier_free[barrier])
+      fail($sformatf("barrier %0d not free after its CTA ended", barrier));
   endtask
 
   initial begin
