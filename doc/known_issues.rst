@@ -102,15 +102,6 @@ listed here with its reason. A failing test is named by its make target in doubl
      - It makes the scoreboard's load-after-store order condition true for any load or any store
        entry (``|`` for ``&``), which only adds stalls. ``test-sched`` checks hazards and order,
        not the stalls, and passes on it.
-   * - Mutant ``m25`` survives
-     - It delays the watchdog's firing by one cycle (``>`` for ``>=``). No test checks the cycle
-       at which the watchdog fires.
-   * - Mutant ``m28`` survives
-     - It sets a warp's barrier-arrival flag when the warp leaves at exit, where the RTL clears it.
-       The warp-control tests pass on it.
-   * - Mutant ``m33`` survives
-     - It delays a barrier timeout by one cycle (``>`` for ``>=``). No test checks the cycle at
-       which a barrier times out.
    * - Timing at the slow corner
      - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
