@@ -157,6 +157,7 @@ module tb_trap;
     int start;
     int issue_cycle;
     int write_cycle;
+    int wait_end;
 
     rst_n               = 1'b0;
     apb_psel            = 1'b0;
@@ -231,9 +232,13 @@ module tb_trap;
     expect_pulse(10, 0, 0, "waiting at a barrier");
     expect_pulse(11, 0, 0, "draining");
     expect_pulse(12, 0, 0, "killed");
-    resident[12:10] = 3'b000;
-    bar_wait[10] = 1'b0;
+    resident[12:11] = 2'b00;
     draining[11] = 1'b0;
+    wait_end = cycle - 1;
+    bar_wait[10] = 1'b0;
+    step(16);
+    expect_pulse(10, 1, wait_end + 12 + 2, "after a barrier wait");
+    resident[10] = 1'b0;
     step(2);
     if (trap_warp_kill[12]) fail("warp 12 still killed after it left residence");
 
