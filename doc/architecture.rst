@@ -897,8 +897,12 @@ arrived and ended warps with a 24-bit timer.
 A barrier releases when at least one warp has arrived and arrivals plus ended
 warps equal the CTA warp count. An ended warp that had arrived is moved from
 the arrived to the ended count. The timer runs while any warp has arrived,
-and the release wins over a timeout in the same cycle. A barrier id is free
-once every warp of its CTA has ended.
+and the release wins over a timeout in the same cycle. With the first arrival
+(``simt_warpctl_bar_arrive_valid``) in cycle a, the timeout
+(``warpctl_simt_bar_timeout``) is raised in cycle a + BAR_TIMEOUT + 2, and the
+release (``warpctl_simt_bar_release``) comes in the second cycle after the
+arrival that completes the barrier. A barrier id is free once every warp of its
+CTA has ended.
 
 A warp ends on its exit event or when the trap unit kills it. Its exit record
 is loaded, lowest slot first, once the partition has reported it drained for
@@ -919,7 +923,8 @@ bit (``warp_kill``), which stops fetch, decode, issue and the stack unit of
 that warp and demotes it, and which clears when the slot leaves residence. The
 watchdog counts cycles without issue while the warp is resident, not waiting at
 a barrier, not ended and not killed, and pulses ``trap_sb_watchdog`` once at the
-limit.
+limit. The pulse comes in cycle c + WATCHDOG + 2, where c is the last cycle in
+which the warp issued or was not counted.
 
 Ordering rules
 --------------

@@ -100,33 +100,25 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
-   * - Mutant ``m07`` survives
-     - Forcing the reservation-table update enable high changes nothing, because the register
-       keeps its value when the enable is low. Proved equivalent for the two-requester ports;
-       the four-requester LSU proof timed out at 120 seconds.
-   * - Mutants ``m10``, ``m11`` and ``m12`` survive
-     - They flip the reset values of the scheduler's greedy warp, quantum count and slot age
-       order. ``test-sched`` checks hazards, order and bounds but not which warp is picked first
-       after reset. The directed tests ``dv-top-picks``, ``dv-top-picks-order`` and
-       ``dv-top-first-pick-half`` check the first picks, promotions and quantum demotions after
-       reset and after a reset in mid-traffic, and their output on each mutant is identical to
-       that on the unmutated RTL. The reset values appear to be overwritten before they are
-       used (the quantum count while no warp is pending, the age order of a slot at its bind, the
-       greedy warp at the first pick), so the mutants look equivalent. No proof of equivalence
-       has been run.
-   * - Mutant ``m14`` cannot be applied
-     - Its line in the scoreboard was rewritten by the timing changes, so the row no longer
-       applies and has not been replaced by a new draw.
-   * - Mutants not run
-     - ``m23``, ``m24``, ``m25``, ``m26``, ``m27`` and ``m28`` (trap and warp-control rows, which
-       name the whole suite) have not been run. Of the 30 rows, 19 were killed, 4 survived (m07,
-       m10, m11, m12) and m14 no longer applies.
-   * - Coverage and mutants outside CI
-     - ``make coverage`` takes about 25 minutes on eight cores because it rebuilds every testbench
-       with coverage, and each mutant rebuilds its unit test, so CI runs lint, elab, test and
-       formal only. Coverage was last measured at 99.6% of lines and 99.0% of branches with all
-       42 cover points hit. Of the 30 mutants, the rows of the warp-control and trap units name
-       the whole test suite and have not been run.
+   * - ``m10``
+     - Waived mutant. It resets the scheduler's greedy warp number to all ones instead of zero.
+       The number is read only while the greedy flag is set, the flag resets low, and the number
+       is written in the cycle that sets the flag, so the reset value is never used. This is
+       reasoned from the RTL. eqy on ``orw_sched`` proves about six partitions a minute and was
+       stopped after 7 minutes, undecided.
+   * - ``m12``
+     - Waived mutant. It resets the slot age matrix to all ones. An entry is read only for two
+       slots that both run a warp, and binding a warp to a slot writes that slot's row to zero
+       and its column to one, so every entry that is read was written after reset. This is
+       reasoned from the RTL, and no proof was run.
+   * - Mutant ``m11`` survives
+     - It resets the scheduler's quantum count to all ones, and ``test-sched`` passes on it. No
+       test of the first demotion after reset kills it and no proof has been run, so
+       ``make mutants`` fails on it.
+   * - Mutant ``m17`` survives
+     - It makes the scoreboard's load-after-store order condition true for any load or any store
+       entry (``|`` for ``&``), which only adds stalls. ``test-sched`` checks hazards and order,
+       not the stalls, and passes on it.
    * - Timing at the slow corner
      - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
