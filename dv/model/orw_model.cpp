@@ -72,16 +72,34 @@ bool Model::push(WarpState &warp, Step &step, bool diverge, uint32_t pc, uint32_
     trap(warp, step, kCauseSpillLimit, step.mask);
     return false;
   }
+  // a push onto eight on-chip entries first spills the bottom four as the next block
+  if (warp.on_chip == static_cast<uint32_t>(kStackOnChip)) {
+    warp.blocks.push_back({false, warp.spilled});
+    ++warp.spilled;
+    warp.on_chip -= kSpillEntries;
+  }
+  ++warp.on_chip;
   warp.stack.push_back({diverge, pc, mask});
   if (warp.stack.size() > warp.max_depth) warp.max_depth = static_cast<uint32_t>(warp.stack.size());
   return true;
+}
+
+// a pop that empties the on-chip entries while blocks are spilled fills the last block
+void Model::pop(WarpState &warp) {
+  warp.stack.pop_back();
+  --warp.on_chip;
+  if (warp.on_chip == 0 && warp.spilled > 0) {
+    --warp.spilled;
+    warp.blocks.push_back({true, warp.spilled});
+    warp.on_chip = kSpillEntries;
+  }
 }
 
 // discard entries whose lanes have all exited; an empty stack ends the warp
 void Model::pop_discarding(WarpState &warp) {
   while (!warp.stack.empty()) {
     const StackEntry entry = warp.stack.back();
-    warp.stack.pop_back();
+    pop(warp);
     warp.active = entry.mask & ~warp.exited;
     warp.pc = entry.pc;
     if (warp.active) return;
@@ -220,7 +238,7 @@ Step Model::step(uint32_t warp_index) {
             trap(warp, step, kCauseReconvMismatch, mask);
             return step;
           }
-          warp.stack.pop_back();
+          pop(warp);
           warp.active = top.mask & ~warp.exited;
           warp.pc = top.pc;
           if (!warp.active) pop_discarding(warp);
@@ -233,6 +251,7 @@ Step Model::step(uint32_t warp_index) {
             return step;
           }
           warp.at_barrier = true;
+          ++warp.barriers;
           step.barrier_wait = true;
           break;
         }

@@ -17,6 +17,12 @@ struct StackEntry {
   uint32_t mask = 0;
 };
 
+// a block moved between the on-chip stack and the backing store
+struct StackBlock {
+  bool fill = false;
+  uint32_t block = 0;
+};
+
 struct TrapRecord {
   uint32_t warp = 0;
   uint32_t cta = 0;
@@ -46,6 +52,10 @@ struct WarpState {
   uint32_t preds[7] = {};
   uint64_t steps = 0;
   uint32_t max_depth = 0;
+  uint32_t on_chip = 0;
+  uint32_t spilled = 0;
+  std::vector<StackBlock> blocks;
+  uint32_t barriers = 0;
 };
 
 // everything one instruction did, for comparison against the design
@@ -105,6 +115,7 @@ class Model {
   void end_warp(WarpState &warp, bool trapped, uint32_t cause);
   bool push(WarpState &warp, Step &step, bool diverge, uint32_t pc, uint32_t mask);
   void pop_discarding(WarpState &warp);
+  void pop(WarpState &warp);
   bool address_ok(uint32_t warp, uint32_t addr) const;
   uint32_t guard_mask(const WarpState &warp, const Decoded &inst) const;
 
