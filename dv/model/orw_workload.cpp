@@ -128,6 +128,9 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
       if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
       workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
+      workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
+      workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
+      workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }

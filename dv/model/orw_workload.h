@@ -82,6 +82,11 @@ struct Workload {
   int port_bound = -1;
   // the run must see dirty register-file cache evictions
   bool expect_evictions = false;
+  // load-store latency range of the harness, narrowed by tests that time a result against an issue
+  uint32_t lsu_min = 24;
+  uint32_t lsu_max = 200;
+  // the run must see a fault while the other scheduler picks the SFU
+  bool expect_sfu_corner = false;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;
