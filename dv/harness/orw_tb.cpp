@@ -61,6 +61,20 @@ struct Options options;
 int failures = 0;
 uint64_t cycle = 0;
 
+// timing rules of the architecture manual's pipeline, counted from the issue cycle I and the result
+// transfer R: a result is written in write-back stage 2, the first operand lookup is in the cycle after
+// issue, and the guard and SEL predicate are read in select, the cycle before issue
+constexpr int64_t kResultToWrite = 2;
+constexpr int64_t kIssueToOperandRead = 1;
+constexpr int64_t kIssueToPredicateRead = -1;
+// a poisoned result is seen by the scoreboard with its release in write-back stage 2
+constexpr uint64_t kResultToFault = 2;
+constexpr uint64_t kPickToIssue = 2;
+// the squash reaches the collectors in the cycle after the fault is seen, and the registered port
+// requests one cycle later, so a squashed instruction raises no dispatch valid after that
+constexpr uint64_t kFaultToWithdraw = 2;
+constexpr uint64_t kNever = ~uint64_t{0};
+
 void fail(const char *format, ...) {
   ++failures;
   if (failures > 30) return;
@@ -99,6 +113,12 @@ struct Inflight {
   uint32_t func = 0;
   uint64_t fetch_cycle = 0;
   uint64_t low_at_issue[3] = {};
+  Step step;
+  // the model trapped at an older instruction, so this one must be squashed
+  bool younger = false;
+  // the model traps at this instruction
+  bool faulting = false;
+  uint32_t barrier_generation = 0;
 };
 
 struct WarpTrack {
@@ -110,6 +130,14 @@ struct WarpTrack {
   bool timing_trap = false;
   Launch launch;
   uint64_t last_retire_cycle = 0;
+  bool fault = false;
+  uint32_t fault_seq = 0;
+  uint32_t fault_cause = 0;
+  uint64_t fault_seen = kNever;
+  uint64_t fault_retired = kNever;
+  uint32_t last_issue_pc = 0;
+  uint32_t last_opcode = kNop;
+  size_t blocks_seen = 0;
 };
 
 struct PendingResult {
@@ -169,6 +197,10 @@ class Harness {
   void sample_apb();
   void sample_trace();
   void check_handshakes();
+  void check_barrier_release(const Inflight &record);
+  void check_hazards(const WarpTrack &track, const Inflight &record);
+  void check_operands(const Inflight &record, int half, const uint32_t *words);
+  void check_stack_block(uint32_t warp, bool fill, const uint32_t *words);
   void relaunch_after_exit(uint32_t warp);
   void drive_relaunch();
   void measure_fuzz_trap(const Inflight &record, uint64_t previous_retire, uint32_t cause);
@@ -257,6 +289,9 @@ class Harness {
   uint64_t ready_low_[3] = {};
   std::vector<uint64_t> port_latency_[3];
   bool dispatch_held_[kUnits] = {};
+  uint64_t valid_since_[kUnits] = {};
+  uint64_t spills_seen_ = 0, fills_seen_ = 0;
+  uint64_t sfu_corner_cycles_ = 0;
   uint32_t dispatch_held_tag_[kUnits] = {};
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
@@ -378,6 +413,7 @@ void Harness::restart() {
   std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
   std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
   sfu_dispatched_ = false;
+  spills_seen_ = fills_seen_ = 0;
   for (auto &lines : line_return_) lines.clear();
 }
 
@@ -673,7 +709,8 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
 
   PendingResult pending;
   pending.result = execute(words, &pending);
-  const uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(24, 200) : 4;
+  const uint32_t latency =
+      unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(workload_.lsu_min, workload_.lsu_max) : 4;
   pending.ready_cycle = cycle + latency;
   unit_queue_[unit].push_back(pending);
   if (unit == 4) {
@@ -685,6 +722,8 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   if (simt) {
     if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu)
       fail("warp %u: malformed stack spill or fill dispatch (unit %d opcode %02x mask %08x)", warp, unit, opcode, mask);
+    else
+      check_stack_block(warp, opcode == kLd, words);
     return;
   }
 
@@ -698,9 +737,29 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
     }
   }
   if (!record) {
-    fail("warp %u entry %u: dispatch (opcode %02x) with no issued instruction waiting for it", warp, entry, opcode);
+    const bool twice = std::any_of(track.inflight.begin(), track.inflight.end(), [&](const Inflight &candidate) {
+      return candidate.entry == entry && candidate.port && candidate.half_dispatched[half];
+    });
+    if (twice)
+      fail("warp %u entry %u: half %d (opcode %02x) dispatched a second time", warp, entry, half, opcode);
+    else
+      fail("warp %u entry %u: dispatch (opcode %02x) with no issued instruction waiting for it", warp, entry, opcode);
     return;
   }
+
+  // a squashed instruction may reach its port only if it was presented before its trap retired, or
+  // as the second half of an instruction whose first half was sent
+  if (record->younger && track.fault_retired != kNever && valid_since_[unit] > track.fault_retired &&
+      !(half == 1 && record->half_dispatched[0]) && valid_since_[unit] <= track.fault_seen + kFaultToWithdraw)
+    fail("warp %u seq %u: %s younger than the trap of seq %u presented at unit %d in cycle %llu, after the trap "
+         "retired in cycle %llu", warp, record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq,
+         unit, static_cast<unsigned long long>(valid_since_[unit]), static_cast<unsigned long long>(track.fault_retired));
+  const bool second_half = half == 1 && record->half_dispatched[0];
+  if (record->younger && track.fault_seen != kNever && valid_since_[unit] > track.fault_seen + kFaultToWithdraw &&
+      !second_half)
+    fail("warp %u seq %u: %s younger than the fault of seq %u raised its dispatch at unit %d %llu cycles after the "
+         "fault was seen", warp, record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
+         static_cast<unsigned long long>(valid_since_[unit] - track.fault_seen));
   record->half_dispatched[half] = true;
   ++record->dispatched;
   if (unit >= 4 && half == 0) {
@@ -724,6 +783,59 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
       record->operand[slot][lane + offset] = static_cast<uint32_t>(field(kOperand + kOperandWidth * slot + 32 * lane, 32));
     if (field(kPredValue + lane, 1)) record->pred_operand |= 1u << (lane + offset);
   }
+  check_operands(*record, half, words);
+}
+
+// an operand read returns the last write before the instruction in program order, so a younger write
+// that landed early (WAR) or an older one that had not landed (RAW) shows at the dispatch
+void Harness::check_operands(const Inflight &record, int half, const uint32_t *words) {
+  (void)words;
+  if (record.younger || !record.step.valid) return;
+  const Step &step = record.step;
+  const int lanes = options.half_rate ? 16 : 32;
+  const int offset = half ? 16 : 0;
+  int reported = 0;
+  for (int lane = offset; lane < offset + lanes && reported < 3; ++lane) {
+    if (!(step.mask >> lane & 1u)) continue;
+    for (int slot = 0; slot < 3; ++slot) {
+      if (step.inst.src_valid[slot] && record.operand[slot][lane] != step.operand[slot][lane]) {
+        fail("warp %u seq %u pc %08x %s lane %d: operand %d (r%u) dispatched as %08x, the last write before it in "
+             "program order gives %08x", record.warp, record.seq, record.pc, opcode_name(step.inst.opcode), lane, slot,
+             step.inst.src[slot], record.operand[slot][lane], step.operand[slot][lane]);
+        ++reported;
+      }
+    }
+    if (step.inst.pred_src_valid && ((record.pred_operand ^ step.pred_operand) >> lane & 1u)) {
+      fail("warp %u seq %u: SEL predicate lane %d dispatched as %u", record.warp, record.seq, lane,
+           record.pred_operand >> lane & 1u);
+      ++reported;
+    }
+  }
+}
+
+// spills and fills follow the model's stack, block by block, and nothing younger than a trap moves one
+void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words) {
+  using namespace dispatch_bits;
+  fill ? ++fills_seen_ : ++spills_seen_;
+  WarpTrack &track = warps_[warp];
+  const uint32_t addr = words[kOperand / 32];
+  const uint32_t block = (addr - track.launch.stack_base) / kSpillBlockBytes;
+  if ((addr - track.launch.stack_base) % kSpillBlockBytes)
+    fail("warp %u: stack %s at %08x is not block aligned", warp, fill ? "fill" : "spill", addr);
+  for (int lane = 1; lane < 8; ++lane)
+    if (words[(kOperand + 32 * lane) / 32] != addr + 4u * static_cast<uint32_t>(lane))
+      fail("warp %u: stack %s lane %d address %08x, expected %08x", warp, fill ? "fill" : "spill", lane,
+           words[(kOperand + 32 * lane) / 32], addr + 4u * static_cast<uint32_t>(lane));
+  if (track.timing_trap || track.unexplained_squash) return;
+  const auto &expected = model_->warps[warp].blocks;
+  if (track.blocks_seen >= expected.size()) {
+    fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
+         fill ? "fill" : "spill", block, expected.size(), track.fault ? " before its trap" : "");
+  } else if (expected[track.blocks_seen].fill != fill || expected[track.blocks_seen].block != block) {
+    fail("warp %u: %s of block %u, the model's next is a %s of block %u", warp, fill ? "fill" : "spill", block,
+         expected[track.blocks_seen].fill ? "fill" : "spill", expected[track.blocks_seen].block);
+  }
+  ++track.blocks_seen;
 }
 
 void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
@@ -758,12 +870,20 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     }
   }
   if (!record) {
-    fail("warp %u entry %u: result accepted for no outstanding dispatch (written back twice?)", warp, entry);
+    const bool twice = std::any_of(track.inflight.begin(), track.inflight.end(), [&](const Inflight &candidate) {
+      return candidate.entry == entry && candidate.port && candidate.half_result[half];
+    });
+    fail(twice ? "warp %u entry %u: half %d written back a second time"
+               : "warp %u entry %u: result of half %d accepted for no outstanding dispatch",
+         warp, entry, half);
     return;
   }
   record->half_result[half] = true;
   ++record->results;
   record->result_cycle = cycle;
+  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers &&
+      track.fault_seen == kNever)
+    track.fault_seen = cycle + kResultToFault;
   const int lanes = options.half_rate ? 16 : 32;
   const int offset = half ? 16 : 0;
   for (int lane = 0; lane < lanes; ++lane) {
@@ -812,30 +932,107 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   for (const auto &entry_user : track.inflight)
     if (entry_user.entry == entry) fail("warp %u: entry %u reused before seq %u retired", warp, entry, entry_user.seq);
 
-  // hazards against older instructions still waiting for their results
-  if (!fault && !track.squashing) {
-    const Decoded &inst = record.inst;
-    for (const auto &older : track.inflight) {
-      if (!older.port || older.results >= older.transfers) continue;
-      const Decoded &prior = older.inst;
-      if (inst.opcode == kSt || inst.opcode == kBar)
-        fail("warp %u: %s seq %u issued while older seq %u is pending", warp, opcode_name(inst.opcode), seq, older.seq);
-      if (inst.opcode == kLd && prior.opcode == kSt)
-        fail("warp %u: LD seq %u issued while store seq %u awaits its response", warp, seq, older.seq);
-      if (!prior.dst_valid) continue;
-      if (prior.dst_predicate) {
-        const bool reads = (inst.guard == prior.dst) || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
-                           (inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst);
-        if (reads) fail("warp %u: seq %u issued over pending P%u of seq %u", warp, seq, prior.dst, older.seq);
-        continue;
+  // nothing of a warp issues once its fault is seen
+  if (track.fault_seen != kNever && cycle > track.fault_seen)
+    fail("warp %u seq %u: %s at pc %08x issued %llu cycles after %s of seq %u", warp, seq,
+         opcode_name(static_cast<uint8_t>(opcode)), pc, static_cast<unsigned long long>(cycle - track.fault_seen),
+         track.fault_cause == kCausePoison ? "the poisoned result was seen, with the release" : "the issue of the fault",
+         track.fault_seq);
+
+  // the model runs in program order at issue, so that operands can be checked at their dispatch
+  if (track.fault) {
+    record.younger = true;
+  } else {
+    if (model_->warps[warp].at_barrier) model_->release_barrier(warp);
+    record.step = model_->step(warp);
+    const Step &step = record.step;
+    if (!step.valid) {
+      if (!workload_.timing_traps)
+        fail("warp %u seq %u: pc %08x issued, but the model warp has ended or waits at a barrier", warp, seq, pc);
+    } else {
+      // the targets of a BRX and the mask at reconvergence show in the next issue
+      if (track.last_opcode == kBrx && (step.pc != pc || step.mask != mask))
+        fail("warp %u seq %u: after the BRX at %08x the warp issues pc %08x mask %08x, the model's targets give pc "
+             "%08x mask %08x", warp, seq, track.last_issue_pc, pc, mask, step.pc, step.mask);
+      if ((track.last_opcode == kSync || track.last_opcode == kExit) && (step.pc != pc || step.mask != mask))
+        fail("warp %u seq %u: after the %s at %08x the warp issues pc %08x mask %08x, the model reconverges at pc "
+             "%08x mask %08x", warp, seq, opcode_name(static_cast<uint8_t>(track.last_opcode)), track.last_issue_pc,
+             pc, mask, step.pc, step.mask);
+      record.barrier_generation = model_->warps[warp].barriers;
+      if (step.trap) {
+        record.faulting = true;
+        track.fault = true;
+        track.fault_seq = seq;
+        track.fault_cause = step.cause;
+        // a fault of fetch, decode or a control instruction is known when it issues, because the warp
+        // issues nothing behind a control instruction until the stack unit completes it
+        if (step.cause != kCausePoison) track.fault_seen = cycle;
       }
-      bool hazard = inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst;
-      for (int slot = 0; slot < 3; ++slot)
-        if (inst.src_valid[slot] && inst.src[slot] == prior.dst) hazard = true;
-      if (hazard) fail("warp %u: seq %u (%s) issued over pending r%u of seq %u", warp, seq, opcode_name(inst.opcode), prior.dst, older.seq);
     }
   }
+  track.last_issue_pc = pc;
+  track.last_opcode = opcode;
+
+  if (!fault && !record.younger) check_hazards(track, record);
   track.inflight.push_back(record);
+}
+
+// an issue is checked against each older result by the cycle in which that result is written, as the
+// pipeline places the write and this instruction's reads
+void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
+  const Decoded &inst = record.inst;
+  const int64_t issue = static_cast<int64_t>(cycle);
+  for (const auto &older : track.inflight) {
+    if (!older.port) continue;
+    const Decoded &prior = older.inst;
+    const bool returned = older.results >= older.transfers;
+    const int64_t written = static_cast<int64_t>(older.result_cycle) + kResultToWrite;
+    if ((inst.opcode == kSt || inst.opcode == kBar) && !returned)
+      fail("warp %u: %s seq %u issued while older seq %u is pending", record.warp, opcode_name(inst.opcode), record.seq,
+           older.seq);
+    if (inst.opcode == kLd && prior.opcode == kSt && !returned)
+      fail("warp %u: LD seq %u issued while store seq %u awaits its response", record.warp, record.seq, older.seq);
+    if (!prior.dst_valid) continue;
+    if (prior.dst_predicate) {
+      const bool reads = inst.guard == prior.dst || (inst.pred_src_valid && inst.pred_src == prior.dst);
+      const bool writes = inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst;
+      if (reads && (!returned || issue + kIssueToPredicateRead <= written))
+        fail("warp %u: seq %u issued in cycle %lld, reading P%u before seq %u writes it%s", record.warp, record.seq,
+             static_cast<long long>(issue), prior.dst, older.seq, returned ? " in write-back" : " (no result yet)");
+      if (writes && !returned)
+        fail("warp %u: seq %u issued over pending P%u of seq %u", record.warp, record.seq, prior.dst, older.seq);
+      continue;
+    }
+    bool reads = false;
+    for (int slot = 0; slot < 3; ++slot)
+      if (inst.src_valid[slot] && inst.src[slot] == prior.dst) reads = true;
+    const bool writes = inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst;
+    if (reads && (!returned || issue + kIssueToOperandRead <= written))
+      fail("warp %u: seq %u (%s) issued in cycle %lld, reading r%u before seq %u writes it%s", record.warp, record.seq,
+           opcode_name(inst.opcode), static_cast<long long>(issue), prior.dst, older.seq,
+           returned ? " in write-back" : " (no result yet)");
+    if (writes && !returned)
+      fail("warp %u: seq %u (%s) issued over pending r%u of seq %u", record.warp, record.seq, opcode_name(inst.opcode),
+           prior.dst, older.seq);
+  }
+}
+
+// no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended
+void Harness::check_barrier_release(const Inflight &record) {
+  const WarpState &self = model_->warps[record.warp];
+  uint32_t arrived = 0;
+  int missing = -1;
+  for (uint32_t other = 0; other < kWarps; ++other) {
+    const WarpState &state = model_->warps[other];
+    if (!state.resident || state.launch.cta != self.launch.cta || state.launch.barrier != self.launch.barrier) continue;
+    if (other == record.warp || state.ended || state.barriers >= record.barrier_generation)
+      ++arrived;
+    else
+      missing = static_cast<int>(other);
+  }
+  if (arrived < self.launch.cta_warps)
+    fail("warp %u seq %u: BAR at pc %08x released with %u of %u warps of CTA %04x arrived or ended (warp %d not)",
+         record.warp, record.seq, record.pc, arrived, self.launch.cta_warps, self.launch.cta & 0xFFFFu, missing);
 }
 
 void Harness::compare(const Inflight &record, const Step &step) {
@@ -868,17 +1065,6 @@ void Harness::compare(const Inflight &record, const Step &step) {
   int reported = 0;
   for (int lane = 0; lane < kLanes && reported < 3; ++lane) {
     if (!(step.mask >> lane & 1u)) continue;
-    for (int slot = 0; slot < 3; ++slot) {
-      if (inst.src_valid[slot] && record.operand[slot][lane] != step.operand[slot][lane]) {
-        fail("warp %u seq %u pc %08x %s lane %d: operand %d is %08x, model %08x", warp, record.seq, record.pc,
-             opcode_name(inst.opcode), lane, slot, record.operand[slot][lane], step.operand[slot][lane]);
-        ++reported;
-      }
-    }
-    if (inst.pred_src_valid && ((record.pred_operand ^ step.pred_operand) >> lane & 1u)) {
-      fail("warp %u seq %u: SEL predicate lane %d differs", warp, record.seq, lane);
-      ++reported;
-    }
     if (step.reg_write && record.value[lane] != step.value[lane]) {
       fail("warp %u seq %u pc %08x %s lane %d: result %08x, model %08x", warp, record.seq, record.pc,
            opcode_name(inst.opcode), lane, record.value[lane], step.value[lane]);
@@ -903,30 +1089,41 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   const uint64_t previous_retire = track.last_retire_cycle;
   track.last_retire_cycle = cycle;
   if (record.seq != seq) fail("warp %u: retire seq %u out of program order (expected %u)", warp, seq, record.seq);
+
+  // every transfer writes back once before its instruction retires, squashed or not
+  if (record.port && record.results != record.dispatched)
+    fail("warp %u seq %u: retired with %d of its %d dispatches written back", warp, seq, record.results,
+         record.dispatched);
   if (track.timing_trap || track.unexplained_squash) return;
   if (!squashed) {
     if (track.squashing) {
       fail("warp %u seq %u: retired after a squashed instruction", warp, seq);
       return;
     }
-    const Step step = model_->step(warp);
-    if (step.barrier_wait) model_->release_barrier(warp);
-    compare(record, step);
-    return;
-  }
-  if (track.squashing) return;
-  track.squashing = true;
-  const Step step = model_->step(warp);
-  if (workload_.fuzz[warp] && step.valid && step.trap && step.pc == record.pc)
-    measure_fuzz_trap(record, previous_retire, step.cause);
-  if (!step.valid || !step.trap || step.pc != record.pc) {
-    if (workload_.timing_traps) {
-      track.unexplained_squash = true;
+    if (record.younger) {
+      fail("warp %u seq %u: pc %08x retired, but it is younger than the trap of seq %u", warp, seq, record.pc,
+           track.fault_seq);
       return;
     }
-    fail("warp %u seq %u: pc %08x squashed, but the model %s at pc %08x", warp, seq, record.pc,
-         step.valid && step.trap ? "traps" : "does not trap", step.pc);
+    compare(record, record.step);
+    if (record.step.barrier_wait) check_barrier_release(record);
+    return;
   }
+  track.squashing = true;
+  if (record.faulting) {
+    track.fault_retired = cycle;
+    if (record.step.pc != record.pc)
+      fail("warp %u seq %u: pc %08x squashed as the trap, the model traps at pc %08x", warp, seq, record.pc,
+           record.step.pc);
+    if (workload_.fuzz[warp]) measure_fuzz_trap(record, previous_retire, record.step.cause);
+    return;
+  }
+  if (record.younger) return;
+  if (workload_.timing_traps) {
+    track.unexplained_squash = true;
+    return;
+  }
+  fail("warp %u seq %u: pc %08x squashed, but the model does not trap at or before it", warp, seq, record.pc);
 }
 
 // launch, exit and register block
@@ -1007,6 +1204,9 @@ void Harness::sample_launch_exit() {
       if (!expected || expected->cta != cta || expected->trapped != trapped || expected->cause != cause)
         fail("warp %u: exit record cta %04x trapped %d cause %u, model cta %04x trapped %d cause %u", warp, cta, trapped,
              cause, expected ? expected->cta : 0, expected ? expected->trapped : 0, expected ? expected->cause : 0);
+      if (track.blocks_seen != state.blocks.size())
+        fail("warp %u: exit record after %zu stack blocks moved, the model moves %zu", warp, track.blocks_seen,
+             state.blocks.size());
     }
     track.resident = false;
     if (options.run_cycles) relaunch_after_exit(warp);
@@ -1111,6 +1311,23 @@ void Harness::sample_trace() {
   }
   if (sfu_issues == 2) ++sfu_pair_cycles_;
   if (sfu_issues == 2 && (squash_retire || (poison_cycle_ && cycle - poison_cycle_ <= 4))) ++sfu_trap_cycles_;
+
+  // a warp whose next instruction goes to the SFU sees its fault in the cycle that the other scheduler
+  // picks an SFU instruction
+  if (cycle >= kPickToIssue) {
+    for (uint32_t warp = 0; warp < kWarps; ++warp) {
+      const WarpTrack &track = warps_[warp];
+      if (track.fault_seen != cycle - kPickToIssue) continue;
+      const int other = warp < kWarpsPerPartition ? 1 : 0;
+      const int base = trace_issue_bits::kWidth * other;
+      const auto next = workload_.code.find(track.last_issue_pc + 8);
+      if ((top_->trace_issue_valid >> other & 1u) &&
+          opcode_port(static_cast<uint8_t>(get_bits(top_->trace_issue, base + trace_issue_bits::kOpcode, 8))) ==
+              kPortSfu &&
+          next != workload_.code.end() && decode(next->second).port == kPortSfu)
+        ++sfu_corner_cycles_;
+    }
+  }
   for (int partition = 0; partition < kPartitions; ++partition) {
     if (top_->trace_issue_valid >> partition & 1u) {
       using namespace trace_issue_bits;
@@ -1165,6 +1382,7 @@ void Harness::check_handshakes() {
     if (dispatch_held_[unit] && !valid) fail("unit %d: dispatch valid dropped before its transfer", unit);
     if (dispatch_held_[unit] && valid && tag != dispatch_held_tag_[unit])
       fail("unit %d: dispatch tag changed from %03x to %03x before its transfer", unit, dispatch_held_tag_[unit], tag);
+    if (valid && !dispatch_held_[unit]) valid_since_[unit] = cycle;
     dispatch_held_[unit] = valid && !dispatch_ready_[unit];
     dispatch_held_tag_[unit] = tag;
   }
@@ -1471,6 +1689,11 @@ int Harness::run() {
       if (record.cause != kCauseLaunchError) ++warp_traps;
     if (counters_[kApbTraps] != warp_traps)
       fail("TRAPS reads %u, the error queue gave %u warp trap records", counters_[kApbTraps], warp_traps);
+    if (counters_[kApbSpills] != static_cast<uint32_t>(spills_seen_) ||
+        counters_[kApbFills] != static_cast<uint32_t>(fills_seen_))
+      fail("SPILLS and FILLS read %u and %u, the load-store port carried %llu and %llu", counters_[kApbSpills],
+           counters_[kApbFills], static_cast<unsigned long long>(spills_seen_),
+           static_cast<unsigned long long>(fills_seen_));
   } else {
     fail("the counters could not be read");
   }
@@ -1480,6 +1703,9 @@ int Harness::run() {
   std::printf("corner: %llu cycles in which both partitions issued to the SFU, %llu of them within 4 cycles of a "
               "poisoned result or with a squashed retire\n",
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
+  std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
+              "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
+  if (workload_.expect_sfu_corner && sfu_corner_cycles_ == 0) fail("the test did not reach its SFU corner case");
   report_ports();
   if (options.containment) report_containment();
   std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
