@@ -135,3 +135,13 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
 
 TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+
+# trap precision and squashed dispatches, at both rates
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop
+
+.PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
+
+$(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+
+TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
