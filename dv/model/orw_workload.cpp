@@ -131,6 +131,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
       workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
+      workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }

@@ -87,6 +87,8 @@ struct Workload {
   uint32_t lsu_max = 200;
   // the run must see a fault while the other scheduler picks the SFU
   bool expect_sfu_corner = false;
+  // every warp must end in one of the timing traps
+  bool expect_timing = false;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;
