@@ -61,18 +61,16 @@ struct Options options;
 int failures = 0;
 uint64_t cycle = 0;
 
-// timing rules of the architecture manual's pipeline, counted from the issue cycle I and the result
-// transfer R: a result is written in write-back stage 2, the first operand lookup is in the cycle after
-// issue, and the guard and SEL predicate are read in select, the cycle before issue
-constexpr int64_t kResultToWrite = 2;
-constexpr int64_t kIssueToOperandRead = 1;
-constexpr int64_t kIssueToPredicateRead = -1;
-// a poisoned result is seen by the scoreboard with its release in write-back stage 2
-constexpr uint64_t kResultToFault = 2;
+// timing rules, counted from the issue cycle I and the cycle R in which a result is accepted: a
+// dependent issues from R+3 on, a result that does not wait in write-back is released in stage 2 at
+// R+2, and a pick at I-2 leads to an issue at I
+constexpr uint64_t kResultToDependent = 3;
+constexpr uint64_t kResultToRelease = 2;
 constexpr uint64_t kPickToIssue = 2;
-// the squash reaches the collectors in the cycle after the fault is seen, and the registered port
-// requests one cycle later, so a squashed instruction raises no dispatch valid after that
-constexpr uint64_t kFaultToWithdraw = 2;
+constexpr uint64_t kIssueToPort = 3;
+// a poisoned result needs no bank, so it waits in write-back only behind an earlier result of its bus.
+// One with no other result on its bus in this many cycles before it is taken as released at R+2.
+constexpr uint64_t kQuietBus = 8;
 constexpr uint64_t kNever = ~uint64_t{0};
 
 void fail(const char *format, ...) {
@@ -197,6 +195,9 @@ class Harness {
   void sample_apb();
   void sample_trace();
   void check_handshakes();
+  uint64_t fault_bound(const WarpTrack &track) const {
+    return track.fault_seen != kNever ? track.fault_seen : track.fault_retired;
+  }
   void check_barrier_release(const Inflight &record);
   void check_hazards(const WarpTrack &track, const Inflight &record);
   void check_operands(const Inflight &record, int half, const uint32_t *words);
@@ -290,8 +291,17 @@ class Harness {
   std::vector<uint64_t> port_latency_[3];
   bool dispatch_held_[kUnits] = {};
   uint64_t valid_since_[kUnits] = {};
+  // last two results accepted per partition and write-back bus (ALU, FMA, SFU and media, LSU), with
+  // the tag of the last one less its half bit
+  struct BusHistory {
+    uint64_t last = 0;
+    uint64_t before = 0;
+    uint32_t last_tag = ~0u;
+  };
+  BusHistory bus_result_[kPartitions][4];
   uint64_t spills_seen_ = 0, fills_seen_ = 0;
   uint64_t sfu_corner_cycles_ = 0;
+  uint64_t sfu_withdrawn_ = 0;
   uint32_t dispatch_held_tag_[kUnits] = {};
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
@@ -747,19 +757,14 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
     return;
   }
 
-  // a squashed instruction may reach its port only if it was presented before its trap retired, or
-  // as the second half of an instruction whose first half was sent
-  if (record->younger && track.fault_retired != kNever && valid_since_[unit] > track.fault_retired &&
-      !(half == 1 && record->half_dispatched[0]) && valid_since_[unit] <= track.fault_seen + kFaultToWithdraw)
-    fail("warp %u seq %u: %s younger than the trap of seq %u presented at unit %d in cycle %llu, after the trap "
-         "retired in cycle %llu", warp, record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq,
-         unit, static_cast<unsigned long long>(valid_since_[unit]), static_cast<unsigned long long>(track.fault_retired));
-  const bool second_half = half == 1 && record->half_dispatched[0];
-  if (record->younger && track.fault_seen != kNever && valid_since_[unit] > track.fault_seen + kFaultToWithdraw &&
-      !second_half)
-    fail("warp %u seq %u: %s younger than the fault of seq %u raised its dispatch at unit %d %llu cycles after the "
-         "fault was seen", warp, record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
-         static_cast<unsigned long long>(valid_since_[unit] - track.fault_seen));
+  // a squashed instruction not presented by the time its fault is seen never appears at a port, except
+  // the high half of one whose low half was presented
+  const uint64_t seen = fault_bound(track);
+  if (record->younger && seen != kNever && valid_since_[unit] > seen && !(half == 1 && record->half_dispatched[0]))
+    fail("warp %u seq %u: %s younger than the fault of seq %u presented at unit %d %llu cycles after %s", warp,
+         record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
+         static_cast<unsigned long long>(valid_since_[unit] - seen),
+         track.fault_seen == kNever ? "the retire of the fault" : "the fault was seen");
   record->half_dispatched[half] = true;
   ++record->dispatched;
   if (unit >= 4 && half == 0) {
@@ -857,6 +862,14 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     return value;
   };
   const uint32_t tag = static_cast<uint32_t>(field(result_bits::kTag, tag_bits::kWidth));
+  const int bus = unit < 2 ? 0 : unit < 4 ? 1 : unit == 5 ? 3 : 2;
+  BusHistory &history = bus_result_[tag >> tag_bits::kPartition & 1u][bus];
+  const uint32_t instruction_tag = tag & ~(1u << tag_bits::kHalf);
+  const uint64_t previous = history.last_tag == instruction_tag ? history.before : history.last;
+  const bool quiet = previous == 0 || cycle > previous + kQuietBus;
+  if (history.last_tag != instruction_tag) history.before = history.last;
+  history.last = cycle;
+  history.last_tag = instruction_tag;
   if (tag >> tag_bits::kSimt & 1u) return;
   const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
   const uint32_t entry = tag >> tag_bits::kEntry & 7u;
@@ -881,9 +894,9 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   record->half_result[half] = true;
   ++record->results;
   record->result_cycle = cycle;
-  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers &&
+  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers && quiet &&
       track.fault_seen == kNever)
-    track.fault_seen = cycle + kResultToFault;
+    track.fault_seen = cycle + kResultToRelease;
   const int lanes = options.half_rate ? 16 : 32;
   const int offset = half ? 16 : 0;
   for (int lane = 0; lane < lanes; ++lane) {
@@ -933,10 +946,13 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
     if (entry_user.entry == entry) fail("warp %u: entry %u reused before seq %u retired", warp, entry, entry_user.seq);
 
   // nothing of a warp issues once its fault is seen
-  if (track.fault_seen != kNever && cycle > track.fault_seen)
+  const uint64_t seen = fault_bound(track);
+  if (seen != kNever && cycle > seen)
     fail("warp %u seq %u: %s at pc %08x issued %llu cycles after %s of seq %u", warp, seq,
-         opcode_name(static_cast<uint8_t>(opcode)), pc, static_cast<unsigned long long>(cycle - track.fault_seen),
-         track.fault_cause == kCausePoison ? "the poisoned result was seen, with the release" : "the issue of the fault",
+         opcode_name(static_cast<uint8_t>(opcode)), pc, static_cast<unsigned long long>(cycle - seen),
+         track.fault_seen == kNever                ? "the retire of the fault"
+         : track.fault_cause == kCausePoison ? "the release of the poisoned result"
+                                             : "the issue of the fault",
          track.fault_seq);
 
   // the model runs in program order at issue, so that operands can be checked at their dispatch
@@ -977,43 +993,37 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   track.inflight.push_back(record);
 }
 
-// an issue is checked against each older result by the cycle in which that result is written, as the
-// pipeline places the write and this instruction's reads
+// an issue is checked against each older result by the cycle in which that result was accepted, since
+// no hazard clears before the third cycle after it, so an issue that is early by a cycle is seen
 void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
   const Decoded &inst = record.inst;
-  const int64_t issue = static_cast<int64_t>(cycle);
   for (const auto &older : track.inflight) {
     if (!older.port) continue;
     const Decoded &prior = older.inst;
-    const bool returned = older.results >= older.transfers;
-    const int64_t written = static_cast<int64_t>(older.result_cycle) + kResultToWrite;
-    if ((inst.opcode == kSt || inst.opcode == kBar) && !returned)
-      fail("warp %u: %s seq %u issued while older seq %u is pending", record.warp, opcode_name(inst.opcode), record.seq,
-           older.seq);
-    if (inst.opcode == kLd && prior.opcode == kSt && !returned)
-      fail("warp %u: LD seq %u issued while store seq %u awaits its response", record.warp, record.seq, older.seq);
+    const bool pending = older.results < older.transfers || cycle < older.result_cycle + kResultToDependent;
+    if (!pending) continue;
+    const std::string when = older.results < older.transfers
+                                 ? std::string("before its result")
+                                 : std::to_string(cycle - older.result_cycle) + " cycles after its result";
+    if (inst.opcode == kSt || inst.opcode == kBar)
+      fail("warp %u: %s seq %u issued while older seq %u is pending (%s)", record.warp, opcode_name(inst.opcode),
+           record.seq, older.seq, when.c_str());
+    if (inst.opcode == kLd && prior.opcode == kSt)
+      fail("warp %u: LD seq %u issued while store seq %u is pending (%s)", record.warp, record.seq, older.seq,
+           when.c_str());
     if (!prior.dst_valid) continue;
+    bool hazard = false;
     if (prior.dst_predicate) {
-      const bool reads = inst.guard == prior.dst || (inst.pred_src_valid && inst.pred_src == prior.dst);
-      const bool writes = inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst;
-      if (reads && (!returned || issue + kIssueToPredicateRead <= written))
-        fail("warp %u: seq %u issued in cycle %lld, reading P%u before seq %u writes it%s", record.warp, record.seq,
-             static_cast<long long>(issue), prior.dst, older.seq, returned ? " in write-back" : " (no result yet)");
-      if (writes && !returned)
-        fail("warp %u: seq %u issued over pending P%u of seq %u", record.warp, record.seq, prior.dst, older.seq);
-      continue;
+      hazard = inst.guard == prior.dst || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
+               (inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst);
+    } else {
+      for (int slot = 0; slot < 3; ++slot)
+        if (inst.src_valid[slot] && inst.src[slot] == prior.dst) hazard = true;
+      if (inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst) hazard = true;
     }
-    bool reads = false;
-    for (int slot = 0; slot < 3; ++slot)
-      if (inst.src_valid[slot] && inst.src[slot] == prior.dst) reads = true;
-    const bool writes = inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst;
-    if (reads && (!returned || issue + kIssueToOperandRead <= written))
-      fail("warp %u: seq %u (%s) issued in cycle %lld, reading r%u before seq %u writes it%s", record.warp, record.seq,
-           opcode_name(inst.opcode), static_cast<long long>(issue), prior.dst, older.seq,
-           returned ? " in write-back" : " (no result yet)");
-    if (writes && !returned)
-      fail("warp %u: seq %u (%s) issued over pending r%u of seq %u", record.warp, record.seq, opcode_name(inst.opcode),
-           prior.dst, older.seq);
+    if (hazard)
+      fail("warp %u: seq %u (%s) issued over pending %c%u of seq %u (%s)", record.warp, record.seq,
+           opcode_name(inst.opcode), prior.dst_predicate ? 'P' : 'r', prior.dst, older.seq, when.c_str());
   }
 }
 
@@ -1118,7 +1128,14 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
     if (workload_.fuzz[warp]) measure_fuzz_trap(record, previous_retire, record.step.cause);
     return;
   }
-  if (record.younger) return;
+  if (record.younger) {
+    // an SFU instruction that had time to reach its collector before the fault and was never sent
+    const uint64_t seen = fault_bound(track);
+    if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu &&
+        seen != kNever && record.issue_cycle + kIssueToPort <= seen)
+      ++sfu_withdrawn_;
+    return;
+  }
   if (workload_.timing_traps) {
     track.unexplained_squash = true;
     return;
@@ -1189,6 +1206,8 @@ void Harness::sample_launch_exit() {
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
     const WarpState &state = model_->warps[warp];
     const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
+    if (workload_.expect_timing && !timing)
+      fail("warp %u: exit record trapped %d cause %u, the test expects a timing trap", warp, trapped, cause);
     if (timing) {
       track.timing_trap = true;
     } else if (track.unexplained_squash) {
@@ -1705,7 +1724,11 @@ int Harness::run() {
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
   std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
               "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
-  if (workload_.expect_sfu_corner && sfu_corner_cycles_ == 0) fail("the test did not reach its SFU corner case");
+  std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
+              static_cast<unsigned long long>(sfu_withdrawn_));
+  // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
+  if (workload_.expect_sfu_corner && !options.half_rate && sfu_corner_cycles_ == 0)
+    fail("the test did not reach its SFU corner case");
   report_ports();
   if (options.containment) report_containment();
   std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
