@@ -137,7 +137,7 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
 
 # trap precision and squashed dispatches, at both rates
-DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
