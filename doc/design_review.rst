@@ -70,7 +70,8 @@ quotes.
      - Retire records leave in program order with younger ones squashed.
        Stores and BAR wait for older instructions. EXIT does not wait, and a
        trap during the drain is reported in the exit record.
-     - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``
+     - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``,
+       ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_spill``, ``dv-top-squash_port``
    * - 8
      - A launch with base 992 and count 64 maps onto another warp's rows, and a
        launch into a busy slot overwrites a running warp.
@@ -139,4 +140,5 @@ quotes.
      - medium
      - At half rate the partitions share one SFU issue credit, offered
        alternately, so only one ungranted SFU request exists.
-     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit)
+     - ``test-port_arb`` (half rate), ``formal`` (arbiter, bounded, under the shared credit),
+       ``dv-top-sfu_drop-half``
