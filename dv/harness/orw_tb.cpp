@@ -302,6 +302,7 @@ class Harness {
   uint64_t spills_seen_ = 0, fills_seen_ = 0;
   uint64_t sfu_corner_cycles_ = 0;
   uint64_t sfu_withdrawn_ = 0;
+  uint64_t checked_barriers_ = 0, checked_operands_ = 0, checked_brx_ = 0, checked_reconverge_ = 0;
   uint32_t dispatch_held_tag_[kUnits] = {};
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
@@ -796,6 +797,7 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
 void Harness::check_operands(const Inflight &record, int half, const uint32_t *words) {
   (void)words;
   if (record.younger || !record.step.valid) return;
+  ++checked_operands_;
   const Step &step = record.step;
   const int lanes = options.half_rate ? 16 : 32;
   const int offset = half ? 16 : 0;
@@ -967,6 +969,8 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
         fail("warp %u seq %u: pc %08x issued, but the model warp has ended or waits at a barrier", warp, seq, pc);
     } else {
       // the targets of a BRX and the mask at reconvergence show in the next issue
+      checked_brx_ += track.last_opcode == kBrx;
+      checked_reconverge_ += track.last_opcode == kSync || track.last_opcode == kExit;
       if (track.last_opcode == kBrx && (step.pc != pc || step.mask != mask))
         fail("warp %u seq %u: after the BRX at %08x the warp issues pc %08x mask %08x, the model's targets give pc "
              "%08x mask %08x", warp, seq, track.last_issue_pc, pc, mask, step.pc, step.mask);
@@ -1029,6 +1033,7 @@ void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
 
 // no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended
 void Harness::check_barrier_release(const Inflight &record) {
+  ++checked_barriers_;
   const WarpState &self = model_->warps[record.warp];
   uint32_t arrived = 0;
   int missing = -1;
@@ -1724,6 +1729,11 @@ int Harness::run() {
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
   std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
               "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
+  std::printf("checks: %llu dispatches against program-order operands, %llu BAR releases, %llu issues after a BRX, "
+              "%llu after a SYNC or EXIT, %llu stack blocks\n",
+              static_cast<unsigned long long>(checked_operands_), static_cast<unsigned long long>(checked_barriers_),
+              static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
+              static_cast<unsigned long long>(spills_seen_ + fills_seen_));
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
   // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
