@@ -71,9 +71,11 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Half-rate SFU credit after a drop
      - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
        credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
-       ``dv-top-sfu_drop-half`` drops SFU instructions beside the other partition's SFU traffic
-       and checks the SFU spacing and the 8-cycle bound, which held in its run. It cannot see at
-       the ports whether a dropped instruction's low half was waiting at the arbiter.
+       ``dv-top-sfu_drop-half`` squashes SFU instructions beside the other partition's SFU
+       traffic and checks the SFU spacing and the 8-cycle bound, which held in its run. It also
+       requires a squashed SFU instruction that reached its collector to be withdrawn, which has
+       not happened yet because such instructions are still sent. The ports do not show whether a
+       withdrawn instruction's low half was waiting at the arbiter.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3

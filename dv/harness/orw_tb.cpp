@@ -1736,6 +1736,8 @@ int Harness::run() {
               static_cast<unsigned long long>(spills_seen_ + fills_seen_));
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
+  if (workload_.expect_sfu_drop && options.half_rate && sfu_withdrawn_ == 0)
+    fail("no squashed SFU instruction was withdrawn after reaching its collector");
   // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
   if (workload_.expect_sfu_corner && !options.half_rate && sfu_corner_cycles_ == 0)
     fail("the test did not reach its SFU corner case");

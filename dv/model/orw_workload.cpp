@@ -132,6 +132,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
       workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
       workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
+      workload->expect_sfu_drop = get(fields, "expect_sfu_drop", workload->expect_sfu_drop) != 0;
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }

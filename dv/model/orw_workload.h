@@ -89,6 +89,8 @@ struct Workload {
   bool expect_sfu_corner = false;
   // every warp must end in one of the timing traps
   bool expect_timing = false;
+  // at half rate the run must withdraw a squashed SFU instruction after it reached its collector
+  bool expect_sfu_drop = false;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;

@@ -2,7 +2,7 @@
 # instructions, so an SFU instruction is dropped while it waits for the port,
 # and the warps of partition 1 stream SFU instructions beside them; a media
 # instruction in the warm-up loop gives every shared port a dispatch to time
-.config lsu_min=24 lsu_max=48 port_bound=8
+.config lsu_min=24 lsu_max=48 port_bound=8 expect_sfu_drop=1
 .org 0x100
 start:
     S2R r2, laneid
