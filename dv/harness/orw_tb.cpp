@@ -1645,6 +1645,10 @@ int Harness::run() {
     top_->eval();
     sample();
     clock_edge();
+    if (top_->contextp()->gotError()) {
+      fail("an assertion of the design failed in this cycle (message above)");
+      return failures;
+    }
     if (failures > 30) break;
 
     if (!reset_done && cycle - run_start_ >= options.reset_at) {
@@ -1786,8 +1790,13 @@ int main(int argc, char **argv) {
   if (options.image == "regs" || options.image == "first-launch") {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
+    context->fatalOnError(false);
     auto top = std::make_unique<Vorw_top>(context.get());
-    const int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
+    int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
+    if (context->gotError()) {
+      std::printf("ERROR: an assertion of the design failed (message above)\n");
+      result += 1;
+    }
     top->final();
 #if VM_COVERAGE
     context->coveragep()->write(options.coverage_file.c_str());
@@ -1807,9 +1816,12 @@ int main(int argc, char **argv) {
   }
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  // an assertion stops the run through the harness, so the failing cycle is reported
+  context->fatalOnError(false);
   auto top = std::make_unique<Vorw_top>(context.get());
   orw::Harness harness(top.get(), workload);
-  const int result = harness.run();
+  int result = harness.run();
+  if (context->gotError() && !result) result = 1;
   top->final();
 #if VM_COVERAGE
   context->coveragep()->write(options.coverage_file.c_str());
