@@ -1,6 +1,7 @@
 # a load outside the window traps each warp while the warp runs a loop of
-# control instructions (SSY, a divergent BRA, SYNC, NOP, EXIT of no lane and a
-# uniform BRX), so one of them is in pick or select when the fault is seen
+# control instructions (SSY, a divergent BRA, SYNC, NOP, EXIT and a uniform
+# BRX), so one of them is in pick or select when the fault is seen. In the
+# second loop the EXIT takes lanes 24 to 31 on its first pass.
 .config lsu_min=24 lsu_max=64
 .org 0x100
 start:
@@ -20,7 +21,29 @@ spin_taken:
 spin_join:
     @p2 EXIT
     BRX r11
-.launch warp=0 count=12 cta=64 barrier=0 cta_warps=12 entry=start regs=16
-.launch warp=24 count=12 cta=65 barrier=1 cta_warps=12 entry=start regs=16
+start_exit:
+    S2R r1, laneid
+    ISETPI.LT p0, r1, 16
+    ISETPI.GE p3, r1, 24
+    LI r11, spin_exit
+    MOVI r9, 0
+fault_exit:
+    LD r4, [r9 + 0]
+spin_exit:
+    SSY spin_exit_join
+    @p0 BRA spin_exit_taken
+    NOP
+    SYNC spin_exit_join
+spin_exit_taken:
+    SYNC spin_exit_join
+spin_exit_join:
+    @p3 EXIT
+    BRX r11
+.launch warp=0 count=6 cta=64 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=6 count=6 cta=65 barrier=1 cta_warps=6 entry=start_exit regs=16
+.launch warp=24 count=6 cta=66 barrier=2 cta_warps=6 entry=start regs=16
+.launch warp=30 count=6 cta=67 barrier=3 cta_warps=6 entry=start_exit regs=16
 .expect_trap warp=0 cause=11 pc=fault
-.expect_trap warp=35 cause=11 pc=fault
+.expect_trap warp=6 cause=11 pc=fault_exit
+.expect_trap warp=29 cause=11 pc=fault
+.expect_trap warp=35 cause=11 pc=fault_exit
