@@ -57,7 +57,9 @@ listed here with its reason. A failing test is named by its make target in doubl
        the harness takes as the release of a poisoned result (two cycles after it is accepted), or
        after the issue of a control instruction that faults (a NOP issues behind the SSY that traps
        with spill limit). The scheduler does not yet cancel the pick and select of the warp in the
-       cycle the fault is seen.
+       cycle the fault is seen. In ``dv-top-trap_seen_ctrl-half`` a BRX that issues in the cycle its
+       warp's poisoned load retires is followed five cycles later by a failed completion check
+       (``complete_pending_a``) in the scoreboard checker.
    * - ``dv-top-sfu_trap``, ``dv-top-sfu_trap-half``, ``dv-top-squash_port``,
        ``dv-top-squash_port-half``
      - A squashed instruction that had not been presented at its port when an older fault was seen
