@@ -1,7 +1,11 @@
 module orw_rfc
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
-(
+#(
+    parameter int Lanes = NumLanes,
+    parameter int Slots = ActiveSlots,
+    parameter int Ways  = RfcEntries
+) (
     input logic  clk,
     input logic  rst_n,
     // only rfc_enable of the control registers and the sources of an issue are used
@@ -16,47 +20,51 @@ module orw_rfc
     output row_data_t  [NumSources-1:0] rfc_collect_data,
 
     // slot binding
-    input  logic                       sched_rfc_bind_valid,
-    input  slot_id_t                   sched_rfc_bind_slot,
-    input  warp_id_t                   sched_rfc_bind_warp,
-    input  logic                       sched_rfc_flush_valid,
-    input  slot_id_t                   sched_rfc_flush_slot,
-    input  logic     [ActiveSlots-1:0] sched_slot_valid,
-    input  warp_id_t [ActiveSlots-1:0] sched_slot_warp,
-    input  logic                       sched_issue_valid,
-    input  issue_t                     sched_issue,
+    input  logic                 sched_rfc_bind_valid,
+    input  slot_id_t             sched_rfc_bind_slot,
+    input  warp_id_t             sched_rfc_bind_warp,
+    input  logic                 sched_rfc_flush_valid,
+    input  slot_id_t             sched_rfc_flush_slot,
+    input  logic                 sched_rfc_flush_drop,
+    input  logic     [Slots-1:0] sched_slot_valid,
+    input  warp_id_t [Slots-1:0] sched_slot_warp,
+    input  logic                 sched_issue_valid,
+    input  issue_t               sched_issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     [ActiveSlots-1:0] rfc_sched_slot_clean,
-    output logic     [ActiveSlots-1:0] rfc_sched_slot_flushing,
+    output logic     [Slots-1:0] rfc_sched_slot_clean,
+    output logic     [Slots-1:0] rfc_sched_slot_flushing,
 
     // state seen by write-back stage 1
-    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_bound,
-    output warp_id_t         [ActiveSlots-1:0]                 rfc_wb_slot_warp,
-    output logic             [ActiveSlots-1:0]                 rfc_wb_slot_alloc_ok,
-    output rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry,
-    output way_t             [ActiveSlots-1:0]                 rfc_wb_victim,
+    output logic             [Slots-1:0]           rfc_wb_slot_bound,
+    output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp,
+    output logic             [Slots-1:0]           rfc_wb_slot_alloc_ok,
+    output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
+    output way_t             [Slots-1:0]           rfc_wb_victim,
 
     // eviction read ports, one per bank
     input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
     output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
-    output row_addr_t  [NumBanks-1:0] rfc_wb_evict_row_s2,
+    input  logic       [NumBanks-1:0] wb_rfc_flush_take_s1,
+    output row_addr_t  [NumBanks-1:0] rfc_wb_flush_row_s1,
     output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
     output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
 
     // stage-1 marks and stage-2 writes from write-back
-    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
-    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
-    input rfc_write_t [ResultBuses-1:0]                 wb_rfc_write_s2,
-    input row_data_t  [ResultBuses-1:0]                 wb_rfc_write_data_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
+    input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
+    input row_data_t  [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
     // events
     output logic [2:0] rfc_event_allocation,
     output logic [2:0] rfc_event_evictions
 );
 
-  localparam int Slots = ActiveSlots;
-  localparam int Ways = RfcEntries;
   localparam int Entries = Slots * Ways;
+  localparam int RowBits = Lanes * DataWidth;
+
+  typedef logic [Lanes-1:0] lanes_t;
+  typedef logic [RowBits-1:0] cache_row_t;
 
   // entry state
   logic       [   Slots-1:0][     Ways-1:0]                                 entry_valid_q;
@@ -65,14 +73,15 @@ module orw_rfc
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 entry_reg_q;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 entry_row_q;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 entry_distance_q;
-  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
-  logic       [   Slots-1:0][     Ways-1:0][   NumLanes-1:0][DataWidth-1:0] entry_data_q;
+  lanes_t     [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
+  logic       [   Slots-1:0][     Ways-1:0][      Lanes-1:0][DataWidth-1:0] entry_data_q;
 
   // slot state
   logic       [   Slots-1:0]                                                slot_bound_q;
   warp_id_t   [   Slots-1:0]                                                slot_warp_q;
   logic       [   Slots-1:0]                                                slot_flush_q;
   logic       [   Slots-1:0]                                                slot_unbind_q;
+  logic       [   Slots-1:0]                                                slot_drop_q;
   way_t       [   Slots-1:0]                                                slot_victim_q;
   way_t       [   Slots-1:0]                                                victim_all;
   way_t       [   Slots-1:0]                                                victim_other;
@@ -81,7 +90,7 @@ module orw_rfc
   // per-entry views of this cycle
   logic       [   Slots-1:0][     Ways-1:0]                                 write_hit;
   logic       [   Slots-1:0][     Ways-1:0]                                 write_alloc;
-  lane_mask_t [   Slots-1:0][     Ways-1:0]                                 write_mask;
+  lanes_t     [   Slots-1:0][     Ways-1:0]                                 write_mask;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 write_hint;
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 write_reg;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 write_row;
@@ -110,8 +119,8 @@ module orw_rfc
   logic       [ Entries-1:0][SlotWidth-1:0]                                 flat_slot;
   reg_idx_t   [ Entries-1:0]                                                flat_reg;
   row_addr_t  [ Entries-1:0]                                                flat_row;
-  lane_mask_t [ Entries-1:0]                                                flat_lanes;
-  row_data_t  [ Entries-1:0]                                                flat_data;
+  lanes_t     [ Entries-1:0]                                                flat_lanes;
+  cache_row_t [ Entries-1:0]                                                flat_data;
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
@@ -119,7 +128,7 @@ module orw_rfc
         flat_valid[slot*Ways+way] = entry_valid_q[slot][way];
         flat_dirty[slot*Ways+way] = entry_dirty_q[slot][way];
         flat_lock[slot*Ways+way]  = entry_lock_q[slot][way];
-        flat_flush[slot*Ways+way] = slot_flush_q[slot];
+        flat_flush[slot*Ways+way] = slot_flush_q[slot] && !slot_drop_q[slot];
         flat_slot[slot*Ways+way]  = SlotWidth'(slot);
         flat_reg[slot*Ways+way]   = entry_reg_q[slot][way];
         flat_row[slot*Ways+way]   = entry_row_q[slot][way];
@@ -138,14 +147,14 @@ module orw_rfc
         if (collect_rfc_lookup_valid[port] && flat_valid[entry] &&
             flat_slot[entry] == collect_rfc_lookup_slot[port] &&
             flat_reg[entry] == collect_rfc_lookup_reg[port]) begin
-          rfc_collect_hit_mask[port] = rfc_collect_hit_mask[port] | flat_lanes[entry];
-          rfc_collect_data[port] = rfc_collect_data[port] | flat_data[entry];
+          rfc_collect_hit_mask[port] = rfc_collect_hit_mask[port] | lane_mask_t'(flat_lanes[entry]);
+          rfc_collect_data[port] = rfc_collect_data[port] | row_data_t'(flat_data[entry]);
         end
       end
     end
   end
 
-  // flush picks the lowest dirty entry of a flushing slot in each bank
+  // flush offers the lowest dirty entry of a flushing slot in each bank, and write-back takes it
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < Entries; entry++) begin
@@ -166,7 +175,7 @@ module orw_rfc
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        evict_select[bank][entry] = rfc_wb_flush_valid_s1[bank] ? flush_select[bank][entry] :
+        evict_select[bank][entry] = wb_rfc_flush_take_s1[bank] ? flush_select[bank][entry] :
             (wb_rfc_evict_index_s1[bank].slot == SlotWidth'(entry / Ways) &&
              wb_rfc_evict_index_s1[bank].way == WayWidth'(entry % Ways));
       end
@@ -181,16 +190,26 @@ module orw_rfc
     end
   end
 
+  // the row of the offered flush entry, so write-back registers the bank address in stage 1
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      rfc_wb_evict_row_s2[bank]  = '0;
+      rfc_wb_flush_row_s1[bank] = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (flush_select[bank][entry]) begin
+          rfc_wb_flush_row_s1[bank] = rfc_wb_flush_row_s1[bank] | flat_row[entry];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
       rfc_wb_evict_mask_s2[bank] = '0;
       rfc_wb_evict_data_s2[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (evict_select_q[bank][entry]) begin
-          rfc_wb_evict_row_s2[bank]  = rfc_wb_evict_row_s2[bank] | flat_row[entry];
-          rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | flat_lanes[entry];
-          rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | flat_data[entry];
+          rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | lane_mask_t'(flat_lanes[entry]);
+          rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | row_data_t'(flat_data[entry]);
         end
       end
     end
@@ -213,7 +232,7 @@ module orw_rfc
             write_bus[slot][way][bus] = 1'b1;
             write_hit[slot][way]      = write_hit[slot][way] | !wb_rfc_write_s2[bus].alloc;
             write_alloc[slot][way]    = write_alloc[slot][way] | wb_rfc_write_s2[bus].alloc;
-            write_mask[slot][way]     = write_mask[slot][way] | wb_rfc_write_s2[bus].mask;
+            write_mask[slot][way]     = write_mask[slot][way] | lanes_t'(wb_rfc_write_s2[bus].mask);
             write_hint[slot][way]     = write_hint[slot][way] | wb_rfc_write_s2[bus].hint;
             write_reg[slot][way]      = write_reg[slot][way] | wb_rfc_write_s2[bus].register_index;
             write_row[slot][way]      = write_row[slot][way] | wb_rfc_write_s2[bus].row;
@@ -221,7 +240,8 @@ module orw_rfc
         end
         flush_clear[slot][way] = 1'b0;
         for (int bank = 0; bank < NumBanks; bank++) begin
-          flush_clear[slot][way] = flush_clear[slot][way] | flush_select[bank][slot*Ways+way];
+          flush_clear[slot][way] = flush_clear[slot][way] |
+              (wb_rfc_flush_take_s1[bank] && flush_select[bank][slot*Ways+way]);
         end
       end
     end
@@ -232,8 +252,9 @@ module orw_rfc
     for (int slot = 0; slot < Slots; slot++) begin
       flush_end[slot] = slot_flush_q[slot];
       for (int way = 0; way < Ways; way++) begin
-        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way]) || entry_lock_q[slot][way] ||
-            wb_rfc_hit_s1[slot][way] || write_hit[slot][way] || write_alloc[slot][way]) begin
+        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way] && !slot_drop_q[slot]) ||
+            entry_lock_q[slot][way] || wb_rfc_hit_s1[slot][way] || write_hit[slot][way] ||
+            write_alloc[slot][way]) begin
           flush_end[slot] = 1'b0;
         end
       end
@@ -312,17 +333,17 @@ module orw_rfc
   // entry data, merged lane by lane under the write mask
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     for (genvar way = 0; way < Ways; way++) begin : g_way
-      row_data_t write_data;
-      row_data_t write_bits;
+      cache_row_t write_data;
+      cache_row_t write_bits;
 
       always_comb begin
         write_data = '0;
         for (int bus = 0; bus < ResultBuses; bus++) begin
           if (write_bus[slot][way][bus]) begin
-            write_data = write_data | wb_rfc_write_data_s2[bus];
+            write_data = write_data | cache_row_t'(wb_rfc_write_data_s2[bus]);
           end
         end
-        for (int lane = 0; lane < NumLanes; lane++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
           write_bits[lane*DataWidth+:DataWidth] = {DataWidth{write_mask[slot][way][lane]}};
         end
       end
@@ -342,6 +363,7 @@ module orw_rfc
       slot_warp_q   <= '0;
       slot_flush_q  <= '0;
       slot_unbind_q <= '0;
+      slot_drop_q   <= '0;
       enable_q      <= 1'b0;
     end else begin
       enable_q <= ctrl.rfc_enable;
@@ -349,6 +371,7 @@ module orw_rfc
         if (flush_end[slot]) begin
           slot_flush_q[slot]  <= 1'b0;
           slot_unbind_q[slot] <= 1'b0;
+          slot_drop_q[slot]   <= 1'b0;
           if (slot_unbind_q[slot]) begin
             slot_bound_q[slot] <= 1'b0;
           end
@@ -356,15 +379,18 @@ module orw_rfc
         if (enable_fall && slot_bound_q[slot]) begin
           slot_flush_q[slot] <= 1'b1;
         end
+        // an exited warp reads its registers no more, so its entries are dropped, not written back
         if (sched_rfc_flush_valid && sched_rfc_flush_slot == SlotWidth'(slot) && slot_bound_q[slot]) begin
           slot_flush_q[slot]  <= 1'b1;
           slot_unbind_q[slot] <= 1'b1;
+          slot_drop_q[slot]   <= sched_rfc_flush_drop;
         end
         if (sched_rfc_bind_valid && sched_rfc_bind_slot == SlotWidth'(slot)) begin
           slot_bound_q[slot]  <= 1'b1;
           slot_warp_q[slot]   <= sched_rfc_bind_warp;
           slot_flush_q[slot]  <= 1'b0;
           slot_unbind_q[slot] <= 1'b0;
+          slot_drop_q[slot]   <= 1'b0;
         end
       end
     end
@@ -450,7 +476,7 @@ module orw_rfc
       evict_flush_q <= '0;
     end else begin
       evict_lock_q  <= wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q;
-      evict_flush_q <= rfc_wb_flush_valid_s1;
+      evict_flush_q <= wb_rfc_flush_take_s1;
     end
   end
 
