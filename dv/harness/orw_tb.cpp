@@ -299,7 +299,7 @@ class Harness {
     uint32_t last_tag = ~0u;
   };
   BusHistory bus_result_[kPartitions][4];
-  uint64_t spills_seen_ = 0, fills_seen_ = 0;
+  uint64_t spills_seen_ = 0, fills_seen_ = 0, uncompared_blocks_ = 0;
   uint64_t sfu_corner_cycles_ = 0;
   uint64_t sfu_withdrawn_ = 0;
   uint64_t checked_barriers_ = 0, checked_operands_ = 0, checked_brx_ = 0, checked_reconverge_ = 0;
@@ -424,7 +424,7 @@ void Harness::restart() {
   std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
   std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
   sfu_dispatched_ = false;
-  spills_seen_ = fills_seen_ = 0;
+  spills_seen_ = fills_seen_ = uncompared_blocks_ = 0;
   for (auto &lines : line_return_) lines.clear();
 }
 
@@ -820,7 +820,7 @@ void Harness::check_operands(const Inflight &record, int half, const uint32_t *w
   }
 }
 
-// spills and fills follow the model's stack, block by block, and nothing younger than a trap moves one
+// spills and fills follow the model's stack, block by block
 void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words) {
   using namespace dispatch_bits;
   fill ? ++fills_seen_ : ++spills_seen_;
@@ -834,6 +834,12 @@ void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words)
       fail("warp %u: stack %s lane %d address %08x, expected %08x", warp, fill ? "fill" : "spill", lane,
            words[(kOperand + 32 * lane) / 32], addr + 4u * static_cast<uint32_t>(lane));
   if (track.timing_trap || track.unexplained_squash) return;
+
+  // a push younger than a fault not yet seen may spill, and a trapped warp's backing store is undefined
+  if (!model_->warps[warp].backing_store_defined) {
+    ++uncompared_blocks_;
+    return;
+  }
   const auto &expected = model_->warps[warp].blocks;
   if (track.blocks_seen >= expected.size()) {
     fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
@@ -1228,7 +1234,7 @@ void Harness::sample_launch_exit() {
       if (!expected || expected->cta != cta || expected->trapped != trapped || expected->cause != cause)
         fail("warp %u: exit record cta %04x trapped %d cause %u, model cta %04x trapped %d cause %u", warp, cta, trapped,
              cause, expected ? expected->cta : 0, expected ? expected->trapped : 0, expected ? expected->cause : 0);
-      if (track.blocks_seen != state.blocks.size())
+      if (state.backing_store_defined && track.blocks_seen != state.blocks.size())
         fail("warp %u: exit record after %zu stack blocks moved, the model moves %zu", warp, track.blocks_seen,
              state.blocks.size());
     }
@@ -1734,10 +1740,11 @@ int Harness::run() {
   std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
               "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
   std::printf("checks: %llu dispatches against program-order operands, %llu BAR releases, %llu issues after a BRX, "
-              "%llu after a SYNC or EXIT, %llu stack blocks\n",
+              "%llu after a SYNC or EXIT, %llu stack blocks (%llu of trapped warps, not compared)\n",
               static_cast<unsigned long long>(checked_operands_), static_cast<unsigned long long>(checked_barriers_),
               static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
-              static_cast<unsigned long long>(spills_seen_ + fills_seen_));
+              static_cast<unsigned long long>(spills_seen_ + fills_seen_),
+              static_cast<unsigned long long>(uncompared_blocks_));
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
   if (workload_.expect_sfu_drop && options.half_rate && sfu_withdrawn_ == 0)

@@ -60,6 +60,7 @@ void Model::trap(WarpState &warp, Step &step, uint32_t cause, uint32_t mask) {
   step.cause = cause;
   step.ended = true;
   traps.push_back({warp.launch.warp, warp.launch.cta, step.pc, cause, mask});
+  warp.backing_store_defined = false;
   end_warp(warp, true, cause);
 }
 

@@ -55,6 +55,8 @@ struct WarpState {
   uint32_t on_chip = 0;
   uint32_t spilled = 0;
   std::vector<StackBlock> blocks;
+  // a trap leaves the warp's backing store undefined, so its blocks are not compared
+  bool backing_store_defined = true;
   uint32_t barriers = 0;
 };
 
