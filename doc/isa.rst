@@ -256,7 +256,10 @@ instruction nor any younger one has an effect on registers, predicates, memory
 or barriers. When several instructions of a warp fault, the oldest in program
 order names the trap, whatever the order in which the faults were seen. The
 error record {warp, CTA, PC, cause, lane mask} is queued once every older
-instruction has completed. A trapped warp never runs again.
+instruction has completed. A trapped warp never runs again. The backing store
+is not program memory, and its contents are undefined once its warp has
+trapped, because a push younger than the fault can spill a block before the
+fault is seen.
 
 =====  ======================  ==============================================
 Code   Cause                   Raised when
