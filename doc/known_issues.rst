@@ -39,26 +39,24 @@ listed here with its reason. A failing test is named by its make target in doubl
        squashed is still sent, and write-back drops its result. A store squashed by the watchdog
        after that point still reaches memory. At half rate the high half of an instruction whose
        low half was sent is still sent.
-   * - ``dv-top-trap_seen_ctrl``, ``dv-top-trap_seen_ctrl-half``, ``dv-top-squash_port``,
-       ``dv-top-squash_port-half``, ``dv-top-sfu_drop-half``, ``dv-top-sfu_trap``,
-       ``dv-top-trap_spill_limit``
-     - An instruction of a warp issues one to three cycles after the warp's fault is seen, which
-       the harness takes as the release of a poisoned result (two cycles after it is accepted), or
-       after the issue of a control instruction that faults (a NOP issues behind the SSY that traps
-       with spill limit). The scheduler does not yet cancel the pick and select of the warp in the
-       cycle the fault is seen. In ``dv-top-trap_seen_ctrl-half`` a BRX that issues in the cycle its
-       warp's poisoned load retires is followed five cycles later by a failed completion check
-       (``complete_pending_a``) in the scoreboard checker.
-   * - ``dv-top-sfu_trap``, ``dv-top-sfu_trap-half``, ``dv-top-squash_port``,
-       ``dv-top-squash_port-half``
-     - A squashed instruction that had not been presented at its port when an older fault was seen
-       raises its dispatch valid one to three cycles later (SFU and LSU). The collectors and the
-       arbiter do not yet withdraw it.
-   * - ``dv-top-trap_young_spill``, ``dv-top-trap_young_spill-half``
-     - A push at a full stack that is younger than a load still in flight spills a block to the
-       warp's backing store before the load returns a poisoned result, so the trap is not precise
-       for memory. Either the push waits until no older instruction can fault, or the
-       specification must state that the backing store of a trapped warp is undefined.
+   * - ``dv-top-sfu_trap``
+     - A squashed instruction that had not been presented at its port when an older fault of its
+       warp was seen raises its dispatch valid one to five cycles later at the SFU or the media
+       port. The interface requires it to be withdrawn. The withdrawal at the shared ports is not
+       yet connected in the top level, so every request counts as presented.
+   * - ``dv-top-sfu_trap-half``
+     - A squashed SFU instruction is presented after the fault of its warp is seen, as for
+       ``dv-top-sfu_trap``.
+   * - ``dv-top-squash_port``
+     - Squashed SFU and media instructions are presented after the fault of their warp is seen,
+       as for ``dv-top-sfu_trap``.
+   * - ``dv-top-sfu_drop``
+     - Squashed SFU instructions are presented after the fault of their warp is seen, as for
+       ``dv-top-sfu_trap``.
+   * - ``dv-top-sfu_drop-half``
+     - The test requires at least one squashed SFU instruction that reached its collector to be
+       withdrawn at half rate, and none is, because the withdrawal at the shared ports is not
+       connected (see ``dv-top-sfu_trap``). The SFU spacing and the 8-cycle bound held.
    * - Half-rate SFU credit after a drop
      - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
        credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
@@ -94,15 +92,18 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
        independent. The top-level tests use the independent reference model.
    * - Hazard checks of the top-level harness
-     - The ports do not show when write-back releases a result. The harness takes a poisoned
-       result as seen two cycles after it is accepted only when no other result of its
-       write-back bus was accepted in the 8 cycles before, and otherwise takes the retire record
-       of the fault, which is later. A longer wait of an earlier result for its bank would make
-       the first bound too early. WAR is checked through operand values at the dispatch, so a
-       younger write of the same value is not seen. BRX operands are not seen at the ports, and
-       the targets are checked through the pc and lane mask of the next issue record after each
-       BRX. The five invariants are checked at the ports only, and the concurrent assertions in
-       the bound checkers of the units have not been written.
+     - The ports do not show when write-back releases a result. The Architecture manual
+       (Wake-up and operand timing) releases a result two cycles after it is accepted only when
+       it waits neither in its skid buffer nor in write-back stage 1, and neither wait is
+       visible at the ports. The harness takes a poisoned result as seen two cycles after it is
+       accepted only when no other result of its write-back bus was accepted in the 8 cycles
+       before, and otherwise takes the retire record of the fault, which is later. A longer
+       wait of an earlier result for its bank would make the first bound too early. WAR is
+       checked through operand values at the dispatch, so a younger write of the same value is
+       not seen. BRX operands are not seen at the ports, and the targets are checked through
+       the pc and lane mask of the next issue record after each BRX. The five invariants are
+       checked at the ports only, and the concurrent assertions in the bound checkers of the
+       units have not been written.
    * - ``formal-orw_simt-cover``
      - The bounded stack proof reaches its first spill request at step 21 and no pop after a spill
        or a fill within 24 steps, so "no push lost during a spill or fill" and "a fill lands below
