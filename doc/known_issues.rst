@@ -36,6 +36,32 @@ listed here with its reason. A failing test is named by its make target in doubl
        squashed is still sent, and write-back drops its result. A store squashed by the watchdog
        after that point still reaches memory. At half rate the high half of an instruction whose
        low half was sent is still sent.
+   * - ``dv-top-sfu_trap``
+     - A squashed instruction that had not been presented at its port when an older fault of its
+       warp was seen raises its dispatch valid one to five cycles later at the SFU or the media
+       port. The interface requires it to be withdrawn. The withdrawal at the shared ports is not
+       yet connected in the top level, so every request counts as presented.
+   * - ``dv-top-sfu_trap-half``
+     - A squashed SFU instruction is presented after the fault of its warp is seen, as for
+       ``dv-top-sfu_trap``.
+   * - ``dv-top-squash_port``
+     - Squashed SFU and media instructions are presented after the fault of their warp is seen,
+       as for ``dv-top-sfu_trap``.
+   * - ``dv-top-sfu_drop``
+     - Squashed SFU instructions are presented after the fault of their warp is seen, as for
+       ``dv-top-sfu_trap``.
+   * - ``dv-top-sfu_drop-half``
+     - The test requires at least one squashed SFU instruction that reached its collector to be
+       withdrawn at half rate, and none is, because the withdrawal at the shared ports is not
+       connected (see ``dv-top-sfu_trap``). The SFU spacing and the 8-cycle bound held.
+   * - Half-rate SFU credit after a drop
+     - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
+       credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
+       ``dv-top-sfu_drop-half`` squashes SFU instructions beside the other partition's SFU
+       traffic and checks the SFU spacing and the 8-cycle bound, which held in its run. It also
+       requires a squashed SFU instruction that reached its collector to be withdrawn, which has
+       not happened yet because such instructions are still sent. The ports do not show whether a
+       withdrawn instruction's low half was waiting at the arbiter.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
@@ -60,10 +86,18 @@ listed here with its reason. A failing test is named by its make target in doubl
      - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
        independent. The top-level tests use the independent reference model.
    * - Hazard checks of the top-level harness
-     - The harness compares issue-trace cycles with result-handshake cycles, so an issue early by
-       less than the trace delay is missed. WAR is checked only through operand values, BRX
-       operands are not seen at the ports, and a BAR retire is not checked against the other
-       warps' arrivals.
+     - The ports do not show when write-back releases a result. The Architecture manual
+       (Wake-up and operand timing) releases a result two cycles after it is accepted only when
+       it waits neither in its skid buffer nor in write-back stage 1, and neither wait is
+       visible at the ports. The harness takes a poisoned result as seen two cycles after it is
+       accepted only when no other result of its write-back bus was accepted in the 8 cycles
+       before, and otherwise takes the retire record of the fault, which is later. A longer
+       wait of an earlier result for its bank would make the first bound too early. WAR is
+       checked through operand values at the dispatch, so a younger write of the same value is
+       not seen. BRX operands are not seen at the ports, and the targets are checked through
+       the pc and lane mask of the next issue record after each BRX. The five invariants are
+       checked at the ports only, and the concurrent assertions in the bound checkers of the
+       units have not been written.
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 8 cycles after reset
        (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per

@@ -186,3 +186,13 @@ dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(D
 
 .PHONY: dv-top-issue-cases
 TESTS += dv-top-issue-cases
+
+# trap precision and squashed dispatches, at both rates
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store
+
+.PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
+
+$(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+
+TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))

@@ -63,6 +63,18 @@ struct Options options;
 int failures = 0;
 uint64_t cycle = 0;
 
+// timing rules, counted from the issue cycle I and the cycle R in which a result is accepted: a
+// dependent issues from R+3 on, a result that does not wait in write-back is released in stage 2 at
+// R+2, and a pick at I-2 leads to an issue at I
+constexpr uint64_t kResultToDependent = 3;
+constexpr uint64_t kResultToRelease = 2;
+constexpr uint64_t kPickToIssue = 2;
+constexpr uint64_t kIssueToPort = 3;
+// a poisoned result needs no bank, so it waits in write-back only behind an earlier result of its bus.
+// One with no other result on its bus in this many cycles before it is taken as released at R+2.
+constexpr uint64_t kQuietBus = 8;
+constexpr uint64_t kNever = ~uint64_t{0};
+
 void fail(const char *format, ...) {
   ++failures;
   if (failures > 30) return;
@@ -101,6 +113,12 @@ struct Inflight {
   uint32_t func = 0;
   uint64_t fetch_cycle = 0;
   uint64_t low_at_issue[3] = {};
+  Step step;
+  // the model trapped at an older instruction, so this one must be squashed
+  bool younger = false;
+  // the model traps at this instruction
+  bool faulting = false;
+  uint32_t barrier_generation = 0;
 };
 
 struct WarpTrack {
@@ -112,6 +130,14 @@ struct WarpTrack {
   bool timing_trap = false;
   Launch launch;
   uint64_t last_retire_cycle = 0;
+  bool fault = false;
+  uint32_t fault_seq = 0;
+  uint32_t fault_cause = 0;
+  uint64_t fault_seen = kNever;
+  uint64_t fault_retired = kNever;
+  uint32_t last_issue_pc = 0;
+  uint32_t last_opcode = kNop;
+  size_t blocks_seen = 0;
 };
 
 struct PendingResult {
@@ -171,6 +197,13 @@ class Harness {
   void sample_apb();
   void sample_trace();
   void check_handshakes();
+  uint64_t fault_bound(const WarpTrack &track) const {
+    return track.fault_seen != kNever ? track.fault_seen : track.fault_retired;
+  }
+  void check_barrier_release(const Inflight &record);
+  void check_hazards(const WarpTrack &track, const Inflight &record);
+  void check_operands(const Inflight &record, int half, const uint32_t *words);
+  void check_stack_block(uint32_t warp, bool fill, const uint32_t *words);
   void relaunch_after_exit(uint32_t warp);
   void drive_relaunch();
   void measure_fuzz_trap(const Inflight &record, uint64_t previous_retire, uint32_t cause);
@@ -259,6 +292,19 @@ class Harness {
   uint64_t ready_low_[3] = {};
   std::vector<uint64_t> port_latency_[3];
   bool dispatch_held_[kUnits] = {};
+  uint64_t valid_since_[kUnits] = {};
+  // last two results accepted per partition and write-back bus (ALU, FMA, SFU and media, LSU), with
+  // the tag of the last one less its half bit
+  struct BusHistory {
+    uint64_t last = 0;
+    uint64_t before = 0;
+    uint32_t last_tag = ~0u;
+  };
+  BusHistory bus_result_[kPartitions][4];
+  uint64_t spills_seen_ = 0, fills_seen_ = 0, uncompared_blocks_ = 0;
+  uint64_t sfu_corner_cycles_ = 0;
+  uint64_t sfu_withdrawn_ = 0;
+  uint64_t checked_barriers_ = 0, checked_operands_ = 0, checked_brx_ = 0, checked_reconverge_ = 0;
   uint32_t dispatch_held_tag_[kUnits] = {};
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
@@ -384,6 +430,7 @@ void Harness::restart() {
   std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
   std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
   sfu_dispatched_ = false;
+  spills_seen_ = fills_seen_ = uncompared_blocks_ = 0;
   for (auto &lines : line_return_) lines.clear();
 }
 
@@ -679,7 +726,8 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
 
   PendingResult pending;
   pending.result = execute(words, &pending);
-  const uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(24, 200) : 4;
+  const uint32_t latency =
+      unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(workload_.lsu_min, workload_.lsu_max) : 4;
   pending.ready_cycle = cycle + latency;
   unit_queue_[unit].push_back(pending);
   if (unit == 4) {
@@ -691,6 +739,8 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   if (simt) {
     if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu)
       fail("warp %u: malformed stack spill or fill dispatch (unit %d opcode %02x mask %08x)", warp, unit, opcode, mask);
+    else
+      check_stack_block(warp, opcode == kLd, words);
     return;
   }
 
@@ -704,9 +754,24 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
     }
   }
   if (!record) {
-    fail("warp %u entry %u: dispatch (opcode %02x) with no issued instruction waiting for it", warp, entry, opcode);
+    const bool twice = std::any_of(track.inflight.begin(), track.inflight.end(), [&](const Inflight &candidate) {
+      return candidate.entry == entry && candidate.port && candidate.half_dispatched[half];
+    });
+    if (twice)
+      fail("warp %u entry %u: half %d (opcode %02x) dispatched a second time", warp, entry, half, opcode);
+    else
+      fail("warp %u entry %u: dispatch (opcode %02x) with no issued instruction waiting for it", warp, entry, opcode);
     return;
   }
+
+  // a squashed instruction not presented by the time its fault is seen never appears at a port, except
+  // the high half of one whose low half was presented
+  const uint64_t seen = fault_bound(track);
+  if (record->younger && seen != kNever && valid_since_[unit] > seen && !(half == 1 && record->half_dispatched[0]))
+    fail("warp %u seq %u: %s younger than the fault of seq %u presented at unit %d %llu cycles after %s", warp,
+         record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
+         static_cast<unsigned long long>(valid_since_[unit] - seen),
+         track.fault_seen == kNever ? "the retire of the fault" : "the fault was seen");
   record->half_dispatched[half] = true;
   ++record->dispatched;
   if (unit >= 4 && half == 0) {
@@ -730,6 +795,66 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
       record->operand[slot][lane + offset] = static_cast<uint32_t>(field(kOperand + kOperandWidth * slot + 32 * lane, 32));
     if (field(kPredValue + lane, 1)) record->pred_operand |= 1u << (lane + offset);
   }
+  check_operands(*record, half, words);
+}
+
+// an operand read returns the last write before the instruction in program order, so a younger write
+// that landed early (WAR) or an older one that had not landed (RAW) shows at the dispatch
+void Harness::check_operands(const Inflight &record, int half, const uint32_t *words) {
+  (void)words;
+  if (record.younger || !record.step.valid) return;
+  ++checked_operands_;
+  const Step &step = record.step;
+  const int lanes = options.half_rate ? 16 : 32;
+  const int offset = half ? 16 : 0;
+  int reported = 0;
+  for (int lane = offset; lane < offset + lanes && reported < 3; ++lane) {
+    if (!(step.mask >> lane & 1u)) continue;
+    for (int slot = 0; slot < 3; ++slot) {
+      if (step.inst.src_valid[slot] && record.operand[slot][lane] != step.operand[slot][lane]) {
+        fail("warp %u seq %u pc %08x %s lane %d: operand %d (r%u) dispatched as %08x, the last write before it in "
+             "program order gives %08x", record.warp, record.seq, record.pc, opcode_name(step.inst.opcode), lane, slot,
+             step.inst.src[slot], record.operand[slot][lane], step.operand[slot][lane]);
+        ++reported;
+      }
+    }
+    if (step.inst.pred_src_valid && ((record.pred_operand ^ step.pred_operand) >> lane & 1u)) {
+      fail("warp %u seq %u: SEL predicate lane %d dispatched as %u", record.warp, record.seq, lane,
+           record.pred_operand >> lane & 1u);
+      ++reported;
+    }
+  }
+}
+
+// spills and fills follow the model's stack, block by block
+void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words) {
+  using namespace dispatch_bits;
+  fill ? ++fills_seen_ : ++spills_seen_;
+  WarpTrack &track = warps_[warp];
+  const uint32_t addr = words[kOperand / 32];
+  const uint32_t block = (addr - track.launch.stack_base) / kSpillBlockBytes;
+  if ((addr - track.launch.stack_base) % kSpillBlockBytes)
+    fail("warp %u: stack %s at %08x is not block aligned", warp, fill ? "fill" : "spill", addr);
+  for (int lane = 1; lane < 8; ++lane)
+    if (words[(kOperand + 32 * lane) / 32] != addr + 4u * static_cast<uint32_t>(lane))
+      fail("warp %u: stack %s lane %d address %08x, expected %08x", warp, fill ? "fill" : "spill", lane,
+           words[(kOperand + 32 * lane) / 32], addr + 4u * static_cast<uint32_t>(lane));
+  if (track.timing_trap || track.unexplained_squash) return;
+
+  // a push younger than a fault not yet seen may spill, and a trapped warp's backing store is undefined
+  if (!model_->warps[warp].backing_store_defined) {
+    ++uncompared_blocks_;
+    return;
+  }
+  const auto &expected = model_->warps[warp].blocks;
+  if (track.blocks_seen >= expected.size()) {
+    fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
+         fill ? "fill" : "spill", block, expected.size(), track.fault ? " before its trap" : "");
+  } else if (expected[track.blocks_seen].fill != fill || expected[track.blocks_seen].block != block) {
+    fail("warp %u: %s of block %u, the model's next is a %s of block %u", warp, fill ? "fill" : "spill", block,
+         expected[track.blocks_seen].fill ? "fill" : "spill", expected[track.blocks_seen].block);
+  }
+  ++track.blocks_seen;
 }
 
 void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
@@ -751,6 +876,14 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     return value;
   };
   const uint32_t tag = static_cast<uint32_t>(field(result_bits::kTag, tag_bits::kWidth));
+  const int bus = unit < 2 ? 0 : unit < 4 ? 1 : unit == 5 ? 3 : 2;
+  BusHistory &history = bus_result_[tag >> tag_bits::kPartition & 1u][bus];
+  const uint32_t instruction_tag = tag & ~(1u << tag_bits::kHalf);
+  const uint64_t previous = history.last_tag == instruction_tag ? history.before : history.last;
+  const bool quiet = previous == 0 || cycle > previous + kQuietBus;
+  if (history.last_tag != instruction_tag) history.before = history.last;
+  history.last = cycle;
+  history.last_tag = instruction_tag;
   if (tag >> tag_bits::kSimt & 1u) return;
   const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
   const uint32_t entry = tag >> tag_bits::kEntry & 7u;
@@ -764,12 +897,20 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     }
   }
   if (!record) {
-    fail("warp %u entry %u: result accepted for no outstanding dispatch (written back twice?)", warp, entry);
+    const bool twice = std::any_of(track.inflight.begin(), track.inflight.end(), [&](const Inflight &candidate) {
+      return candidate.entry == entry && candidate.port && candidate.half_result[half];
+    });
+    fail(twice ? "warp %u entry %u: half %d written back a second time"
+               : "warp %u entry %u: result of half %d accepted for no outstanding dispatch",
+         warp, entry, half);
     return;
   }
   record->half_result[half] = true;
   ++record->results;
   record->result_cycle = cycle;
+  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers && quiet &&
+      track.fault_seen == kNever)
+    track.fault_seen = cycle + kResultToRelease;
   const int lanes = options.half_rate ? 16 : 32;
   const int offset = half ? 16 : 0;
   for (int lane = 0; lane < lanes; ++lane) {
@@ -818,30 +959,107 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   for (const auto &entry_user : track.inflight)
     if (entry_user.entry == entry) fail("warp %u: entry %u reused before seq %u retired", warp, entry, entry_user.seq);
 
-  // hazards against older instructions still waiting for their results
-  if (!fault && !track.squashing) {
-    const Decoded &inst = record.inst;
-    for (const auto &older : track.inflight) {
-      if (!older.port || older.results >= older.transfers) continue;
-      const Decoded &prior = older.inst;
-      if (inst.opcode == kSt || inst.opcode == kBar)
-        fail("warp %u: %s seq %u issued while older seq %u is pending", warp, opcode_name(inst.opcode), seq, older.seq);
-      if (inst.opcode == kLd && prior.opcode == kSt)
-        fail("warp %u: LD seq %u issued while store seq %u awaits its response", warp, seq, older.seq);
-      if (!prior.dst_valid) continue;
-      if (prior.dst_predicate) {
-        const bool reads = (inst.guard == prior.dst) || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
-                           (inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst);
-        if (reads) fail("warp %u: seq %u issued over pending P%u of seq %u", warp, seq, prior.dst, older.seq);
-        continue;
+  // nothing of a warp issues once its fault is seen
+  const uint64_t seen = fault_bound(track);
+  if (seen != kNever && cycle > seen)
+    fail("warp %u seq %u: %s at pc %08x issued %llu cycles after %s of seq %u", warp, seq,
+         opcode_name(static_cast<uint8_t>(opcode)), pc, static_cast<unsigned long long>(cycle - seen),
+         track.fault_seen == kNever                ? "the retire of the fault"
+         : track.fault_cause == kCausePoison ? "the release of the poisoned result"
+                                             : "the issue of the fault",
+         track.fault_seq);
+
+  // the model runs in program order at issue, so that operands can be checked at their dispatch
+  if (track.fault) {
+    record.younger = true;
+  } else {
+    if (model_->warps[warp].at_barrier) model_->release_barrier(warp);
+    record.step = model_->step(warp);
+    const Step &step = record.step;
+    if (!step.valid) {
+      if (!workload_.timing_traps)
+        fail("warp %u seq %u: pc %08x issued, but the model warp has ended or waits at a barrier", warp, seq, pc);
+    } else {
+      // the targets of a BRX and the mask at reconvergence show in the next issue
+      checked_brx_ += track.last_opcode == kBrx;
+      checked_reconverge_ += track.last_opcode == kSync || track.last_opcode == kExit;
+      if (track.last_opcode == kBrx && (step.pc != pc || step.mask != mask))
+        fail("warp %u seq %u: after the BRX at %08x the warp issues pc %08x mask %08x, the model's targets give pc "
+             "%08x mask %08x", warp, seq, track.last_issue_pc, pc, mask, step.pc, step.mask);
+      if ((track.last_opcode == kSync || track.last_opcode == kExit) && (step.pc != pc || step.mask != mask))
+        fail("warp %u seq %u: after the %s at %08x the warp issues pc %08x mask %08x, the model reconverges at pc "
+             "%08x mask %08x", warp, seq, opcode_name(static_cast<uint8_t>(track.last_opcode)), track.last_issue_pc,
+             pc, mask, step.pc, step.mask);
+      record.barrier_generation = model_->warps[warp].barriers;
+      if (step.trap) {
+        record.faulting = true;
+        track.fault = true;
+        track.fault_seq = seq;
+        track.fault_cause = step.cause;
+        // a fault of fetch, decode or a control instruction is known when it issues, because the warp
+        // issues nothing behind a control instruction until the stack unit completes it
+        if (step.cause != kCausePoison) track.fault_seen = cycle;
       }
-      bool hazard = inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst;
-      for (int slot = 0; slot < 3; ++slot)
-        if (inst.src_valid[slot] && inst.src[slot] == prior.dst) hazard = true;
-      if (hazard) fail("warp %u: seq %u (%s) issued over pending r%u of seq %u", warp, seq, opcode_name(inst.opcode), prior.dst, older.seq);
     }
   }
+  track.last_issue_pc = pc;
+  track.last_opcode = opcode;
+
+  if (!fault && !record.younger) check_hazards(track, record);
   track.inflight.push_back(record);
+}
+
+// an issue is checked against each older result by the cycle in which that result was accepted, since
+// no hazard clears before the third cycle after it, so an issue that is early by a cycle is seen
+void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
+  const Decoded &inst = record.inst;
+  for (const auto &older : track.inflight) {
+    if (!older.port) continue;
+    const Decoded &prior = older.inst;
+    const bool pending = older.results < older.transfers || cycle < older.result_cycle + kResultToDependent;
+    if (!pending) continue;
+    const std::string when = older.results < older.transfers
+                                 ? std::string("before its result")
+                                 : std::to_string(cycle - older.result_cycle) + " cycles after its result";
+    if (inst.opcode == kSt || inst.opcode == kBar)
+      fail("warp %u: %s seq %u issued while older seq %u is pending (%s)", record.warp, opcode_name(inst.opcode),
+           record.seq, older.seq, when.c_str());
+    if (inst.opcode == kLd && prior.opcode == kSt)
+      fail("warp %u: LD seq %u issued while store seq %u is pending (%s)", record.warp, record.seq, older.seq,
+           when.c_str());
+    if (!prior.dst_valid) continue;
+    bool hazard = false;
+    if (prior.dst_predicate) {
+      hazard = inst.guard == prior.dst || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
+               (inst.dst_valid && inst.dst_predicate && inst.dst == prior.dst);
+    } else {
+      for (int slot = 0; slot < 3; ++slot)
+        if (inst.src_valid[slot] && inst.src[slot] == prior.dst) hazard = true;
+      if (inst.dst_valid && !inst.dst_predicate && inst.dst == prior.dst) hazard = true;
+    }
+    if (hazard)
+      fail("warp %u: seq %u (%s) issued over pending %c%u of seq %u (%s)", record.warp, record.seq,
+           opcode_name(inst.opcode), prior.dst_predicate ? 'P' : 'r', prior.dst, older.seq, when.c_str());
+  }
+}
+
+// no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended
+void Harness::check_barrier_release(const Inflight &record) {
+  ++checked_barriers_;
+  const WarpState &self = model_->warps[record.warp];
+  uint32_t arrived = 0;
+  int missing = -1;
+  for (uint32_t other = 0; other < kWarps; ++other) {
+    const WarpState &state = model_->warps[other];
+    if (!state.resident || state.launch.cta != self.launch.cta || state.launch.barrier != self.launch.barrier) continue;
+    if (other == record.warp || state.ended || state.barriers >= record.barrier_generation)
+      ++arrived;
+    else
+      missing = static_cast<int>(other);
+  }
+  if (arrived < self.launch.cta_warps)
+    fail("warp %u seq %u: BAR at pc %08x released with %u of %u warps of CTA %04x arrived or ended (warp %d not)",
+         record.warp, record.seq, record.pc, arrived, self.launch.cta_warps, self.launch.cta & 0xFFFFu, missing);
 }
 
 void Harness::compare(const Inflight &record, const Step &step) {
@@ -874,17 +1092,6 @@ void Harness::compare(const Inflight &record, const Step &step) {
   int reported = 0;
   for (int lane = 0; lane < kLanes && reported < 3; ++lane) {
     if (!(step.mask >> lane & 1u)) continue;
-    for (int slot = 0; slot < 3; ++slot) {
-      if (inst.src_valid[slot] && record.operand[slot][lane] != step.operand[slot][lane]) {
-        fail("warp %u seq %u pc %08x %s lane %d: operand %d is %08x, model %08x", warp, record.seq, record.pc,
-             opcode_name(inst.opcode), lane, slot, record.operand[slot][lane], step.operand[slot][lane]);
-        ++reported;
-      }
-    }
-    if (inst.pred_src_valid && ((record.pred_operand ^ step.pred_operand) >> lane & 1u)) {
-      fail("warp %u seq %u: SEL predicate lane %d differs", warp, record.seq, lane);
-      ++reported;
-    }
     if (step.reg_write && record.value[lane] != step.value[lane]) {
       fail("warp %u seq %u pc %08x %s lane %d: result %08x, model %08x", warp, record.seq, record.pc,
            opcode_name(inst.opcode), lane, record.value[lane], step.value[lane]);
@@ -909,30 +1116,48 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   const uint64_t previous_retire = track.last_retire_cycle;
   track.last_retire_cycle = cycle;
   if (record.seq != seq) fail("warp %u: retire seq %u out of program order (expected %u)", warp, seq, record.seq);
+
+  // every transfer writes back once before its instruction retires, squashed or not
+  if (record.port && record.results != record.dispatched)
+    fail("warp %u seq %u: retired with %d of its %d dispatches written back", warp, seq, record.results,
+         record.dispatched);
   if (track.timing_trap || track.unexplained_squash) return;
   if (!squashed) {
     if (track.squashing) {
       fail("warp %u seq %u: retired after a squashed instruction", warp, seq);
       return;
     }
-    const Step step = model_->step(warp);
-    if (step.barrier_wait) model_->release_barrier(warp);
-    compare(record, step);
-    return;
-  }
-  if (track.squashing) return;
-  track.squashing = true;
-  const Step step = model_->step(warp);
-  if (workload_.fuzz[warp] && step.valid && step.trap && step.pc == record.pc)
-    measure_fuzz_trap(record, previous_retire, step.cause);
-  if (!step.valid || !step.trap || step.pc != record.pc) {
-    if (workload_.timing_traps) {
-      track.unexplained_squash = true;
+    if (record.younger) {
+      fail("warp %u seq %u: pc %08x retired, but it is younger than the trap of seq %u", warp, seq, record.pc,
+           track.fault_seq);
       return;
     }
-    fail("warp %u seq %u: pc %08x squashed, but the model %s at pc %08x", warp, seq, record.pc,
-         step.valid && step.trap ? "traps" : "does not trap", step.pc);
+    compare(record, record.step);
+    if (record.step.barrier_wait) check_barrier_release(record);
+    return;
   }
+  track.squashing = true;
+  if (record.faulting) {
+    track.fault_retired = cycle;
+    if (record.step.pc != record.pc)
+      fail("warp %u seq %u: pc %08x squashed as the trap, the model traps at pc %08x", warp, seq, record.pc,
+           record.step.pc);
+    if (workload_.fuzz[warp]) measure_fuzz_trap(record, previous_retire, record.step.cause);
+    return;
+  }
+  if (record.younger) {
+    // an SFU instruction that had time to reach its collector before the fault and was never sent
+    const uint64_t seen = fault_bound(track);
+    if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu &&
+        seen != kNever && record.issue_cycle + kIssueToPort <= seen)
+      ++sfu_withdrawn_;
+    return;
+  }
+  if (workload_.timing_traps) {
+    track.unexplained_squash = true;
+    return;
+  }
+  fail("warp %u seq %u: pc %08x squashed, but the model does not trap at or before it", warp, seq, record.pc);
 }
 
 // launch, exit and register block
@@ -998,6 +1223,8 @@ void Harness::sample_launch_exit() {
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
     const WarpState &state = model_->warps[warp];
     const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
+    if (workload_.expect_timing && !timing)
+      fail("warp %u: exit record trapped %d cause %u, the test expects a timing trap", warp, trapped, cause);
     if (timing) {
       track.timing_trap = true;
     } else if (track.unexplained_squash) {
@@ -1013,6 +1240,9 @@ void Harness::sample_launch_exit() {
       if (!expected || expected->cta != cta || expected->trapped != trapped || expected->cause != cause)
         fail("warp %u: exit record cta %04x trapped %d cause %u, model cta %04x trapped %d cause %u", warp, cta, trapped,
              cause, expected ? expected->cta : 0, expected ? expected->trapped : 0, expected ? expected->cause : 0);
+      if (state.backing_store_defined && track.blocks_seen != state.blocks.size())
+        fail("warp %u: exit record after %zu stack blocks moved, the model moves %zu", warp, track.blocks_seen,
+             state.blocks.size());
     }
     track.resident = false;
     if (options.run_cycles) relaunch_after_exit(warp);
@@ -1117,6 +1347,23 @@ void Harness::sample_trace() {
   }
   if (sfu_issues == 2) ++sfu_pair_cycles_;
   if (sfu_issues == 2 && (squash_retire || (poison_cycle_ && cycle - poison_cycle_ <= 4))) ++sfu_trap_cycles_;
+
+  // a warp whose next instruction goes to the SFU sees its fault in the cycle that the other scheduler
+  // picks an SFU instruction
+  if (cycle >= kPickToIssue) {
+    for (uint32_t warp = 0; warp < kWarps; ++warp) {
+      const WarpTrack &track = warps_[warp];
+      if (track.fault_seen != cycle - kPickToIssue) continue;
+      const int other = warp < kWarpsPerPartition ? 1 : 0;
+      const int base = trace_issue_bits::kWidth * other;
+      const auto next = workload_.code.find(track.last_issue_pc + 8);
+      if ((top_->trace_issue_valid >> other & 1u) &&
+          opcode_port(static_cast<uint8_t>(get_bits(top_->trace_issue, base + trace_issue_bits::kOpcode, 8))) ==
+              kPortSfu &&
+          next != workload_.code.end() && decode(next->second).port == kPortSfu)
+        ++sfu_corner_cycles_;
+    }
+  }
   for (int partition = 0; partition < kPartitions; ++partition) {
     if (top_->trace_issue_valid >> partition & 1u) {
       using namespace trace_issue_bits;
@@ -1171,6 +1418,7 @@ void Harness::check_handshakes() {
     if (dispatch_held_[unit] && !valid) fail("unit %d: dispatch valid dropped before its transfer", unit);
     if (dispatch_held_[unit] && valid && tag != dispatch_held_tag_[unit])
       fail("unit %d: dispatch tag changed from %03x to %03x before its transfer", unit, dispatch_held_tag_[unit], tag);
+    if (valid && !dispatch_held_[unit]) valid_since_[unit] = cycle;
     dispatch_held_[unit] = valid && !dispatch_ready_[unit];
     dispatch_held_tag_[unit] = tag;
   }
@@ -1412,6 +1660,10 @@ int Harness::run() {
     top_->eval();
     sample();
     clock_edge();
+    if (top_->contextp()->gotError()) {
+      fail("an assertion of the design failed in this cycle (message above)");
+      return failures;
+    }
     if (failures > 30) break;
 
     if (!reset_done && cycle - run_start_ >= options.reset_at) {
@@ -1480,6 +1732,11 @@ int Harness::run() {
       if (record.cause != kCauseLaunchError) ++warp_traps;
     if (counters_[kApbTraps] != warp_traps)
       fail("TRAPS reads %u, the error queue gave %u warp trap records", counters_[kApbTraps], warp_traps);
+    if (counters_[kApbSpills] != static_cast<uint32_t>(spills_seen_) ||
+        counters_[kApbFills] != static_cast<uint32_t>(fills_seen_))
+      fail("SPILLS and FILLS read %u and %u, the load-store port carried %llu and %llu", counters_[kApbSpills],
+           counters_[kApbFills], static_cast<unsigned long long>(spills_seen_),
+           static_cast<unsigned long long>(fills_seen_));
   } else {
     fail("the counters could not be read");
   }
@@ -1489,6 +1746,21 @@ int Harness::run() {
   std::printf("corner: %llu cycles in which both partitions issued to the SFU, %llu of them within 4 cycles of a "
               "poisoned result or with a squashed retire\n",
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
+  std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
+              "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
+  std::printf("checks: %llu dispatches against program-order operands, %llu BAR releases, %llu issues after a BRX, "
+              "%llu after a SYNC or EXIT, %llu stack blocks (%llu of trapped warps, not compared)\n",
+              static_cast<unsigned long long>(checked_operands_), static_cast<unsigned long long>(checked_barriers_),
+              static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
+              static_cast<unsigned long long>(spills_seen_ + fills_seen_),
+              static_cast<unsigned long long>(uncompared_blocks_));
+  std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
+              static_cast<unsigned long long>(sfu_withdrawn_));
+  if (workload_.expect_sfu_drop && options.half_rate && sfu_withdrawn_ == 0)
+    fail("no squashed SFU instruction was withdrawn after reaching its collector");
+  // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
+  if (workload_.expect_sfu_corner && !options.half_rate && sfu_corner_cycles_ == 0)
+    fail("the test did not reach its SFU corner case");
   report_ports();
   if (options.containment) report_containment();
   failures += probes_.report();
@@ -1542,8 +1814,13 @@ int main(int argc, char **argv) {
   if (options.image == "regs" || options.image == "first-launch") {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
+    context->fatalOnError(false);
     auto top = std::make_unique<Vorw_top>(context.get());
-    const int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
+    int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
+    if (context->gotError()) {
+      std::printf("ERROR: an assertion of the design failed (message above)\n");
+      result += 1;
+    }
     top->final();
 #if VM_COVERAGE
     context->coveragep()->write(options.coverage_file.c_str());
@@ -1563,9 +1840,12 @@ int main(int argc, char **argv) {
   }
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  // an assertion stops the run through the harness, so the failing cycle is reported
+  context->fatalOnError(false);
   auto top = std::make_unique<Vorw_top>(context.get());
   orw::Harness harness(top.get(), workload);
-  const int result = harness.run();
+  int result = harness.run();
+  if (context->gotError() && !result) result = 1;
   top->final();
 #if VM_COVERAGE
   context->coveragep()->write(options.coverage_file.c_str());
