@@ -317,7 +317,7 @@ module orw_rfc_formal
       .track_warp              (warp_id_t'(track_warp)),
       .track_reg               (reg_idx_t'(track_reg)),
       .track_row               (warp_info[track_warp].reg_base + row_addr_t'(track_reg)),
-      .track_resident          (1'b1),
+      .track_owned             ('1),
       .wb_go_s1                (u_wb.go_s1),
       .wb_action_s1            (u_wb.action_s1),
       .wb_head_s1              (u_wb.head_s1),

@@ -12,7 +12,7 @@ bind tb_rfc orw_rfcwb_props #(
         u_wb.warp_info[0].reg_base + 10'd1,
         u_wb.warp_info[0].reg_base + 10'd0
     }),
-    .track_resident          (1'b1),
+    .track_owned             ('1),
     .wb_go_s1                (u_wb.go_s1),
     .wb_action_s1            (u_wb.action_s1),
     .wb_head_s1              (u_wb.head_s1),

@@ -11,8 +11,12 @@ bind orw_partition orw_rfcwb_props #(
         u_wb.warp_info[0].reg_base + 10'd3,
         u_wb.warp_info[0].reg_base + 10'd1
     }),
-    // the rows follow warp 0 only while it is resident, since another warp may own them otherwise
-    .track_resident          (u_sched.resident_q[0]),
+    // a followed row is warp 0's only while it is resident and holds that register
+    .track_owned             ({
+        u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd80,
+        u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd3,
+        u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd1
+    }),
     .wb_go_s1                (u_wb.go_s1),
     .wb_action_s1            (u_wb.action_s1),
     .wb_head_s1              (u_wb.head_s1),

@@ -14,7 +14,7 @@ module orw_rfcwb_props
     input warp_id_t               track_warp,
     input reg_idx_t  [Tracks-1:0] track_reg,
     input row_addr_t [Tracks-1:0] track_row,
-    input logic                   track_resident,
+    input logic      [Tracks-1:0] track_owned,
 
     // write-back stage-1 decisions
     input logic       [ResultBuses-1:0] wb_go_s1,
@@ -105,7 +105,7 @@ module orw_rfcwb_props
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
         rfc_evict_last_a :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !(track_resident && wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
+            !(track_owned[track] && wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
               wb_rf_write_row[bank][0] == row_in_bank(
             track_row[track]
         ) && BankWidth'(bank) == row_bank(
