@@ -246,7 +246,8 @@ module orw_sched_tb;
     KindChain,
     KindPoison,
     KindPoisonBehind,
-    KindFaultControl
+    KindFaultControl,
+    KindLoadBehind
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -410,6 +411,24 @@ module orw_sched_tb;
               with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 24 + i), 0, 2);
         end
       end
+      KindLoadBehind: begin
+        // a load behind a pending fma, and independent work behind a pending store
+        length = 5;
+        program_inst[warp][0] =
+            with_src(with_dst(make_inst(program_pc(warp, 0), OpFfma), 20), 0, 2);
+        program_latency[warp][0] = 60;
+        program_inst[warp][1] = with_src(with_dst(make_inst(program_pc(warp, 1), OpLd), 21), 0, 2);
+        program_inst[warp][1].is_load = 1'b1;
+        program_inst[warp][1].imm_valid = 1'b1;
+        program_latency[warp][1] = 10;
+        program_inst[warp][2] =
+            with_src(with_src(make_inst(program_pc(warp, 2), OpSt), 0, 2), 1, 3);
+        program_inst[warp][2].is_store = 1'b1;
+        program_inst[warp][2].imm_valid = 1'b1;
+        program_latency[warp][2] = 60;
+        program_inst[warp][3] = with_dst(make_inst(program_pc(warp, 3), OpMovi), 22);
+        program_inst[warp][3].imm_valid = 1'b1;
+      end
       KindFaultControl: begin
         // a poisoned load whose release meets control instructions in the pick and select stages
         length = 40;
@@ -472,6 +491,7 @@ module orw_sched_tb;
   bit          wake_always;
   int          last_issue_warp;
   int          last_issue_cycle;
+  int          behind_issue       [          5];
   bit          launched           [          W];
   bit          exited             [          W];
   bit          stalled            [          W];
@@ -808,6 +828,7 @@ module orw_sched_tb;
         if (exited[w] || kill_level[w]) fail($sformatf("warp %0d issued after it ended", w));
         if (fault_seen[w] >= 0 && cycle > fault_seen[w])
           fail($sformatf("warp %0d issued after its fault was seen", w));
+        if (program_kind[w] == KindLoadBehind) behind_issue[issued[w]%program_length[w]] = cycle;
         if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
         last_issue_warp  = w;
         last_issue_cycle = cycle;
@@ -1266,6 +1287,17 @@ module orw_sched_tb;
     $display("  result acceptance to dependent issue: %0d to %0d cycles", latency_min, latency_max);
     if (latency_min != 3 || latency_max != 3)
       fail("wake-up latency: dependent not issued 3 cycles after its producer's acceptance");
+
+    // only a load waits for an older store, so neither instruction waits for the long result ahead
+    kinds[0] = KindLoadBehind;
+    reset_and_start(2, kinds, 1);
+    wait_finished("load behind a pending result", 1);
+    $display("  load %0d cycles after the fma, independent work %0d cycles after the store",
+             behind_issue[1] - behind_issue[0], behind_issue[3] - behind_issue[2]);
+    if (behind_issue[1] - behind_issue[0] > 3)
+      fail("load behind a pending result: the load waited for an fma result it does not read");
+    if (behind_issue[3] - behind_issue[2] > 3)
+      fail("load behind a pending result: independent work waited for an older store");
 
     if (errors == 0) begin
       $display("PASS");
