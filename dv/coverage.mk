@@ -1,5 +1,7 @@
 COV_BUILD := $(BUILD)/coverage
 COV_RUNS := $(COV_BUILD)/runs
+# a test run alone, outside make test, still has a folder for its counts
+$(shell mkdir -p $(COV_RUNS))
 COV_MIN := 90
 
 # every test run writes its own coverage file here, named after its target and seed
