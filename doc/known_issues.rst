@@ -22,9 +22,6 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
-   * - Exited warps' RFC entries written back
-     - An exited warp's RFC entries are written back by the demotion flush instead of being
-       dropped, which costs bank writes. Performance only.
    * - Younger control instructions after a fault
      - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
        an instruction that issues in that same cycle is only squashed in the scoreboard. When it

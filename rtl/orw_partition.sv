@@ -148,6 +148,7 @@ module orw_partition
   warp_id_t sched_rfc_bind_warp;
   logic sched_rfc_flush_valid;
   slot_id_t sched_rfc_flush_slot;
+  logic sched_rfc_flush_drop;
   logic sched_trace_issue_valid;
   trace_issue_t sched_trace_issue;
   logic sched_trace_stall_valid;
@@ -414,6 +415,7 @@ module orw_partition
       .sched_rfc_bind_warp        (sched_rfc_bind_warp),
       .sched_rfc_flush_valid      (sched_rfc_flush_valid),
       .sched_rfc_flush_slot       (sched_rfc_flush_slot),
+      .sched_rfc_flush_drop       (sched_rfc_flush_drop),
       .sched_issue_valid          (sched_issue_valid),
       .sched_issue                (sched_issue),
       .sched_trace_issue_valid    (sched_trace_issue_valid),
@@ -546,7 +548,7 @@ module orw_partition
       .sched_rfc_bind_warp     (sched_rfc_bind_warp),
       .sched_rfc_flush_valid   (sched_rfc_flush_valid),
       .sched_rfc_flush_slot    (sched_rfc_flush_slot),
-      .sched_rfc_flush_drop    (1'b0),
+      .sched_rfc_flush_drop    (sched_rfc_flush_drop),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_warp         (sched_slot_warp),
       .sched_issue_valid       (sched_issue_valid),

@@ -73,6 +73,7 @@ module orw_sched
     output warp_id_t                         sched_rfc_bind_warp,
     output logic                             sched_rfc_flush_valid,
     output slot_id_t                         sched_rfc_flush_slot,
+    output logic                             sched_rfc_flush_drop,
 
     // issue
     output logic          sched_issue_valid,
@@ -740,6 +741,7 @@ module orw_sched
       sched_rfc_bind_warp <= '0;
       sched_rfc_flush_valid <= 1'b0;
       sched_rfc_flush_slot <= '0;
+      sched_rfc_flush_drop <= 1'b0;
     end else begin
       sched_rfc_bind_valid  <= promote_any;
       sched_rfc_flush_valid <= demote_commit;
@@ -759,6 +761,8 @@ module orw_sched
         slot_settle_q[warp_slot_q[demote_warp_q]] <= SettleWidth'(FlushSettle);
         warp_run_q[demote_warp_q] <= 1'b0;
         sched_rfc_flush_slot <= warp_slot_q[demote_warp_q];
+        // a warp whose lanes have all exited has dead registers, a trapped one keeps them
+        sched_rfc_flush_drop <= ended[demote_warp_q] & ~warp_kill[demote_warp_q];
       end
 
       if (promote_any) begin

@@ -100,6 +100,7 @@ module orw_sched_tb;
   warp_id_t                                              sched_rfc_bind_warp;
   logic                                                  sched_rfc_flush_valid;
   slot_id_t                                              sched_rfc_flush_slot;
+  logic                                                  sched_rfc_flush_drop;
   logic                                                  sched_trace_issue_valid;
   trace_issue_t                                          sched_trace_issue;
   logic                                                  sched_trace_stall_valid;
@@ -220,6 +221,7 @@ module orw_sched_tb;
       .sched_rfc_bind_warp        (sched_rfc_bind_warp),
       .sched_rfc_flush_valid      (sched_rfc_flush_valid),
       .sched_rfc_flush_slot       (sched_rfc_flush_slot),
+      .sched_rfc_flush_drop       (sched_rfc_flush_drop),
       .sched_issue_valid          (sched_issue_valid),
       .sched_issue                (sched_issue),
       .sched_trace_issue_valid    (sched_trace_issue_valid),
