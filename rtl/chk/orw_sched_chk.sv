@@ -26,6 +26,8 @@ module orw_sched_chk
     input logic        [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
     input logic        [WarpsPerPartition-1:0]                     sb_sched_fault,
     input logic        [WarpsPerPartition-1:0]                     sb_sched_stopped,
+    input logic        [WarpsPerPartition-1:0]                     warp_flushing,
+    input warp_id_t                                                demote_warp_q,
     input logic                                                    sched_decode_pop_valid,
     input logic                                                    sched_trace_issue_valid,
     input logic                                                    sched_trace_stall_valid
@@ -84,6 +86,11 @@ module orw_sched_chk
   select_not_faulted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     select_ok |-> !sb_sched_fault[pick_warp_q] && !sb_sched_stopped[pick_warp_q]);
+
+  // nothing issues into a flushing slot or from a warp being demoted
+  select_not_flushing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select_ok |-> !warp_flushing[pick_warp_q] && !(demote_commit && demote_warp_q == pick_warp_q));
 
   pop_at_select_a :
   assert property (@(posedge clk) disable iff (!rst_n) sched_decode_pop_valid == select_ok);
@@ -144,6 +151,8 @@ bind orw_sched orw_sched_chk u_orw_sched_chk (
     .sb_sched_pending        (sb_sched_pending),
     .sb_sched_fault          (sb_sched_fault),
     .sb_sched_stopped        (sb_sched_stopped),
+    .warp_flushing           (warp_flushing),
+    .demote_warp_q           (demote_warp_q),
     .sched_decode_pop_valid  (sched_decode_pop_valid),
     .sched_trace_issue_valid (sched_trace_issue_valid),
     .sched_trace_stall_valid (sched_trace_stall_valid)

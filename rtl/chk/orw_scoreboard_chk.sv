@@ -78,6 +78,10 @@ module orw_scoreboard_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_issue_valid |-> !(&valid_q[issue_warp]));
 
+  issue_entry_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_issue_valid |-> !valid_q[issue_warp][issue_entry]);
+
   issue_warp_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) sched_issue_valid |-> 32'(issue_warp) < W);
 
