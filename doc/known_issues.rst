@@ -12,11 +12,12 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.18
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.15
        warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
-       issue, early wake-up and a second LSU and media credit per partition (1.07 before them).
-       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.48 and 1.74
-       in the compute phase and falls to 0.82 to 0.93 in the second half, where the active warps
+       issue, early wake-up and a second LSU and media credit per partition (1.07 before them, and
+       1.18 before flush evictions yielded to every stage-1 result of their bank).
+       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.51 and 1.72
+       in the compute phase and falls to 0.78 to 0.93 in the second half, where the active warps
        wait on load results and on the order of stores and loads. The bank-read target of the same
        test is met (55% fewer reads with the RFC on).
    * - Next-use distance approximated
