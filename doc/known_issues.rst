@@ -12,19 +12,17 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.18
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.15
        warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
-       issue, early wake-up and a second LSU and media credit per partition (1.07 before them).
-       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.48 and 1.74
-       in the compute phase and falls to 0.82 to 0.93 in the second half, where the active warps
+       issue, early wake-up and a second LSU and media credit per partition (1.07 before them, and
+       1.18 before flush evictions yielded to every stage-1 result of their bank).
+       ``dv-top-mix`` prints the rate per 2,000-cycle window, which stays between 1.51 and 1.72
+       in the compute phase and falls to 0.78 to 0.93 in the second half, where the active warps
        wait on load results and on the order of stores and loads. The bank-read target of the same
        test is met (55% fewer reads with the RFC on).
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
-   * - Exited warps' RFC entries written back
-     - An exited warp's RFC entries are written back by the demotion flush instead of being
-       dropped, which costs bank writes. Performance only.
    * - Younger control instructions after a fault
      - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
        an instruction that issues in that same cycle is only squashed in the scoreboard. When it
