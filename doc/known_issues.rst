@@ -137,6 +137,7 @@ listed here with its reason. A failing test is named by its make target in doubl
    * - Gate-level runs not done
      - The synthesized netlist of the top has not been run in the simulator, and no netlist has
        been started from unknown values. The routed netlists of ``orw_trap``, ``orw_warpctl``,
-       ``orw_decode`` and ``orw_port_arb`` were proved equal to their RTL from reset
-       (``pnr-eqcheck-UNIT``). The proofs of ``orw_fetch`` and ``orw_simt`` had not ended when
-       these figures were recorded, so those two are unproved.
+       ``orw_decode``, ``orw_simt`` and ``orw_port_arb`` were proved equal to their RTL from reset
+       (``pnr-eqcheck-UNIT``). The proof of ``orw_fetch`` ended with no answer after 2,819 s of
+       search, because its synthesis stages, which pair the registers, could not be read with
+       the I-cache macro undefined in them, so that netlist is unproved.
