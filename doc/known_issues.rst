@@ -3,7 +3,9 @@ Known issues
 
 Each failing test, missed target, unbuilt feature and known weakness of the design or its checks is
 listed here with its reason. A failing test is named by its make target in double back quotes
-(for example ``test-name``), and ``make test`` reports it without failing the run.
+(for example ``test-name``), and ``make test`` reports it without failing the run. A mutant
+named the same way by its id (for example ``m10``) is waived by ``make mutants``, which allows
+two such rows.
 
 .. list-table::
    :header-rows: 1
