@@ -31,37 +31,28 @@ two such rows.
        is a control instruction, the stack unit still applies it (stack change, redirect, exit,
        a push that spills), because the stack unit does not yet check the squash. A BRX whose
        second push traps with spill limit has applied its first push.
-   * - Squashed instruction already dispatched
-     - An instruction that is already in a dispatch register or a shared-port request when it is
-       squashed is still sent, and write-back drops its result. A store squashed by the watchdog
-       after that point still reaches memory. At half rate the high half of an instruction whose
-       low half was sent is still sent.
-   * - ``dv-top-sfu_trap``
-     - A squashed instruction that had not been presented at its port when an older fault of its
-       warp was seen raises its dispatch valid one to five cycles later at the SFU or the media
-       port. The interface requires it to be withdrawn. The withdrawal at the shared ports is not
-       yet connected in the top level, so every request counts as presented.
-   * - ``dv-top-sfu_trap-half``
-     - A squashed SFU instruction is presented after the fault of its warp is seen, as for
-       ``dv-top-sfu_trap``.
+   * - Squash window at the shared ports
+     - A squashed instruction that has not been presented at its port is withdrawn, but the
+       collectors learn of a squash one to two cycles after the fault of the warp is seen, and an
+       instruction the arbiter presents in that window is sent and its result dropped. The
+       Interface specification does not state this window, and the harness expects no
+       presentation after the fault is seen, so the tests below fail on it.
    * - ``dv-top-squash_port``
-     - Squashed SFU and media instructions are presented after the fault of their warp is seen,
-       as for ``dv-top-sfu_trap``.
-   * - ``dv-top-sfu_drop``
-     - Squashed SFU instructions are presented after the fault of their warp is seen, as for
-       ``dv-top-sfu_trap``.
+     - An LD and a SIN younger than the fault are presented 1 and 2 cycles after the fault of
+       their warp is seen (see Squash window at the shared ports).
+   * - ``dv-top-poison_halves-half``
+     - A COS and a SIN younger than the fault are presented 2 cycles after the fault of their
+       warp is seen (see Squash window at the shared ports).
    * - ``dv-top-sfu_drop-half``
      - The test requires at least one squashed SFU instruction that reached its collector to be
-       withdrawn at half rate, and none is, because the withdrawal at the shared ports is not
-       connected (see ``dv-top-sfu_trap``). The SFU spacing and the 8-cycle bound held.
-   * - Half-rate SFU credit after a drop
-     - At half rate an SFU instruction dropped while its low half waits at the arbiter returns its
-       credit early, so a second SFU request can exist and the 8-cycle bound can be exceeded.
-       ``dv-top-sfu_drop-half`` squashes SFU instructions beside the other partition's SFU
-       traffic and checks the SFU spacing and the 8-cycle bound, which held in its run. It also
-       requires a squashed SFU instruction that reached its collector to be withdrawn, which has
-       not happened yet because such instructions are still sent. The ports do not show whether a
-       withdrawn instruction's low half was waiting at the arbiter.
+       withdrawn at half rate, and in its run none is, so the case it was written for is not
+       reached. The SFU spacing and the 8-cycle bound held.
+   * - ``dv-top-first-pick-half``
+     - At half rate a ready warp that waits for the shared SFU credit counts toward the 16-cycle
+       starvation bound, so the first pick after reset, and after a reset in mid-traffic, goes to
+       warp 24 instead of the oldest by launch order (warp 29). The Scheduler section says a
+       candidate needs the credit of its port, so the RTL and the manual disagree, and which one
+       changes has not been settled.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
