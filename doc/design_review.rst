@@ -152,8 +152,8 @@ quotes.
      - high
      - The pick made in the cycle of a cancelled select is cancelled too and
        is not counted as taken, so the next pick starts from the head.
-     - ``test-sched`` (random wake-ups with stage-1 waits); a directed case of
-       the exact sequence is planned
+     - ``test-sched`` (random wake-ups with stage-1 waits), ``dv-top-issue-cases``
+       (``cancel_livelock``, the exact sequence at three spacings)
    * - P2
      - The head check leaves out the instruction in the issue stage for the
        store and BAR wait, the load after a store and the free entry, so a BAR
@@ -163,7 +163,8 @@ quotes.
        woken for every rule, and the entry behind the head needs two free
        entries.
      - ``test-sched`` (hazard and order checks at every issue), scoreboard
-       checker (no issue onto a valid entry)
+       checker (no issue onto a valid entry), ``dv-top-issue-cases`` (``entry_wrap``),
+       ``dv-top-barrier`` and ``dv-top-exit_loads``
    * - P3
      - An instruction behind SSY or NOP is picked before the registered
        stack-unit wait rises, and a second control operation overwrites the
@@ -171,7 +172,8 @@ quotes.
      - high
      - A pending control entry, including the issuing one, blocks every
        instruction of its warp until the stack unit completes it.
-     - ``test-sched`` (control instructions in random and fault programs)
+     - ``test-sched`` (control instructions in random and fault programs),
+       ``dv-top-issue-cases`` (``ssy_bra``)
    * - P4
      - At half rate an instruction is squashed between its presented low half
        and its high half, the collector drops it, and the low-half result
@@ -180,8 +182,8 @@ quotes.
      - A unit whose low half was presented is never dropped, and its entry
        completes only when write-back has released both halves.
      - ``test-collect`` at half rate (squashes between the halves, counted, and
-       no drop of a presented instruction); ``dv-top-trap_poison`` at half
-       rate planned
+       no drop of a presented instruction), ``dv-top-trap_poison-half`` and
+       ``dv-top-poison_halves-half`` (a failing test, see the known issues)
    * - P5
      - A wake-up comes from a result that does not complete its entry (the
        first half-rate half, a spill store, a media result behind an SFU
