@@ -181,8 +181,8 @@ module orw_port_arb_chk
         (collect_arb_credit_return[0][SharedSfu] || collect_arb_credit_return[1][SharedSfu]) &&
         |sfu_request_valid);
   end else begin : g_no_turn
-    logic unused_issue;
-    assign unused_issue = |sched_arb_sfu_issue;
+    logic unused_inputs;
+    assign unused_inputs = |sched_arb_sfu_issue | (|collect_arb_credit_return);
 
     arb_turn_full_a :
     assert property (@(posedge clk) disable iff (!rst_n) &arb_sched_sfu_credit_turn);
