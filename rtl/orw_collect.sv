@@ -13,6 +13,13 @@ module orw_collect
     input issue_t                                                 sched_issue,
     input warp_info_t [WarpsPerPartition-1:0]                     warp_info,
     input logic       [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
+    input entry_id_t  [WarpsPerPartition-1:0]                     sb_collect_tail,
+
+    // faults seen in this cycle
+    input logic      [     FaultSources-1:0] part_collect_fault_valid,
+    input warp_id_t  [     FaultSources-1:0] part_collect_fault_warp,
+    input entry_id_t [     FaultSources-1:0] part_collect_fault_entry,
+    input logic      [WarpsPerPartition-1:0] part_collect_stop,
 
     // register-file cache lookup
     output logic       [NumSources-1:0] collect_rfc_lookup_valid,
@@ -73,6 +80,8 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   alloc_onehot;
   logic            [  NumCollectors-1:0]                                   alloc;
   collector_info_t                                                         alloc_info;
+  logic                                                                    alloc_marked;
+  logic                                                                    alloc_fault;
   logic                                                                    alloc_squash;
 
   logic                                                                    issue_lookup;
@@ -179,10 +188,62 @@ module orw_collect
     alloc_info.imm        = sched_issue.inst.imm;
   end
 
-  assign alloc_squash = sb_squash[sched_issue.warp][sched_issue.entry];
+  assign alloc_marked = sb_squash[sched_issue.warp][sched_issue.entry];
+
+  logic [FaultSources-1:0][PendingEntries-1:0] fault_younger;
+  logic [NumCollectors-1:0] unit_fault;
+  logic [NumDestinations-1:0] destination_fault;
+
+  // The scoreboard marks the entries behind a fault two cycles after the fault is seen, so the
+  // fault sources of this cycle, which all leave flops, are matched here against each held
+  // instruction. An entry is younger when it lies between the fault and the tail.
+  always_comb begin
+    for (int source = 0; source < FaultSources; source++) begin
+      entry_id_t behind;
+      behind = sb_collect_tail[part_collect_fault_warp[source]] - part_collect_fault_entry[source] -
+          1'b1;
+      for (int entry = 0; entry < PendingEntries; entry++) begin
+        fault_younger[source][entry] = part_collect_fault_valid[source] &&
+            entry_id_t'(entry_id_t'(entry) - part_collect_fault_entry[source] - 1'b1) < behind;
+      end
+    end
+  end
+
+  // held instructions behind a fault of this cycle
+  always_comb begin
+    for (int collector = 0; collector < NumCollectors; collector++) begin
+      unit_fault[collector] = part_collect_stop[unit_info[collector].warp];
+      for (int source = 0; source < FaultSources; source++) begin
+        unit_fault[collector] |= fault_younger[source][unit_info[collector].entry] &
+            (part_collect_fault_warp[source] == unit_info[collector].warp);
+      end
+    end
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      destination_fault[destination] = part_collect_stop[destination_payload[destination].tag.warp];
+      for (int source = 0; source < FaultSources; source++) begin
+        destination_fault[destination] |=
+            fault_younger[source][destination_payload[destination].tag.entry] &
+            (part_collect_fault_warp[source] == destination_payload[destination].tag.warp);
+      end
+    end
+  end
+
+  // the issuing instruction is younger than any fault of its warp
+  always_comb begin
+    alloc_fault = part_collect_stop[sched_issue.warp];
+    for (int source = 0; source < FaultSources; source++) begin
+      alloc_fault |= part_collect_fault_valid[source] &
+          (part_collect_fault_warp[source] == sched_issue.warp);
+    end
+  end
+
+  assign alloc_squash = alloc_marked | alloc_fault;
 
   // rfc lookup and capture at issue, in parallel with the bank request
-  assign issue_lookup = issue_take & ~alloc_squash;
+  // A fault of this cycle leaves the lookup and the bank request of the issuing instruction in
+  // place, because they start the path to the bank address flops. The unit is dropped once that
+  // read has returned.
+  assign issue_lookup = issue_take & ~alloc_marked;
   assign issue_base   = warp_info[sched_issue.warp].reg_base;
 
   always_comb begin
@@ -224,7 +285,7 @@ module orw_collect
   // collector units
   for (genvar collector = 0; collector < NumCollectors; collector++) begin : g_unit
     assign unit_squash[collector] =
-        sb_squash[unit_info[collector].warp][unit_info[collector].entry];
+        sb_squash[unit_info[collector].warp][unit_info[collector].entry] | unit_fault[collector];
 
     orw_collect_unit u_unit (
         .clk           (clk),
@@ -312,7 +373,8 @@ module orw_collect
     logic [NumCollectors-1:0] candidate;
 
     assign destination_squash[destination] =
-        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry];
+        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry] |
+        destination_fault[destination];
 
     always_comb begin
       for (int collector = 0; collector < NumCollectors; collector++) begin

@@ -2,6 +2,9 @@ package orw_collect_pkg;
 
   import orw_pkg::*;
 
+  // poisoned releases of the result buses and faulting completions of the stack unit
+  localparam int FaultSources = ResultBuses + 1;
+
   // instruction held by one collector unit; port PortCtrl marks a BRX
   typedef struct packed {
     warp_id_t warp;

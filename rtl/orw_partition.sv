@@ -194,6 +194,10 @@ module orw_partition
   logic [2:0] collect_event_bank_reads;
   logic [1:0] collect_event_rfc_hits;
   logic collect_event_bank_conflict;
+  logic [orw_collect_pkg::FaultSources-1:0] part_collect_fault_valid;
+  warp_id_t [orw_collect_pkg::FaultSources-1:0] part_collect_fault_warp;
+  entry_id_t [orw_collect_pkg::FaultSources-1:0] part_collect_fault_entry;
+  logic [W-1:0] part_collect_stop;
 
   // register file and cache
   row_data_t [NumBanks-1:0] rf_collect_read_data;
@@ -484,6 +488,11 @@ module orw_partition
       .sched_issue                (sched_issue),
       .warp_info                  (warp_info),
       .sb_squash                  (sb_squash),
+      .sb_collect_tail            (sb_sched_entry),
+      .part_collect_fault_valid   (part_collect_fault_valid),
+      .part_collect_fault_warp    (part_collect_fault_warp),
+      .part_collect_fault_entry   (part_collect_fault_entry),
+      .part_collect_stop          (part_collect_stop),
       .collect_rfc_lookup_valid   (collect_rfc_lookup_valid),
       .collect_rfc_lookup_slot    (collect_rfc_lookup_slot),
       .collect_rfc_lookup_reg     (collect_rfc_lookup_reg),
@@ -647,6 +656,21 @@ module orw_partition
       arb_sched_last_grant[p] = arb_collect_grant[p] & (~HalfRate | collect_arb_req[p].tag.half);
     end
   end
+
+  // faults that the scoreboard sees in this cycle, for the collectors
+  always_comb begin
+    for (int b = 0; b < ResultBuses; b++) begin
+      part_collect_fault_valid[b] = wb_sb_release_valid[b] & wb_sb_release_poison[b] &
+          ~wb_sb_release_tag[b].simt;
+      part_collect_fault_warp[b] = wb_sb_release_tag[b].warp;
+      part_collect_fault_entry[b] = wb_sb_release_tag[b].entry;
+    end
+    part_collect_fault_valid[ResultBuses] = simt_sb_complete_valid & simt_sb_complete_fault;
+    part_collect_fault_warp[ResultBuses]  = simt_sb_complete_warp;
+    part_collect_fault_entry[ResultBuses] = simt_sb_complete_entry;
+  end
+
+  assign part_collect_stop = trap_sb_watchdog | warp_trapped;
 
   // a warp has drained when nothing of it is pending, spilling or held in the cache
   logic [W-1:0] rfc_warp_held;

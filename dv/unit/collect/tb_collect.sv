@@ -1,6 +1,7 @@
 module tb_collect;
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
+  import orw_collect_pkg::FaultSources;
 
   parameter bit HalfRate = 1'b0;
   parameter int Cycles = 20000;
@@ -36,6 +37,9 @@ module tb_collect;
     bank_row_t [NumSources-1:0]           row;
     int                                   issue_cycle;
     int                                   squash_cycle;
+    int                                   listed_cycle;
+    int                                   fault_cycle;
+    int                                   alloc_number;
     int                                   halves_sent;
     int                                   valid_cycle;
   } record_t;
@@ -48,6 +52,11 @@ module tb_collect;
   issue_t                                              sched_issue;
   warp_info_t [             W-1:0]                     warp_info;
   logic       [             W-1:0][PendingEntries-1:0] sb_squash;
+  entry_id_t  [             W-1:0]                     sb_collect_tail;
+  logic       [  FaultSources-1:0]                     fault_valid;
+  warp_id_t   [  FaultSources-1:0]                     fault_warp;
+  entry_id_t  [  FaultSources-1:0]                     fault_entry;
+  logic       [             W-1:0]                     stop;
   lane_mask_t [    NumSources-1:0]                     rfc_collect_hit_mask;
   row_data_t  [    NumSources-1:0]                     rfc_collect_data;
   logic       [      NumBanks-1:0]                     wb_rf_write_valid;
@@ -109,6 +118,11 @@ module tb_collect;
       .sched_issue                (sched_issue),
       .warp_info                  (warp_info),
       .sb_squash                  (sb_squash),
+      .sb_collect_tail            (sb_collect_tail),
+      .part_collect_fault_valid   (fault_valid),
+      .part_collect_fault_warp    (fault_warp),
+      .part_collect_fault_entry   (fault_entry),
+      .part_collect_stop          (stop),
       .collect_rfc_lookup_valid   (collect_rfc_lookup_valid),
       .collect_rfc_lookup_slot    (collect_rfc_lookup_slot),
       .collect_rfc_lookup_reg     (collect_rfc_lookup_reg),
@@ -201,39 +215,57 @@ module tb_collect;
     PhaseWarmup,
     PhaseRun,
     PhaseReset,
-    PhaseDrain
+    PhaseDrain,
+    PhaseDirected
   } phase_e;
 
-  phase_e phase;
-  int     seed;
-  int     cycle;
-  int     warm_row;
-  int     errors;
-  int     issued;
-  int     finished;
-  int     dropped;
-  int     bank_reads;
-  int     bank_writes;
-  int     rfc_served;
-  int     conflicts;
-  int     shared_reads;
-  int     void_reads;
-  int     between_halves;
-  int     best_bank_latency = Never;
-  int     best_rfc_latency = Never;
-  bit     granted         [MaxInFlight][NumSources];
-  bit     voided          [MaxInFlight][NumSources];
-  int     withdrawals;
-  bit     offered         [NumPorts];
-  int     squashes;
-  int     issue_rate;
-  int     write_rate;
-  int     ready_rate;
-  int     issue_record;
-  int     lookup_record;
-  int     expected_bank_reads;
-  int     expected_rfc_hits;
-  bit     first_after_reset;
+  typedef enum int {
+    DirectedOlder,
+    DirectedSfu,
+    DirectedFault,
+    DirectedCheck,
+    DirectedDrop,
+    DirectedDone
+  } directed_e;
+
+  phase_e    phase;
+  int        seed;
+  int        cycle;
+  int        warm_row;
+  int        errors;
+  int        issued;
+  int        finished;
+  int        dropped;
+  int        bank_reads;
+  int        bank_writes;
+  int        rfc_served;
+  int        conflicts;
+  int        shared_reads;
+  int        void_reads;
+  int        between_halves;
+  int        best_bank_latency = Never;
+  int        best_rfc_latency = Never;
+  bit        granted                   [MaxInFlight] [NumSources];
+  bit        voided                    [MaxInFlight] [NumSources];
+  int        withdrawals;
+  int        fault_withdrawals;
+  bit        fault_offered             [   NumPorts];
+  int        allocations               [          W];
+  int        tail_count                [          W];
+  directed_e directed_state;
+  int        directed_sfu;
+  int        directed_load;
+  int        directed_cycle;
+  bit        offered                   [   NumPorts];
+  int        squashes;
+  int        issue_rate;
+  int        write_rate;
+  int        ready_rate;
+  int        issue_record;
+  int        lookup_record;
+  int        expected_bank_reads;
+  int        expected_rfc_hits;
+  bit        first_after_reset;
 
   function automatic row_addr_t base_of(int warp);
     return row_addr_t'(warp * RegsPerWarp);
@@ -410,8 +442,12 @@ module tb_collect;
     latency = inflight[index].valid_cycle - inflight[index].issue_cycle;
     bank = inflight[index].needs_read != '0;
     if (latency < (bank ? 3 : 2)) begin
-      fail($sformatf("warp %0d entry %0d valid %0d cycles after issue", inflight[index].warp,
-                     inflight[index].entry, latency));
+      fail($sformatf(
+           "warp %0d entry %0d valid %0d cycles after issue",
+           inflight[index].warp,
+           inflight[index].entry,
+           latency
+           ));
     end
     if (bank) begin
       if (latency < best_bank_latency) best_bank_latency = latency;
@@ -441,7 +477,7 @@ module tb_collect;
         bit expect_lookup;
         expect_lookup = inflight[issue_record].src_valid[source] &&
             inflight[issue_record].warp < ActiveSlots &&
-            inflight[issue_record].squash_cycle > cycle;
+            inflight[issue_record].listed_cycle > cycle;
         if (collect_rfc_lookup_valid[source] != expect_lookup ||
             (expect_lookup &&
              (collect_rfc_lookup_slot[source] != slot_id_t'(inflight[issue_record].warp) ||
@@ -485,7 +521,7 @@ module tb_collect;
       for (int record = 0; record < MaxInFlight; record++) begin
         if (!inflight[record].valid || inflight[record].issue_cycle > cycle ||
             inflight[record].squash_cycle < cycle ||
-            (inflight[record].issue_cycle == cycle && inflight[record].squash_cycle == cycle))
+            (inflight[record].issue_cycle == cycle && inflight[record].listed_cycle == cycle))
           continue;
         if (best >= 0 && inflight[record].issue_cycle >= inflight[best].issue_cycle) continue;
         for (int source = 0; source < NumSources; source++) begin
@@ -592,7 +628,14 @@ module tb_collect;
       endcase
       presented = (port >= PortSfu && port <= PortMedia) ? arb_collect_hold[port-2] : valid;
       if (offered[port] && !valid) withdrawals++;
+      if (fault_offered[port] && !valid) fault_withdrawals++;
       offered[port] = valid && !accept;
+      fault_offered[port] = 1'b0;
+      if (valid && !presented && port >= PortSfu && port <= PortMedia) begin
+        index = find_record(payload.tag.warp, payload.tag.entry);
+        fault_offered[port] = index >= 0 && inflight[index].fault_cycle == cycle &&
+            inflight[index].halves_sent == 0;
+      end
       if (presented && !present_valid[port]) present_since[port] = cycle;
       present_valid[port] = presented && !accept;
       if (valid) begin
@@ -760,66 +803,18 @@ module tb_collect;
     wb_rf_write_valid <= bank_used;
   endtask
 
-  // the next instruction, within the free collectors
-  task automatic plan_issue();
-    issue_t issue;
-    int     warp;
-    int     entry;
-    int     record;
-    int     free_after;
-    sched_issue_valid <= 1'b0;
-    issue_record = -1;
-    free_after = 32'(collect_sched_free_count) -
-        ((sched_issue_valid && takes_collector(sched_issue)) ? 1 : 0);
-    if (phase != PhaseRun || free_after <= 0 || !(first_after_reset || $urandom_range(
-            0, 99
-        ) < issue_rate)) begin
-      return;
-    end
-    warp  = $urandom_range(0, W - 1);
-    entry = -1;
-    for (int candidate = 0; candidate < PendingEntries; candidate++) begin
-      if (!entry_busy[warp][candidate] && !sb_squash[warp][candidate]) entry = candidate;
-    end
-    record = free_record();
-    if (entry < 0 || record < 0) return;
-    issue            = '0;
-    issue.warp       = warp_id_t'(warp);
-    issue.slot       = slot_id_t'(warp);
-    issue.slot_valid = warp < ActiveSlots;
-    issue.entry      = entry_id_t'(entry);
-    issue.seq        = 16'($urandom);
-    issue.mask       = random_mask();
-    issue.pred_value = $urandom;
-    case ($urandom_range(
-        0, 11
-    ))
-      0, 1, 2: issue.inst.opcode = OpIadd;
-      3, 4:    issue.inst.opcode = OpFfma;
-      5:       issue.inst.opcode = OpRcp;
-      6:       issue.inst.opcode = OpLd;
-      7:       issue.inst.opcode = OpSt;
-      8:       issue.inst.opcode = OpVadd8;
-      9:       issue.inst.opcode = OpBrx;
-      10:      issue.inst.opcode = OpNop;
-      default: issue.inst.opcode = OpSel;
-    endcase
-    issue.inst.port      = opcode_port(issue.inst.opcode);
-    issue.inst.fault     = $urandom_range(0, 30) == 0;
-    issue.inst.func      = FuncWidth'($urandom);
-    issue.inst.imm_valid = $urandom_range(0, 3) == 0;
-    issue.inst.imm       = ImmWidth'($urandom);
-    issue.inst.pc        = $urandom;
-    for (int source = 0; source < NumSources; source++) begin
-      issue.inst.src_valid[source] = issue.inst.opcode != OpNop &&
-          (source == 0 || (issue.inst.opcode != OpBrx && $urandom_range(0, 3) != 0));
-      issue.inst.src[source] = reg_idx_t'($urandom_range(0, RegsPerWarp - 1));
-    end
+  // one issue for the next cycle, in the tail entry of its warp
+  task automatic start_issue(issue_t issue);
+    int warp;
+    int record;
+    warp = issue.warp;
     sched_issue       <= issue;
     sched_issue_valid <= 1'b1;
     first_after_reset = 1'b0;
+    allocations[warp]++;
     if (!takes_collector(issue)) return;
-    entry_busy[warp][entry]       = 1'b1;
+    record                        = free_record();
+    entry_busy[warp][issue.entry] = 1'b1;
     inflight[record]              = blank_record;
     inflight[record].valid        = 1'b1;
     inflight[record].warp         = issue.warp;
@@ -835,18 +830,123 @@ module tb_collect;
     inflight[record].src          = issue.inst.src;
     inflight[record].issue_cycle  = cycle + 1;
     inflight[record].squash_cycle = Never;
+    inflight[record].listed_cycle = Never;
+    inflight[record].fault_cycle  = Never;
     inflight[record].valid_cycle  = Never;
+    inflight[record].alloc_number = allocations[warp];
     issue_record                  = record;
     issued++;
   endtask
 
-  // a trap squashes the younger entries of one warp
+  function automatic bit tail_free(int warp);
+    int entry;
+    entry = allocations[warp] % PendingEntries;
+    return !entry_busy[warp][entry] && !sb_squash[warp][entry] && free_record() >= 0;
+  endfunction
+
+  function automatic issue_t plain_issue(int warp, opcode_e opcode);
+    issue_t issue;
+    issue             = '0;
+    issue.warp        = warp_id_t'(warp);
+    issue.slot        = slot_id_t'(warp);
+    issue.slot_valid  = warp < ActiveSlots;
+    issue.entry       = entry_id_t'(allocations[warp] % PendingEntries);
+    issue.mask        = '1;
+    issue.pred_value  = '1;
+    issue.inst.opcode = opcode;
+    issue.inst.port   = opcode_port(opcode);
+    return issue;
+  endfunction
+
+  // the next instruction, within the free collectors
+  task automatic plan_issue();
+    issue_t issue;
+    int     warp;
+    int     free_after;
+    sched_issue_valid <= 1'b0;
+    issue_record = -1;
+    free_after = 32'(collect_sched_free_count) -
+        ((sched_issue_valid && takes_collector(sched_issue)) ? 1 : 0);
+    if (phase != PhaseRun || free_after <= 0 || !(first_after_reset || $urandom_range(
+            0, 99
+        ) < issue_rate)) begin
+      return;
+    end
+    warp = $urandom_range(0, W - 1);
+    if (!tail_free(warp)) return;
+    case ($urandom_range(
+        0, 11
+    ))
+      0, 1, 2: issue = plain_issue(warp, OpIadd);
+      3, 4:    issue = plain_issue(warp, OpFfma);
+      5:       issue = plain_issue(warp, OpRcp);
+      6:       issue = plain_issue(warp, OpLd);
+      7:       issue = plain_issue(warp, OpSt);
+      8:       issue = plain_issue(warp, OpVadd8);
+      9:       issue = plain_issue(warp, OpBrx);
+      10:      issue = plain_issue(warp, OpNop);
+      default: issue = plain_issue(warp, OpSel);
+    endcase
+    issue.seq            = 16'($urandom);
+    issue.mask           = random_mask();
+    issue.pred_value     = $urandom;
+    issue.inst.fault     = $urandom_range(0, 30) == 0;
+    issue.inst.func      = FuncWidth'($urandom);
+    issue.inst.imm_valid = $urandom_range(0, 3) == 0;
+    issue.inst.imm       = ImmWidth'($urandom);
+    issue.inst.pc        = $urandom;
+    for (int source = 0; source < NumSources; source++) begin
+      issue.inst.src_valid[source] = issue.inst.opcode != OpNop &&
+          (source == 0 || (issue.inst.opcode != OpBrx && $urandom_range(0, 3) != 0));
+      issue.inst.src[source] = reg_idx_t'($urandom_range(0, RegsPerWarp - 1));
+    end
+    start_issue(issue);
+  endtask
+
+  // A fault seen in the next cycle squashes the entries of one warp behind allocation number
+  // after, including an instruction that issues in that cycle. The scoreboard marks them two
+  // cycles later.
+  task automatic fault_pulse(int warp, int after);
+    int source;
+    source = $urandom_range(0, FaultSources - 1);
+    fault_valid[source] <= 1'b1;
+    fault_warp[source]  <= warp_id_t'(warp);
+    fault_entry[source] <= entry_id_t'((after - 1) % PendingEntries);
+    squash_after(warp, after, 2);
+  endtask
+
+  task automatic squash_after(int warp, int after, int delay);
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (inflight[record].valid && inflight[record].warp == warp_id_t'(warp) &&
+          inflight[record].alloc_number > after && inflight[record].squash_cycle == Never) begin
+        inflight[record].squash_cycle = cycle + 1;
+        inflight[record].listed_cycle = cycle + 1 + delay;
+        if (delay != 0) inflight[record].fault_cycle = cycle + 1;
+        squashes++;
+        if (inflight[record].halves_sent == 1) between_halves++;
+      end
+    end
+  endtask
+
+  // the scoreboard's squash bits of the coming cycle
+  task automatic list_squashes();
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (inflight[record].valid && inflight[record].listed_cycle == cycle + 1) begin
+        sb_squash[inflight[record].warp][inflight[record].entry] <= 1'b1;
+      end
+    end
+  endtask
+
+  // a trap squashes the younger entries of one warp, through the scoreboard, a fault of the
+  // next cycle or a watchdog pulse
   task automatic plan_squash();
     int warp;
-    int oldest;
+    int aim;
+    int lowest;
+    int highest;
     if (phase != PhaseRun || $urandom_range(0, 99) >= 5) return;
-    warp   = $urandom_range(0, W - 1);
-    oldest = cycle + 1 - $urandom_range(0, 10);
+    warp = $urandom_range(0, W - 1);
+    aim  = -1;
 
     // often aim at a request that waits for its shared port, so it is withdrawn
     for (int port = 0; port < NumSharedPorts; port++) begin
@@ -856,19 +956,86 @@ module tb_collect;
       end
       index = find_record(collect_arb_req[port].tag.warp, collect_arb_req[port].tag.entry);
       if (index >= 0) begin
-        warp   = inflight[index].warp;
-        oldest = inflight[index].issue_cycle;
+        warp = inflight[index].warp;
+        aim  = index;
       end
     end
-    for (int record = 0; record < MaxInFlight; record++) begin
-      if (inflight[record].valid && inflight[record].warp == warp_id_t'(warp) &&
-          inflight[record].issue_cycle >= oldest && inflight[record].squash_cycle == Never) begin
-        inflight[record].squash_cycle = cycle + 1;
-        sb_squash[warp][inflight[record].entry] <= 1'b1;
-        squashes++;
-        if (inflight[record].halves_sent == 1) between_halves++;
+
+    // the fault lies within the last eight allocations before the next cycle
+    lowest  = (tail_count[warp] > PendingEntries) ? tail_count[warp] - PendingEntries + 1 : 1;
+    highest = (aim >= 0) ? inflight[aim].alloc_number - 1 : tail_count[warp];
+    case ($urandom_range(
+        0, 2
+    ))
+      0: begin
+        if (aim >= 0) begin
+          squash_after(warp, inflight[aim].alloc_number - 1, 0);
+        end else begin
+          squash_after(warp, allocations[warp] - $urandom_range(0, 4), 0);
+        end
       end
-    end
+      1: begin
+        if (lowest <= highest) begin
+          fault_pulse(warp, $urandom_range(lowest, highest));
+        end else begin
+          stop[warp] <= 1'b1;
+          squash_after(warp, 0, 2);
+        end
+      end
+      default: begin
+        stop[warp] <= 1'b1;
+        squash_after(warp, 0, 2);
+      end
+    endcase
+  endtask
+
+  // a request withdrawn in the cycle its fault is seen, with an issue of the same warp in that
+  // cycle, after the random run has drained
+  task automatic directed_step();
+    issue_t issue;
+    int     warp;
+    sched_issue_valid <= 1'b0;
+    issue_record = -1;
+    warp = 5;
+    case (directed_state)
+      DirectedOlder: begin
+        start_issue(plain_issue(warp, OpIadd));
+        directed_state = DirectedSfu;
+      end
+      DirectedSfu: begin
+        start_issue(plain_issue(warp, OpRcp));
+        directed_sfu   = issue_record;
+        directed_state = DirectedFault;
+      end
+      DirectedFault: begin
+        if (collect_arb_req_valid[SharedSfu] && !arb_collect_hold[SharedSfu]) begin
+          if (find_record(
+                  collect_arb_req[SharedSfu].tag.warp, collect_arb_req[SharedSfu].tag.entry
+              ) != directed_sfu) begin
+            fail("directed: another sfu request");
+          end
+          start_issue(plain_issue(warp, OpLd));
+          directed_load = issue_record;
+          fault_pulse(warp, inflight[directed_sfu].alloc_number - 1);
+          directed_cycle = cycle + 1;
+          directed_state = DirectedCheck;
+        end
+      end
+      DirectedCheck: begin
+        if (cycle == directed_cycle + 1) begin
+          if (collect_arb_req_valid[SharedSfu] || collect_arb_req_valid[SharedLsu]) begin
+            fail("directed: request after the cycle its fault was seen");
+          end
+          directed_state = DirectedDrop;
+        end
+      end
+      DirectedDrop: begin
+        if (!inflight[directed_sfu].valid && !inflight[directed_load].valid) begin
+          directed_state = DirectedDone;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // clock and phases
@@ -880,11 +1047,20 @@ module tb_collect;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    phase      = PhaseWarmup;
-    rst_n      = 1'b0;
-    issue_rate = 70;
-    write_rate = 30;
-    ready_rate = 70;
+    phase           = PhaseWarmup;
+    rst_n           = 1'b0;
+    issue_rate      = 70;
+    write_rate      = 30;
+    ready_rate      = 70;
+    fault_valid     = '0;
+    fault_warp      = '0;
+    fault_entry     = '0;
+    stop            = '0;
+    sb_collect_tail = '0;
+    for (int warp = 0; warp < W; warp++) begin
+      allocations[warp] = 0;
+      tail_count[warp]  = 0;
+    end
     for (int warp = 0; warp < W; warp++) begin
       warp_info[warp]           = '0;
       warp_info[warp].reg_base  = base_of(warp);
@@ -921,6 +1097,17 @@ module tb_collect;
       @(negedge clk);
       if (finished + dropped == issued) break;
     end
+
+    // directed withdrawal in the cycle the fault is seen
+    phase = PhaseDirected;
+    directed_state = DirectedOlder;
+    for (int wait_cycle = 0; wait_cycle < 100; wait_cycle++) begin
+      @(negedge clk);
+      if (directed_state == DirectedDone && finished + dropped == issued) break;
+    end
+    if (directed_state != DirectedDone) begin
+      fail("directed: the squashed sfu and load instructions were not dropped");
+    end
     if (finished + dropped != issued) begin
       fail($sformatf(
            "%0d instructions lost: issued %0d, dispatched %0d, dropped %0d",
@@ -931,12 +1118,12 @@ module tb_collect;
            ));
     end
     $display(
-        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d void reads, %0d conflict cycles, shortest issue to dispatch %0d from the rfc and %0d with a bank read, %0d squashed between halves",
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d of them in the cycle their fault was seen, %0d void reads, %0d conflict cycles, shortest issue to dispatch %0d from the rfc and %0d with a bank read, %0d squashed between halves",
         HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
-        shared_reads, withdrawals, void_reads, conflicts, best_rfc_latency, best_bank_latency,
-        between_halves);
+        shared_reads, withdrawals, fault_withdrawals, void_reads, conflicts, best_rfc_latency,
+        best_bank_latency, between_halves);
     if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0 ||
-        shared_reads == 0 || withdrawals == 0 || void_reads == 0 || best_rfc_latency != 2 ||
+        shared_reads == 0 || withdrawals == 0 || fault_withdrawals == 0 || void_reads == 0 || best_rfc_latency != 2 ||
         best_bank_latency != 3 || (HalfRate && between_halves == 0)) begin
       $display("tb_collect: FAIL with %0d errors", errors);
       $fatal(1);
@@ -973,6 +1160,11 @@ module tb_collect;
       for (int port = 0; port < NumPorts; port++) begin
         present_valid[port] = 1'b0;
         offered[port] = 1'b0;
+        fault_offered[port] = 1'b0;
+      end
+      for (int warp = 0; warp < W; warp++) begin
+        allocations[warp] = 0;
+        tail_count[warp]  = 0;
       end
       issued              = finished + dropped;
       issue_record        = -1;
@@ -980,6 +1172,9 @@ module tb_collect;
       expected_bank_reads = 0;
       expected_rfc_hits   = 0;
       sb_squash         <= '0;
+      sb_collect_tail   <= '0;
+      fault_valid       <= '0;
+      stop              <= '0;
       locked            <= '0;
       choose_enable     <= '0;
       sched_issue_valid <= 1'b0;
@@ -987,19 +1182,29 @@ module tb_collect;
       next_plan.delete();
     end else begin
       check_cycle();
-      plan_issue();
+      fault_valid <= '0;
+      stop        <= '0;
+      for (int warp = 0; warp < W; warp++) begin
+        tail_count[warp] = allocations[warp];
+        sb_collect_tail[warp] <= entry_id_t'(allocations[warp] % PendingEntries);
+      end
+
+      if (phase == PhaseDirected) begin
+        directed_step();
+      end else begin
+        plan_issue();
+      end
       prepare_lookup();
       plan_squash();
+      list_squashes();
       plan_writes();
       alu_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       fma_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
       for (int port = 0; port < NumSharedPorts; port++) begin
         grant_enable[port]  <= $urandom_range(0, 99) < ready_rate;
-        choose_enable[port] <= $urandom_range(0, 99) < 15;
+        choose_enable[port] <= phase != PhaseDirected && $urandom_range(0, 99) < 15;
       end
       locked <= arb_collect_hold & ~arb_collect_grant;
-      for (int port = 0; port < NumSharedPorts; port++) begin
-      end
     end
     plan = next_plan;
   end
