@@ -96,6 +96,27 @@ module tb_port_arb;
   int     expected_grant_count;
   int     granted_count;
 
+  // directed case: an sfu request withdrawn in the cycle its fault is seen
+  typedef enum int {
+    DirectedStart,
+    DirectedTakeFirst,
+    DirectedFirst,
+    DirectedFault,
+    DirectedFallen,
+    DirectedReturn,
+    DirectedTakeThird,
+    DirectedThird,
+    DirectedDone
+  } directed_e;
+
+  bit        directed;
+  directed_e directed_state;
+  int        directed_first;
+  int        directed_second;
+  int        directed_third;
+  int        directed_cycle;
+  dispatch_t directed_withdrawn;
+
   function automatic int port_of(int requester);
     return (requester < CollectRequesters) ? requester % NumSharedPorts : SharedLsu;
   endfunction
@@ -365,6 +386,116 @@ module tb_port_arb;
     media_dispatch_ready <= $urandom_range(0, 99) < ready_rate;
   endtask
 
+  function automatic int sfu_requester(int partition);
+    return partition * NumSharedPorts + SharedSfu;
+  endfunction
+
+  // a granted low half is followed by its high half, a last transfer ends the request
+  task automatic directed_serve(int requester);
+    if (!get_grant(requester)) return;
+    if (HalfRate && !get_request(requester).tag.half) begin
+      set_request(requester, 1'b1, new_request(requester, 1));
+    end else begin
+      set_request(requester, 1'b0, '0);
+      if (HalfRate) sfu_credit_held = 1'b0;
+      if (requester == directed_third) directed_state = DirectedDone;
+    end
+  endtask
+
+  // Both partitions want the sfu. The second request waits behind the first one's occupancy, its
+  // fault is seen while it waits, so it falls at the next edge and its credit returns an edge
+  // later, as the drop of a collector sends it. The credit then serves the other partition.
+  task automatic directed_step();
+    collect_arb_credit_return <= '0;
+    sfu_dispatch_ready <= 1'b1;
+    lsu_dispatch_ready <= 1'b1;
+    media_dispatch_ready <= 1'b1;
+    if (directed_first >= 0 && directed_state != DirectedFault) directed_serve(directed_first);
+    if (directed_third >= 0) directed_serve(directed_third);
+    case (directed_state)
+      DirectedStart: begin
+        if (HalfRate) begin
+          want_sfu <= '1;
+          directed_state = DirectedTakeFirst;
+        end else begin
+          directed_first  = sfu_requester(0);
+          directed_second = sfu_requester(1);
+          set_request(directed_first, 1'b1, new_request(directed_first, 0));
+          set_request(directed_second, 1'b1, new_request(directed_second, 0));
+          directed_state = DirectedFault;
+        end
+      end
+      DirectedTakeFirst: begin
+        for (int partition = 0; partition < NumPartitions; partition++) begin
+          if (sched_arb_sfu_issue[partition]) begin
+            directed_first  = sfu_requester(partition);
+            directed_second = sfu_requester(1 - partition);
+            want_sfu[partition] <= 1'b0;
+            sfu_credit_held = 1'b1;
+            set_request(directed_first, 1'b1, new_request(directed_first, 0));
+            directed_state = DirectedFirst;
+          end
+        end
+      end
+      DirectedFirst: begin
+        if (sched_arb_sfu_issue[partition_of(directed_second)]) begin
+          want_sfu[partition_of(directed_second)] <= 1'b0;
+          sfu_credit_held = 1'b1;
+          set_request(directed_second, 1'b1, new_request(directed_second, 0));
+          directed_state = DirectedFault;
+        end
+      end
+      DirectedFault: begin
+        if (directed_first >= 0) directed_serve(directed_first);
+        if (get_valid(directed_second)) begin
+          if (get_hold(directed_second)) begin
+            fail("directed: the request was shown before its fault");
+          end
+          directed_withdrawn = get_request(directed_second);
+          directed_cycle = cycle;
+          set_request(directed_second, 1'b0, '0);
+          directed_state = DirectedFallen;
+        end
+      end
+      DirectedFallen: begin
+        if (get_valid(
+                directed_second
+            ) || (sfu_dispatch_valid && sfu_dispatch == directed_withdrawn)) begin
+          fail("directed: the withdrawn request is shown after the cycle its fault was seen");
+        end
+        collect_arb_credit_return[partition_of(directed_second)][SharedSfu] <= 1'b1;
+        if (HalfRate) sfu_credit_held = 1'b0;
+        directed_state = DirectedReturn;
+      end
+      DirectedReturn: begin
+        if (!arb_sched_grant[partition_of(directed_second)][SharedSfu]) begin
+          fail("directed: the credit of the withdrawn request did not return");
+        end
+        if (HalfRate) begin
+          want_sfu[partition_of(directed_first)] <= 1'b1;
+          directed_state = DirectedTakeThird;
+        end else begin
+          directed_third = directed_second;
+          set_request(directed_third, 1'b1, new_request(directed_third, 0));
+          directed_state = DirectedThird;
+        end
+      end
+      DirectedTakeThird: begin
+        if (sched_arb_sfu_issue[partition_of(directed_second)]) begin
+          fail("directed: the returned credit went first to the partition that held it");
+        end
+        if (sched_arb_sfu_issue[partition_of(directed_first)]) begin
+          directed_third = directed_first;
+          want_sfu <= '0;
+          sfu_credit_held = 1'b1;
+          set_request(directed_third, 1'b1, new_request(directed_third, 0));
+          directed_state = DirectedThird;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   task automatic clear_requesters();
     for (int requester = 0; requester < Requesters; requester++) begin
       state[requester] = Idle;
@@ -389,6 +520,7 @@ module tb_port_arb;
     void'($urandom(seed));
     rst_n = 1'b0;
     running = 1'b0;
+    directed = 1'b0;
     request_rate = 100;
     ready_rate = 100;
     repeat (3) @(negedge clk);
@@ -416,6 +548,19 @@ module tb_port_arb;
     running = 1'b0;
     repeat (100) @(negedge clk);
 
+    // directed withdrawal in the fault-seen cycle
+    directed_first = -1;
+    directed_second = -1;
+    directed_third = -1;
+    directed_state = DirectedStart;
+    directed = 1'b1;
+    for (int wait_cycle = 0; wait_cycle < 100; wait_cycle++) begin
+      @(negedge clk);
+      if (directed_state == DirectedDone) break;
+    end
+    if (directed_state != DirectedDone) fail("directed: the case did not finish");
+    directed = 1'b0;
+
     $display(
         "tb_port_arb: half rate %0d seed %0d: grants sfu %0d lsu %0d media %0d, longest wait sfu %0d lsu %0d media %0d cycles (bound %0d), %0d sfu drops, %0d withdrawals, %0d sfu drops on the port",
         HalfRate, seed, grants[SharedSfu], grants[SharedLsu], grants[SharedMedia],
@@ -436,7 +581,11 @@ module tb_port_arb;
       clear_requesters();
     end else begin
       check_cycle();
-      plan_requests();
+      if (directed) begin
+        directed_step();
+      end else begin
+        plan_requests();
+      end
     end
   end
 
