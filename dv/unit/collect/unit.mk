@@ -11,7 +11,7 @@ COLLECT_SEEDS := 1 2 3
 test-collect: $(COLLECT_BUILD)/full/Vtb_collect $(COLLECT_BUILD)/half/Vtb_collect
 	@for variant in full half; do \
 	  for seed in $(COLLECT_SEEDS); do \
-	    $(COLLECT_BUILD)/$$variant/Vtb_collect +seed=$$seed \
+	    $(COLLECT_BUILD)/$$variant/Vtb_collect +seed=$$seed +verilator+seed+$$seed \
 	      +verilator+coverage+file+$(call cov_file,test-collect.$$variant.$$seed) || exit 1; \
 	  done; \
 	done

@@ -8,7 +8,7 @@ PORT_ARB_SEEDS := 1 2 3
 test-port_arb: $(PORT_ARB_BUILD)/full/Vtb_port_arb $(PORT_ARB_BUILD)/half/Vtb_port_arb
 	@for variant in full half; do \
 	  for seed in $(PORT_ARB_SEEDS); do \
-	    $(PORT_ARB_BUILD)/$$variant/Vtb_port_arb +seed=$$seed \
+	    $(PORT_ARB_BUILD)/$$variant/Vtb_port_arb +seed=$$seed +verilator+seed+$$seed \
 	      +verilator+coverage+file+$(call cov_file,test-port_arb.$$variant.$$seed) || exit 1; \
 	  done; \
 	done
