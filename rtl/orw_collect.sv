@@ -72,7 +72,6 @@ module orw_collect
     output logic       collect_event_bank_conflict
 );
 
-  localparam int NumDestinations = 5;
   localparam port_e Destination[NumDestinations] = '{PortAlu, PortFma, PortSfu, PortLsu, PortMedia};
 
   logic                                                                    issue_take;

@@ -2,6 +2,9 @@ package orw_collect_pkg;
 
   import orw_pkg::*;
 
+  // alu and fma, then the shared ports
+  localparam int NumDestinations = 2 + NumSharedPorts;
+
   // poisoned releases of the result buses and faulting completions of the stack unit
   localparam int FaultSources = ResultBuses + 1;
 

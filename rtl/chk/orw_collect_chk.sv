@@ -29,11 +29,12 @@ module orw_collect_chk
     input logic      fma_dispatch_ready,
     input dispatch_t fma_dispatch,
 
-    input logic      [NumSharedPorts-1:0] collect_arb_req_valid,
-    input dispatch_t [NumSharedPorts-1:0] collect_arb_req,
-    input logic      [NumSharedPorts-1:0] arb_collect_grant,
-    input logic      [NumSharedPorts-1:0] arb_collect_hold,
-    input logic      [ NumCollectors-1:0] unit_withdraw,
+    input logic      [ NumSharedPorts-1:0] collect_arb_req_valid,
+    input dispatch_t [ NumSharedPorts-1:0] collect_arb_req,
+    input logic      [ NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [ NumSharedPorts-1:0] arb_collect_hold,
+    input logic      [  NumCollectors-1:0] unit_withdraw,
+    input logic      [NumDestinations-1:0] destination_squash,
 
     input logic collect_simt_brx_valid,
     input logic collect_sb_drop_valid
@@ -145,6 +146,12 @@ module orw_collect_chk
         collect_arb_req_valid[port] && !arb_collect_grant[port] ##1 !collect_arb_req_valid[port] |=>
         !collect_arb_req_valid[port]);
 
+    // a squashed low half that the port does not show falls at the next edge
+    collect_squash_withdraw_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] && !arb_collect_hold[port] && destination_squash[port+2] &&
+        !collect_arb_req[port].tag.half |=> !collect_arb_req_valid[port]);
+
     collect_grant_request_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_collect_grant[port] |-> collect_arb_req_valid[port] && arb_collect_hold[port]);
@@ -235,6 +242,7 @@ bind orw_collect orw_collect_chk #(
     .arb_collect_grant       (arb_collect_grant),
     .arb_collect_hold        (arb_collect_hold),
     .unit_withdraw           (unit_withdraw),
+    .destination_squash      (destination_squash),
     .collect_simt_brx_valid  (collect_simt_brx_valid),
     .collect_sb_drop_valid   (collect_sb_drop_valid)
 );
