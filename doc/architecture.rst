@@ -629,6 +629,19 @@ and the credit returns with its grant. Such a unit is never dropped, so its
 entry completes only when write-back has released both halves, and the warp is
 not drained before that. Both rates follow the same rules.
 
+Because the squash bits of the scoreboard rise two cycles after a fault is
+seen, the collectors also take the faults of the current cycle from their
+sources: the poisoned releases of write-back, the faulting completions of the
+stack unit, the watchdog pulse and the kill of each warp. An instruction held
+in a unit or a dispatch register is squashed in that cycle when it lies between
+the fault's entry and the warp's tail entry (``sb_sched_entry``), or when its
+warp has a watchdog pulse or a kill. A squashed instruction that was not
+presented by the end of that cycle is therefore never presented. An instruction
+issuing in that cycle is always younger than the fault. Its RFC lookup and bank
+request still go out, because they start the path to the bank address flops,
+and the unit is dropped once the read has returned. A unit keeps its squash in
+its own flop from the next cycle on.
+
 Register file
 -------------
 

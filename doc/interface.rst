@@ -381,8 +381,9 @@ same cycle as the fault is seen has an issue record, retires squashed and has
 no effect. A control instruction among them changes no stack, mask, memory or
 fetch state.
 
-A squashed instruction that has not yet been presented at an execution port is
-withdrawn and never appears there. An instruction is presented once its
+A squashed instruction that has not been presented at an execution port by the
+end of the cycle in which the fault is seen is withdrawn and never appears
+there. An instruction is presented once its
 dispatch valid is high at its port, and from then on it is sent, as the
 handshake rules require, and its result must be returned. Write-back accepts
 and drops that result, and the retire record is squashed. At half rate, when

@@ -33,18 +33,11 @@ two such rows.
        is a control instruction, the stack unit still applies it (stack change, redirect, exit,
        a push that spills), because the stack unit does not yet check the squash. A BRX whose
        second push traps with spill limit has applied its first push.
-   * - Squash window at the shared ports
-     - A squashed instruction that has not been presented at its port is withdrawn, but the
-       collectors learn of a squash one to two cycles after the fault of the warp is seen, and an
-       instruction the arbiter presents in that window is sent and its result dropped. The
-       Interface specification does not state this window, and the harness expects no
-       presentation after the fault is seen, so the tests below fail on it.
    * - ``dv-top-squash_port``
-     - An LD and a SIN younger than the fault are presented 1 and 2 cycles after the fault of
-       their warp is seen (see Squash window at the shared ports).
-   * - ``dv-top-poison_halves-half``
-     - A COS and a SIN younger than the fault are presented 2 cycles after the fault of their
-       warp is seen (see Squash window at the shared ports).
+     - The test requires a fault to be seen in a cycle in which the other scheduler picks an SFU
+       instruction while the next instruction of the faulting warp is an SFU one, and in its run
+       this never happens, so the case it was written for is not reached. No squashed instruction
+       is presented after the cycle in which its fault is seen.
    * - ``dv-top-sfu_drop-half``
      - The test requires at least one squashed SFU instruction that reached its collector to be
        withdrawn at half rate, and in its run none is, so the case it was written for is not
