@@ -517,7 +517,8 @@ module orw_collect
       drop_valid_q    <= 1'b0;
       credit_return_q <= '0;
     end else begin
-      drop_valid_q    <= drop_any;
+      // the stack unit completes the entry of a squashed brx, so its drop reports nothing
+      drop_valid_q    <= drop_any & (drop_port != PortCtrl);
       credit_return_q <= '0;
       if (drop_any) begin
         case (drop_port)

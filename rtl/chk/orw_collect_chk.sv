@@ -29,15 +29,19 @@ module orw_collect_chk
     input logic      fma_dispatch_ready,
     input dispatch_t fma_dispatch,
 
-    input logic      [ NumSharedPorts-1:0] collect_arb_req_valid,
-    input dispatch_t [ NumSharedPorts-1:0] collect_arb_req,
-    input logic      [ NumSharedPorts-1:0] arb_collect_grant,
-    input logic      [ NumSharedPorts-1:0] arb_collect_hold,
-    input logic      [  NumCollectors-1:0] unit_withdraw,
-    input logic      [NumDestinations-1:0] destination_squash,
+    input logic      [NumSharedPorts-1:0] collect_arb_req_valid,
+    input dispatch_t [NumSharedPorts-1:0] collect_arb_req,
+    input logic      [NumSharedPorts-1:0] arb_collect_grant,
+    input logic      [NumSharedPorts-1:0] arb_collect_hold,
+    input logic      [ NumCollectors-1:0] unit_withdraw,
+    input logic      [NumSharedPorts-1:0] shared_squash,
 
-    input logic collect_simt_brx_valid,
-    input logic collect_sb_drop_valid
+    input logic  collect_simt_brx_valid,
+    input logic  collect_sb_drop_valid,
+    input port_e drop_port,
+
+    input logic     [FaultSources-1:0] part_collect_fault_valid,
+    input warp_id_t [FaultSources-1:0] part_collect_fault_warp
 );
 
   // allocation only into a free collector, one per cycle
@@ -71,7 +75,16 @@ module orw_collect_chk
       !(|(unit_withdraw & (~unit_valid | ~unit_half_sent | ~unit_squash | unit_send))));
 
   collect_drop_output_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|unit_drop) |=> collect_sb_drop_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|unit_drop) && drop_port != PortCtrl |=> collect_sb_drop_valid);
+
+  // a fault names a warp of the partition
+  for (genvar source = 0; source < FaultSources; source++) begin : g_fault
+    collect_fault_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        part_collect_fault_valid[source] |->
+        32'(part_collect_fault_warp[source]) < WarpsPerPartition);
+  end
 
   // the free count tracks the collectors exactly
   collect_free_count_a :
@@ -149,7 +162,7 @@ module orw_collect_chk
     // a squashed low half that the port does not show falls at the next edge
     collect_squash_withdraw_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        collect_arb_req_valid[port] && !arb_collect_hold[port] && destination_squash[port+2] &&
+        collect_arb_req_valid[port] && !arb_collect_hold[port] && shared_squash[port] &&
         !collect_arb_req[port].tag.half |=> !collect_arb_req_valid[port]);
 
     collect_grant_request_a :
@@ -242,7 +255,10 @@ bind orw_collect orw_collect_chk #(
     .arb_collect_grant       (arb_collect_grant),
     .arb_collect_hold        (arb_collect_hold),
     .unit_withdraw           (unit_withdraw),
-    .destination_squash      (destination_squash),
+    .shared_squash           (destination_squash[NumDestinations-1:2]),
     .collect_simt_brx_valid  (collect_simt_brx_valid),
-    .collect_sb_drop_valid   (collect_sb_drop_valid)
+    .collect_sb_drop_valid   (collect_sb_drop_valid),
+    .drop_port               (drop_port),
+    .part_collect_fault_valid(part_collect_fault_valid),
+    .part_collect_fault_warp (part_collect_fault_warp)
 );

@@ -249,6 +249,7 @@ module tb_collect;
   bit        voided                    [MaxInFlight] [NumSources];
   int        withdrawals;
   int        fault_withdrawals;
+  int        brx_drops;
   bit        fault_offered             [   NumPorts];
   int        allocations               [          W];
   int        tail_count                [          W];
@@ -672,6 +673,12 @@ module tb_collect;
              collect_sb_drop_warp,
              collect_sb_drop_entry
              ));
+      end else if (inflight[index].port == PortCtrl) begin
+        fail($sformatf(
+             "drop of the brx of warp %0d entry %0d completes its entry",
+             collect_sb_drop_warp,
+             collect_sb_drop_entry
+             ));
       end else begin
         logic [NumSharedPorts-1:0] credit;
         credit = '0;
@@ -684,6 +691,27 @@ module tb_collect;
       end
     end else if (collect_arb_credit_return != '0) begin
       fail("credit return without a drop");
+    end
+
+    // a squashed brx leaves its collector silently, because the stack unit completes its entry
+    for (int record = 0; record < MaxInFlight; record++) begin
+      bit held;
+      if (!inflight[record].valid || inflight[record].port != PortCtrl ||
+          inflight[record].squash_cycle >= cycle)
+        continue;
+      held = 1'b0;
+      for (int collector = 0; collector < NumCollectors; collector++) begin
+        if (u_collect.unit_valid[collector] &&
+            u_collect.unit_info[collector].warp == inflight[record].warp &&
+            u_collect.unit_info[collector].entry == inflight[record].entry) begin
+          held = 1'b1;
+        end
+      end
+      if (!held) begin
+        retire(record);
+        dropped++;
+        brx_drops++;
+      end
     end
   endtask
 
@@ -1118,12 +1146,12 @@ module tb_collect;
            ));
     end
     $display(
-        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d of them in the cycle their fault was seen, %0d void reads, %0d conflict cycles, shortest issue to dispatch %0d from the rfc and %0d with a bank read, %0d squashed between halves",
+        "tb_collect: half rate %0d seed %0d: %0d issued, %0d dispatched, %0d dropped, %0d squashed, %0d bank reads, %0d bank writes, %0d operands wholly from the rfc, %0d reads shared by two sources, %0d requests withdrawn, %0d of them in the cycle their fault was seen, %0d squashed brx dropped, %0d void reads, %0d conflict cycles, shortest issue to dispatch %0d from the rfc and %0d with a bank read, %0d squashed between halves",
         HalfRate, seed, issued, finished, dropped, squashes, bank_reads, bank_writes, rfc_served,
-        shared_reads, withdrawals, fault_withdrawals, void_reads, conflicts, best_rfc_latency,
-        best_bank_latency, between_halves);
+        shared_reads, withdrawals, fault_withdrawals, brx_drops, void_reads, conflicts,
+        best_rfc_latency, best_bank_latency, between_halves);
     if (errors != 0 || finished < Cycles / 8 || dropped == 0 || conflicts == 0 ||
-        shared_reads == 0 || withdrawals == 0 || fault_withdrawals == 0 || void_reads == 0 || best_rfc_latency != 2 ||
+        shared_reads == 0 || withdrawals == 0 || fault_withdrawals == 0 || brx_drops == 0 || void_reads == 0 || best_rfc_latency != 2 ||
         best_bank_latency != 3 || (HalfRate && between_halves == 0)) begin
       $display("tb_collect: FAIL with %0d errors", errors);
       $fatal(1);
