@@ -189,40 +189,45 @@ module orw_collect
 
   assign alloc_marked = sb_squash[sched_issue.warp][sched_issue.entry];
 
-  logic [FaultSources-1:0][PendingEntries-1:0] fault_younger;
-  logic [NumCollectors-1:0] unit_fault;
+  logic [  NumCollectors-1:0] unit_fault;
   logic [NumDestinations-1:0] destination_fault;
+
+  // An entry lies behind a fault when it is between the fault's entry and the tail, going round
+  // the table. Three compares stand in for a subtraction to keep the path short.
+  function automatic logic behind_fault(entry_id_t entry, entry_id_t fault, entry_id_t tail);
+    if (fault < tail) begin
+      return entry > fault && entry < tail;
+    end
+    return entry > fault || entry < tail;
+  endfunction
 
   // The scoreboard marks the entries behind a fault two cycles after the fault is seen, so the
   // fault sources of this cycle, which all leave flops, are matched here against each held
-  // instruction. An entry is younger when it lies between the fault and the tail.
-  always_comb begin
-    for (int source = 0; source < FaultSources; source++) begin
-      entry_id_t behind;
-      behind = sb_collect_tail[part_collect_fault_warp[source]] - part_collect_fault_entry[source] -
-          1'b1;
-      for (int entry = 0; entry < PendingEntries; entry++) begin
-        fault_younger[source][entry] = part_collect_fault_valid[source] &&
-            entry_id_t'(entry_id_t'(entry) - part_collect_fault_entry[source] - 1'b1) < behind;
-      end
-    end
-  end
-
-  // held instructions behind a fault of this cycle
+  // instruction. The tail is selected by the holder's warp, which is known from the cycle before.
   always_comb begin
     for (int collector = 0; collector < NumCollectors; collector++) begin
-      unit_fault[collector] = part_collect_stop[unit_info[collector].warp];
+      warp_id_t  warp;
+      entry_id_t tail;
+      warp = unit_info[collector].warp;
+      tail = sb_collect_tail[warp];
+      unit_fault[collector] = part_collect_stop[warp];
       for (int source = 0; source < FaultSources; source++) begin
-        unit_fault[collector] |= fault_younger[source][unit_info[collector].entry] &
-            (part_collect_fault_warp[source] == unit_info[collector].warp);
+        unit_fault[collector] |= part_collect_fault_valid[source] &
+            (part_collect_fault_warp[source] == warp) &
+            behind_fault(unit_info[collector].entry, part_collect_fault_entry[source], tail);
       end
     end
     for (int destination = 0; destination < NumDestinations; destination++) begin
-      destination_fault[destination] = part_collect_stop[destination_payload[destination].tag.warp];
+      warp_id_t  warp;
+      entry_id_t tail;
+      warp = destination_payload[destination].tag.warp;
+      tail = sb_collect_tail[warp];
+      destination_fault[destination] = part_collect_stop[warp];
       for (int source = 0; source < FaultSources; source++) begin
-        destination_fault[destination] |=
-            fault_younger[source][destination_payload[destination].tag.entry] &
-            (part_collect_fault_warp[source] == destination_payload[destination].tag.warp);
+        destination_fault[destination] |= part_collect_fault_valid[source] &
+            (part_collect_fault_warp[source] == warp) &
+            behind_fault(destination_payload[destination].tag.entry,
+                         part_collect_fault_entry[source], tail);
       end
     end
   end
