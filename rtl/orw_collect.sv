@@ -13,6 +13,13 @@ module orw_collect
     input issue_t                                                 sched_issue,
     input warp_info_t [WarpsPerPartition-1:0]                     warp_info,
     input logic       [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
+    input entry_id_t  [WarpsPerPartition-1:0]                     sb_collect_tail,
+
+    // faults seen in this cycle
+    input logic      [     FaultSources-1:0] part_collect_fault_valid,
+    input warp_id_t  [     FaultSources-1:0] part_collect_fault_warp,
+    input entry_id_t [     FaultSources-1:0] part_collect_fault_entry,
+    input logic      [WarpsPerPartition-1:0] part_collect_stop,
 
     // register-file cache lookup
     output logic       [NumSources-1:0] collect_rfc_lookup_valid,
@@ -65,7 +72,6 @@ module orw_collect
     output logic       collect_event_bank_conflict
 );
 
-  localparam int NumDestinations = 5;
   localparam port_e Destination[NumDestinations] = '{PortAlu, PortFma, PortSfu, PortLsu, PortMedia};
 
   logic                                                                    issue_take;
@@ -73,6 +79,8 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   alloc_onehot;
   logic            [  NumCollectors-1:0]                                   alloc;
   collector_info_t                                                         alloc_info;
+  logic                                                                    alloc_marked;
+  logic                                                                    alloc_fault;
   logic                                                                    alloc_squash;
 
   logic                                                                    issue_lookup;
@@ -179,10 +187,67 @@ module orw_collect
     alloc_info.imm        = sched_issue.inst.imm;
   end
 
-  assign alloc_squash = sb_squash[sched_issue.warp][sched_issue.entry];
+  assign alloc_marked = sb_squash[sched_issue.warp][sched_issue.entry];
+
+  logic [  NumCollectors-1:0] unit_fault;
+  logic [NumDestinations-1:0] destination_fault;
+
+  // An entry lies behind a fault when it is between the fault's entry and the tail, going round
+  // the table. Three compares stand in for a subtraction to keep the path short.
+  function automatic logic behind_fault(entry_id_t entry, entry_id_t fault, entry_id_t tail);
+    if (fault < tail) begin
+      return entry > fault && entry < tail;
+    end
+    return entry > fault || entry < tail;
+  endfunction
+
+  // The scoreboard marks the entries behind a fault two cycles after the fault is seen, so the
+  // fault sources of this cycle, which all leave flops, are matched here against each held
+  // instruction. The tail is selected by the holder's warp, which is known from the cycle before.
+  always_comb begin
+    for (int collector = 0; collector < NumCollectors; collector++) begin
+      warp_id_t  warp;
+      entry_id_t tail;
+      warp = unit_info[collector].warp;
+      tail = sb_collect_tail[warp];
+      unit_fault[collector] = part_collect_stop[warp];
+      for (int source = 0; source < FaultSources; source++) begin
+        unit_fault[collector] |= part_collect_fault_valid[source] &
+            (part_collect_fault_warp[source] == warp) &
+            behind_fault(unit_info[collector].entry, part_collect_fault_entry[source], tail);
+      end
+    end
+    for (int destination = 0; destination < NumDestinations; destination++) begin
+      warp_id_t  warp;
+      entry_id_t tail;
+      warp = destination_payload[destination].tag.warp;
+      tail = sb_collect_tail[warp];
+      destination_fault[destination] = part_collect_stop[warp];
+      for (int source = 0; source < FaultSources; source++) begin
+        destination_fault[destination] |= part_collect_fault_valid[source] &
+            (part_collect_fault_warp[source] == warp) &
+            behind_fault(destination_payload[destination].tag.entry,
+                         part_collect_fault_entry[source], tail);
+      end
+    end
+  end
+
+  // the issuing instruction is younger than any fault of its warp
+  always_comb begin
+    alloc_fault = part_collect_stop[sched_issue.warp];
+    for (int source = 0; source < FaultSources; source++) begin
+      alloc_fault |= part_collect_fault_valid[source] &
+          (part_collect_fault_warp[source] == sched_issue.warp);
+    end
+  end
+
+  assign alloc_squash = alloc_marked | alloc_fault;
 
   // rfc lookup and capture at issue, in parallel with the bank request
-  assign issue_lookup = issue_take & ~alloc_squash;
+  // A fault of this cycle leaves the lookup and the bank request of the issuing instruction in
+  // place, because they start the path to the bank address flops. The unit is dropped once that
+  // read has returned.
+  assign issue_lookup = issue_take & ~alloc_marked;
   assign issue_base   = warp_info[sched_issue.warp].reg_base;
 
   always_comb begin
@@ -224,7 +289,7 @@ module orw_collect
   // collector units
   for (genvar collector = 0; collector < NumCollectors; collector++) begin : g_unit
     assign unit_squash[collector] =
-        sb_squash[unit_info[collector].warp][unit_info[collector].entry];
+        sb_squash[unit_info[collector].warp][unit_info[collector].entry] | unit_fault[collector];
 
     orw_collect_unit u_unit (
         .clk           (clk),
@@ -312,7 +377,8 @@ module orw_collect
     logic [NumCollectors-1:0] candidate;
 
     assign destination_squash[destination] =
-        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry];
+        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry] |
+        destination_fault[destination];
 
     always_comb begin
       for (int collector = 0; collector < NumCollectors; collector++) begin
@@ -456,7 +522,8 @@ module orw_collect
       drop_valid_q    <= 1'b0;
       credit_return_q <= '0;
     end else begin
-      drop_valid_q    <= drop_any;
+      // the stack unit completes the entry of a squashed brx, so its drop reports nothing
+      drop_valid_q    <= drop_any & (drop_port != PortCtrl);
       credit_return_q <= '0;
       if (drop_any) begin
         case (drop_port)
