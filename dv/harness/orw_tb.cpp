@@ -6,6 +6,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <type_traits>
 #include <vector>
@@ -30,6 +31,8 @@ namespace orw {
 namespace {
 
 constexpr int kPartitions = 2;
+
+uint32_t partition_of(uint32_t warp) { return warp / kWarpsPerPartition; }
 constexpr uint32_t kApbCtrl = 0x000, kApbQuantum = 0x004, kApbCodeBase = 0x008, kApbCodeLimit = 0x00C,
                    kApbBarTimeout = 0x010, kApbWatchdog = 0x014, kApbErrqStatus = 0x018, kApbErrqPop = 0x020,
                    kApbErrqInfo = 0x024, kApbErrqPc = 0x028, kApbErrqMask = 0x02C, kApbId = 0x034,
@@ -74,6 +77,10 @@ constexpr uint64_t kIssueToPort = 3;
 // One with no other result on its bus in this many cycles before it is taken as released at R+2.
 constexpr uint64_t kQuietBus = 8;
 constexpr uint64_t kNever = ~uint64_t{0};
+// a poisoned result that is aimed at a later issue is held at most this long, and the first launch of an
+// aimed program gets its result this late, after every instruction that can issue behind the load
+constexpr uint64_t kHoldLimit = 400;
+constexpr uint64_t kAimLate = 160;
 
 void fail(const char *format, ...) {
   ++failures;
@@ -119,6 +126,24 @@ struct Inflight {
   // the model traps at this instruction
   bool faulting = false;
   uint32_t barrier_generation = 0;
+  // presentation of each half
+  uint64_t present_cycle[2] = {kNever, kNever};
+  bool present_checked[2] = {false, false};
+  bool issue_checked = false;
+  // second model around this instruction
+  size_t ghost_blocks_before = 0;
+  size_t ghost_blocks_after = 0;
+  uint32_t ghost_next_pc = 0;
+  bool ghost_ended = false;
+};
+
+// an issue of the first launch of an aimed program, counted from its poisoned load. The fault is aimed at
+// that issue, or with a lead of two at its pick.
+struct AimPoint {
+  uint64_t offset = 0;
+  uint32_t opcode = 0;
+  uint32_t pc = 0;
+  uint64_t lead = 0;
 };
 
 struct WarpTrack {
@@ -133,8 +158,28 @@ struct WarpTrack {
   bool fault = false;
   uint32_t fault_seq = 0;
   uint32_t fault_cause = 0;
+  // fault cycle, or its bounds
   uint64_t fault_seen = kNever;
+  uint64_t seen_low = kNever;
+  uint64_t seen_high = kNever;
   uint64_t fault_retired = kNever;
+  // stack blocks a trapped warp may move
+  bool blocks_bounded = false;
+  size_t blocks_min = 0;
+  size_t blocks_max = 0;
+  // aimed poisoned load
+  bool aim_calibrating = false;
+  uint64_t aim_base = 0;
+  uint64_t aim_release = kNever;
+  bool aim_pick = false;
+  std::vector<AimPoint> aim_points;
+  // instruction squashed in the fault cycle
+  bool hit = false;
+  uint32_t hit_opcode = 0;
+  uint64_t hit_cycle = 0;
+  bool hit_redirect = false;
+  uint32_t hit_line = 0;
+  uint64_t partition_launches = 0;
   uint32_t last_issue_pc = 0;
   uint32_t last_opcode = kNop;
   size_t blocks_seen = 0;
@@ -153,6 +198,9 @@ struct PendingResult {
   uint32_t addr[kLanes] = {};
   uint32_t data[kLanes] = {};
   bool applied = false;
+  // aimed or held poisoned result
+  bool aimed = false;
+  bool sfu_hold = false;
 };
 
 using ResultWords = std::vector<uint32_t>;
@@ -197,9 +245,14 @@ class Harness {
   void sample_apb();
   void sample_trace();
   void check_handshakes();
+  // latest possible fault cycle
   uint64_t fault_bound(const WarpTrack &track) const {
-    return track.fault_seen != kNever ? track.fault_seen : track.fault_retired;
+    return track.fault_seen != kNever ? track.fault_seen : track.seen_high;
   }
+  void settle_fault(WarpTrack &track, const Inflight &fault);
+  void check_squashed_exit(uint32_t warp, WarpTrack &track);
+  void on_sfu_issue(const Inflight &record, WarpTrack &track);
+  void aim_load(WarpTrack &track, Inflight &record);
   void check_barrier_release(const Inflight &record);
   void check_hazards(const WarpTrack &track, const Inflight &record);
   void check_operands(const Inflight &record, int half, const uint32_t *words);
@@ -226,6 +279,7 @@ class Harness {
   Vorw_top *top_;
   Workload &workload_;
   std::unique_ptr<Model> model_;
+  std::unique_ptr<Model> ghost_;
   std::mt19937 random_;
   std::map<uint32_t, uint32_t> memory_;
   WarpTrack warps_[kWarps];
@@ -309,6 +363,32 @@ class Harness {
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
 
+  // serial launches and aimed faults
+  uint32_t ctrl_value_ = 0;
+  bool invalidate_pending_ = false;
+  std::map<uint32_t, uint64_t> line_request_[kPartitions];
+  uint64_t partition_launches_[kPartitions] = {};
+  std::map<uint32_t, std::vector<AimPoint>> calibration_;
+  std::map<uint32_t, uint32_t> aim_round_;
+  std::set<uint64_t> sfu_issues_[kPartitions];
+  uint64_t poison_faults_ = 0, exact_faults_ = 0, aimed_faults_ = 0;
+  uint64_t hits_[7] = {};
+  uint64_t redirect_checks_ = 0;
+  uint64_t sfu_issue_[kPartitions] = {}, sfu_done_[kPartitions] = {};
+  int sfu_open_[kPartitions] = {};
+  uint64_t sfu_corner_half_ = 0;
+  bool half_corner_pending_ = false;
+  uint32_t half_corner_partition_ = 0;
+  uint64_t half_corner_cycle_ = 0;
+  struct SfuOwner {
+    bool active = false;
+    uint32_t warp = 0;
+    uint32_t seq = 0;
+    uint64_t issue = 0;
+  } sfu_owner_[kPartitions];
+  bool withdrawal_open_ = false;
+  uint64_t sfu_after_withdrawal_ = 0;
+
   // containment: fuzzed warps and relaunches
   std::map<uint32_t, uint64_t> line_return_[kPartitions];
   Launch template_[kWarps];
@@ -328,7 +408,7 @@ class Harness {
 };
 
 constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
-              kApbIdCheck = 8, kApbZeroCheck = 9;
+              kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10;
 
 void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb_queue_.push_back({write, addr, data, tag}); }
 
@@ -386,7 +466,8 @@ void Harness::configure(bool rfc) {
   apb_queue(true, kApbBarTimeout, workload_.barrier_timeout, kApbConfig);
   if (options.probe.quantum >= 0)
     apb_queue(true, kApbQuantum, static_cast<uint32_t>(options.probe.quantum), kApbConfig);
-  apb_queue(true, kApbCtrl, (rfc ? 1u : 0u) | 4u, kApbConfig);
+  ctrl_value_ = (rfc ? 1u : 0u) | 4u;
+  apb_queue(true, kApbCtrl, ctrl_value_, kApbConfig);
 
   // with early launches the counters keep counting from reset, so issue records and counters still agree
   if (!options.eager) apb_queue(true, kApbCounterClear, 0, kApbConfig);
@@ -395,6 +476,8 @@ void Harness::configure(bool rfc) {
 // everything the harness and the model know is dropped, and the workload starts again
 void Harness::restart() {
   model_.reset(new Model(workload_));
+  ghost_.reset(new Model(workload_));
+  ghost_->ignore_poison = true;
   memory_ = workload_.memory;
   for (auto &warp : warps_) warp = WarpTrack();
   for (int partition = 0; partition < kPartitions; ++partition) {
@@ -432,6 +515,12 @@ void Harness::restart() {
   sfu_dispatched_ = false;
   spills_seen_ = fills_seen_ = uncompared_blocks_ = 0;
   for (auto &lines : line_return_) lines.clear();
+  for (auto &lines : line_request_) lines.clear();
+  for (auto &issues : sfu_issues_) issues.clear();
+  invalidate_pending_ = false;
+  for (auto &owner : sfu_owner_) owner = SfuOwner();
+  withdrawal_open_ = half_corner_pending_ = false;
+  std::fill(std::begin(sfu_open_), std::end(sfu_open_), 0);
 }
 
 // fetch
@@ -484,7 +573,8 @@ void Harness::sample_axi() {
         fail("partition %d: fetch burst addr %08x len %u size %u burst %u", partition, burst.addr, len, size, kind);
       for (const auto &other : bursts_[partition])
         if (other.id == burst.id) fail("partition %d: ARID %u reused while outstanding", partition, burst.id);
-      burst.ready_cycle = cycle + between(4, 40);
+      burst.ready_cycle = cycle + between(workload_.fetch_min, workload_.fetch_max);
+      line_request_[partition][burst.addr] = cycle;
       bursts_[partition].push_back(burst);
       ++fetches_;
     }
@@ -640,7 +730,21 @@ void Harness::drive_units() {
   uint32_t alu_valid = 0, fma_valid = 0;
   for (int unit = 0; unit < kUnits; ++unit) {
     auto &queue = unit_queue_[unit];
-    if (unit_offer_[unit] < 0 && !queue.empty() && !stall()) {
+
+    // an aimed result goes in its own cycle, and no other load-store result goes just before it
+    bool hold_bus = false;
+    if (unit == 5 && unit_offer_[unit] < 0) {
+      for (size_t index = 0; index < queue.size(); ++index) {
+        if (!queue[index].aimed) continue;
+        if (queue[index].ready_cycle <= cycle) {
+          unit_offer_[unit] = static_cast<int>(index);
+          apply_lsu(queue[index]);
+          break;
+        }
+        if (queue[index].ready_cycle <= cycle + kQuietBus + 1) hold_bus = true;
+      }
+    }
+    if (unit_offer_[unit] < 0 && !hold_bus && !queue.empty() && !stall()) {
       if (unit == 5) {
         std::vector<int> ready;
         for (size_t index = 0; index < queue.size(); ++index)
@@ -772,8 +876,32 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
          record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
          static_cast<unsigned long long>(valid_since_[unit] - seen),
          track.fault_seen == kNever ? "the retire of the fault" : "the fault was seen");
+  record->present_cycle[half] = valid_since_[unit];
+  record->present_checked[half] = seen != kNever;
   record->half_dispatched[half] = true;
   ++record->dispatched;
+
+  // aimed poisoned results. At half rate the low half returns at once, since the entry is released with
+  // the high half.
+  if (unit == 5 && record->faulting && record->step.cause == kCausePoison &&
+      (track.aim_release != kNever || workload_.aim_sfu)) {
+    PendingResult &queued = unit_queue_[unit].back();
+    if (options.half_rate && half == 0) {
+      queued.ready_cycle = cycle + 1;
+    } else if (track.aim_release != kNever) {
+      queued.ready_cycle = std::max(track.aim_release, cycle + 1);
+      queued.aimed = true;
+    } else {
+      queued.ready_cycle = cycle + kHoldLimit;
+      queued.sfu_hold = true;
+    }
+  }
+  if (unit == 4 && half == (options.half_rate ? 1 : 0)) {
+    sfu_done_[partition_of(warp)] = cycle;
+    --sfu_open_[partition_of(warp)];
+    SfuOwner &owner = sfu_owner_[options.half_rate ? 0 : partition_of(warp)];
+    if (owner.active && owner.warp == warp && owner.seq == record->seq) owner.active = false;
+  }
   if (unit >= 4 && half == 0) {
     const uint64_t low = ready_low_[unit - 4] - record->low_at_issue[unit - 4];
     port_latency_[unit - 4].push_back(cycle - record->issue_cycle - low);
@@ -841,12 +969,10 @@ void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words)
            words[(kOperand + 32 * lane) / 32], addr + 4u * static_cast<uint32_t>(lane));
   if (track.timing_trap || track.unexplained_squash) return;
 
-  // a push younger than a fault not yet seen may spill, and a trapped warp's backing store is undefined
-  if (!model_->warps[warp].backing_store_defined) {
-    ++uncompared_blocks_;
-    return;
-  }
-  const auto &expected = model_->warps[warp].blocks;
+  // a push younger than a fault may spill until the fault is seen, so the blocks of a trapped warp follow
+  // the second model, which runs on past a poisoned load
+  if (!model_->warps[warp].backing_store_defined) ++uncompared_blocks_;
+  const auto &expected = ghost_->warps[warp].blocks;
   if (track.blocks_seen >= expected.size()) {
     fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
          fill ? "fill" : "spill", block, expected.size(), track.fault ? " before its trap" : "");
@@ -908,9 +1034,13 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   record->half_result[half] = true;
   ++record->results;
   record->result_cycle = cycle;
-  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers && quiet &&
-      track.fault_seen == kNever)
-    track.fault_seen = cycle + kResultToRelease;
+  // the poisoned entry is released two cycles after its last result, unless that result waited in
+  // write-back behind an earlier one of its bus
+  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers &&
+      track.seen_low == kNever) {
+    track.seen_low = cycle + kResultToRelease;
+    if (quiet) track.fault_seen = track.seen_low;
+  }
   const int lanes = options.half_rate ? 16 : 32;
   const int offset = half ? 16 : 0;
   for (int lane = 0; lane < lanes; ++lane) {
@@ -961,6 +1091,7 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
 
   // nothing of a warp issues once its fault is seen
   const uint64_t seen = fault_bound(track);
+  record.issue_checked = seen != kNever;
   if (seen != kNever && cycle > seen)
     fail("warp %u seq %u: %s at pc %08x issued %llu cycles after %s of seq %u", warp, seq,
          opcode_name(static_cast<uint8_t>(opcode)), pc, static_cast<unsigned long long>(cycle - seen),
@@ -968,6 +1099,17 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
          : track.fault_cause == kCausePoison ? "the release of the poisoned result"
                                              : "the issue of the fault",
          track.fault_seq);
+
+  // second model
+  WarpState &ghost = ghost_->warps[warp];
+  record.ghost_blocks_before = ghost.blocks.size();
+  if (ghost.resident && !ghost.ended) {
+    if (ghost.at_barrier) ghost_->release_barrier(warp);
+    ghost_->step(warp);
+  }
+  record.ghost_blocks_after = ghost.blocks.size();
+  record.ghost_next_pc = ghost.pc;
+  record.ghost_ended = ghost.ended;
 
   // the model runs in program order at issue, so that operands can be checked at their dispatch
   if (track.fault) {
@@ -998,12 +1140,28 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
         track.fault_cause = step.cause;
         // a fault of fetch, decode or a control instruction is known when it issues, because the warp
         // issues nothing behind a control instruction until the stack unit completes it
-        if (step.cause != kCausePoison) track.fault_seen = cycle;
+        if (step.cause != kCausePoison) track.fault_seen = track.seen_low = track.seen_high = cycle;
+        if (step.cause == kCausePoison && opcode == kLd) aim_load(track, record);
       }
     }
   }
   track.last_issue_pc = pc;
   track.last_opcode = opcode;
+
+  // calibration of aimed programs
+  if (record.port && opcode_port(static_cast<uint8_t>(opcode)) == kPortSfu) {
+    sfu_issues_[partition_of(warp)].insert(cycle);
+    on_sfu_issue(record, track);
+  }
+  if (record.younger && track.aim_calibrating) {
+    const bool control = is_control(static_cast<uint8_t>(opcode)) && opcode != kNop;
+    const bool sfu = opcode_port(static_cast<uint8_t>(opcode)) == kPortSfu;
+    if ((control && (workload_.aim & (kAimSsy | kAimBra | kAimBrx | kAimExit | kAimSpill))) ||
+        (sfu && (workload_.aim & kAimSfu)))
+      track.aim_points.push_back({cycle - track.aim_base, opcode, pc, 0});
+    if (sfu && (workload_.aim & kAimSfuPick))
+      track.aim_points.push_back({cycle - track.aim_base, opcode, pc, kPickToIssue});
+  }
 
   if (!fault && !record.younger) check_hazards(track, record);
   track.inflight.push_back(record);
@@ -1103,6 +1261,192 @@ void Harness::compare(const Inflight &record, const Step &step) {
          step.pred_value & step.mask);
 }
 
+// the poisoned load of an aimed program is released so that its fault is seen in the cycle in which the
+// previous launch of the program issued one of its younger instructions, each in turn
+void Harness::aim_load(WarpTrack &track, Inflight &record) {
+  if (!workload_.aim) return;
+  const uint32_t key = track.launch.start_pc | partition_of(record.warp) << 31;
+  track.aim_base = cycle;
+  const auto found = calibration_.find(key);
+  if (found == calibration_.end() || found->second.empty()) {
+    track.aim_calibrating = true;
+    track.aim_release = cycle + kAimLate;
+    return;
+  }
+  const auto &points = found->second;
+  const AimPoint &point = points[aim_round_[key]++ % points.size()];
+  track.aim_release = cycle + point.offset - point.lead - kResultToRelease;
+  track.aim_pick = point.lead != 0;
+  ++aimed_faults_;
+}
+
+void Harness::on_sfu_issue(const Inflight &record, WarpTrack &track) {
+  const uint32_t partition = partition_of(record.warp);
+
+  // one SFU instruction holds a credit from its pick to the grant of its last transfer. A withdrawn one
+  // returns it only after its fault is seen, so the next pick comes a cycle later at the earliest.
+  SfuOwner &owner = sfu_owner_[options.half_rate ? 0 : partition];
+  if (owner.active) {
+    const WarpTrack &holder = warps_[owner.warp];
+    const Inflight *held = nullptr;
+    for (const auto &candidate : holder.inflight)
+      if (candidate.seq == owner.seq) held = &candidate;
+    const bool released = !held || (held->younger && held->dispatched == 0 && holder.seen_low != kNever &&
+                                     cycle >= holder.seen_low + kPickToIssue + 1);
+    if (!released)
+      fail("warp %u seq %u: SFU instruction issued while warp %u seq %u (issued at cycle %llu) holds the %sSFU "
+           "credit", record.warp, record.seq, owner.warp, owner.seq, static_cast<unsigned long long>(owner.issue),
+           options.half_rate ? "shared " : "partition's ");
+  }
+  owner = {true, record.warp, record.seq, cycle};
+  ++sfu_open_[partition];
+  sfu_issue_[partition] = cycle;
+  if (withdrawal_open_) {
+    ++sfu_after_withdrawal_;
+    withdrawal_open_ = false;
+  }
+  if (half_corner_pending_) {
+    if (partition != half_corner_partition_ && cycle > half_corner_cycle_) ++sfu_corner_half_;
+    half_corner_pending_ = false;
+  }
+
+  // a held poisoned result is released when the port stays closed through the fault cycle, so that
+  // this instruction reaches its collector and is not presented before the fault is seen
+  if (!workload_.aim_sfu || !record.younger || track.seen_low != kNever) return;
+  const uint64_t occupancy = options.half_rate ? 8 : 4;
+  if (!sfu_dispatched_ || sfu_dispatch_cycle_ + occupancy <= cycle + kIssueToPort) return;
+  for (auto &pending : unit_queue_[5]) {
+    if (!pending.sfu_hold || pending.warp != record.warp) continue;
+    pending.sfu_hold = false;
+    pending.aimed = true;
+    pending.ready_cycle = cycle + 1;
+    ++aimed_faults_;
+    break;
+  }
+}
+
+// once the fault's retire record bounds the fault cycle, the younger instructions are checked against it,
+// the stack blocks the warp may still move are bounded, and a squashed instruction that issued in the
+// fault cycle is noted
+void Harness::settle_fault(WarpTrack &track, const Inflight &fault) {
+  const uint32_t warp = fault.warp;
+  if (fault.step.cause == kCausePoison) {
+    ++poison_faults_;
+    // the retire record is registered, so it follows the release by a cycle at least
+    track.seen_high = cycle - 1;
+    if (track.seen_low == kNever || track.seen_high < track.seen_low) {
+      fail("warp %u seq %u: poisoned instruction retired at cycle %llu, before the release of its last result", warp,
+           fault.seq, static_cast<unsigned long long>(cycle));
+      return;
+    }
+    if (track.fault_seen == kNever && track.seen_high == track.seen_low) track.fault_seen = track.seen_low;
+    if (track.fault_seen != kNever) ++exact_faults_;
+  }
+  const uint64_t bound = fault_bound(track);
+  if (bound == kNever) return;
+
+  for (auto &younger : track.inflight) {
+    if (!younger.issue_checked && younger.issue_cycle > bound)
+      fail("warp %u seq %u: %s issued at cycle %llu, after cycle %llu, the latest in which the fault of seq %u can "
+           "have been seen", warp, younger.seq, opcode_name(static_cast<uint8_t>(younger.opcode)),
+           static_cast<unsigned long long>(younger.issue_cycle), static_cast<unsigned long long>(bound), fault.seq);
+    younger.issue_checked = true;
+    for (int half = 0; half < 2; ++half) {
+      if (younger.present_cycle[half] == kNever || younger.present_checked[half]) continue;
+      younger.present_checked[half] = true;
+      const bool follows_low = half == 1 && younger.present_cycle[0] <= bound;
+      if (younger.present_cycle[half] > bound && !follows_low)
+        fail("warp %u seq %u: %s younger than the fault of seq %u presented at cycle %llu, after cycle %llu, the "
+             "latest in which the fault can have been seen", warp, younger.seq,
+             opcode_name(static_cast<uint8_t>(younger.opcode)), fault.seq,
+             static_cast<unsigned long long>(younger.present_cycle[half]), static_cast<unsigned long long>(bound));
+    }
+  }
+
+  if (!workload_.timing_traps) {
+    track.blocks_bounded = true;
+    track.blocks_min = model_->warps[warp].blocks.size();
+    track.blocks_max = fault.ghost_blocks_after;
+    for (const auto &younger : track.inflight)
+      if (younger.issue_cycle < bound) track.blocks_max = younger.ghost_blocks_after;
+  }
+
+  // at full rate a pick is aimed at only where the other scheduler issued an SFU instruction in the same
+  // cycle, so that both picked the SFU in the fault cycle
+  if (track.aim_calibrating) {
+    std::vector<AimPoint> points;
+    const auto &others = sfu_issues_[partition_of(warp) ^ 1u];
+    for (const auto &point : track.aim_points)
+      if (!point.lead || options.half_rate || others.count(track.aim_base + point.offset)) points.push_back(point);
+    calibration_[track.launch.start_pc | partition_of(warp) << 31] = points;
+    track.aim_calibrating = false;
+  }
+  if (fault.step.cause != kCausePoison || track.fault_seen == kNever) return;
+
+  // the aimed pick of an SFU instruction fell in the fault cycle, so it was cancelled there
+  if (track.aim_pick && track.fault_seen == track.aim_release + kResultToRelease) {
+    ++hits_[6];
+    if (options.half_rate) {
+      half_corner_pending_ = true;
+      half_corner_partition_ = partition_of(warp);
+      half_corner_cycle_ = track.fault_seen;
+    }
+  }
+
+  for (const auto &younger : track.inflight) {
+    if (younger.issue_cycle != track.fault_seen) continue;
+    const uint8_t opcode = static_cast<uint8_t>(younger.opcode);
+    track.hit = true;
+    track.hit_opcode = opcode;
+    track.hit_cycle = younger.issue_cycle;
+    const auto &blocks = ghost_->warps[warp].blocks;
+    const bool spill = younger.ghost_blocks_after > younger.ghost_blocks_before &&
+                       !blocks[younger.ghost_blocks_before].fill;
+    hits_[0] += opcode == kSsy;
+    hits_[1] += opcode == kBra;
+    hits_[2] += opcode == kBrx;
+    hits_[3] += opcode == kExit;
+    hits_[4] += spill;
+    hits_[5] += opcode_port(opcode) == kPortSfu;
+
+    // a control instruction issues only after the previous one completed, with its blocks
+    if (is_control(opcode)) track.blocks_min = younger.ghost_blocks_before;
+    if (is_control(opcode) && opcode != kSsy && opcode != kNop && opcode != kBar && !younger.ghost_ended) {
+      bool alone = true;
+      for (uint32_t other = 0; other < kWarps; ++other)
+        if (other != warp && warps_[other].resident && partition_of(other) == partition_of(warp)) alone = false;
+      track.hit_redirect = alone;
+      track.hit_line = younger.ghost_next_pc & ~63u;
+      track.partition_launches = partition_launches_[partition_of(warp)];
+    }
+    if (options.half_rate && opcode_port(opcode) == kPortSfu) {
+      half_corner_pending_ = true;
+      half_corner_partition_ = partition_of(warp);
+      half_corner_cycle_ = younger.issue_cycle;
+    }
+  }
+}
+
+// stack blocks and fetches of a trapped warp, checked at its exit record once it has drained
+void Harness::check_squashed_exit(uint32_t warp, WarpTrack &track) {
+  if (track.blocks_bounded && (track.blocks_seen < track.blocks_min || track.blocks_seen > track.blocks_max))
+    fail("warp %u: %zu stack blocks moved before its exit record, the model allows %zu (older instructions%s) to "
+         "%zu (younger ones issued before the fault was seen)", warp, track.blocks_seen, track.blocks_min,
+         track.hit ? " and the control instructions before the one squashed in the fault cycle" : "",
+         track.blocks_max);
+  if (!track.hit || !track.hit_redirect) return;
+  const uint32_t partition = partition_of(warp);
+  if (partition_launches_[partition] != track.partition_launches) return;
+  const auto found = line_request_[partition].find(track.hit_line);
+  if (found != line_request_[partition].end() && found->second < track.hit_cycle) return;
+  ++redirect_checks_;
+  if (found != line_request_[partition].end()) {
+    fail("warp %u: line %08x fetched at cycle %llu, after the %s at cycle %llu that was squashed in its fault cycle "
+         "and would have redirected there", warp, track.hit_line, static_cast<unsigned long long>(found->second),
+         opcode_name(static_cast<uint8_t>(track.hit_opcode)), static_cast<unsigned long long>(track.hit_cycle));
+  }
+}
+
 void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   last_progress_ = cycle;
   ++retired_;
@@ -1117,10 +1461,17 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   track.last_retire_cycle = cycle;
   if (record.seq != seq) fail("warp %u: retire seq %u out of program order (expected %u)", warp, seq, record.seq);
 
-  // every transfer writes back once before its instruction retires, squashed or not
+  // every transfer writes back once before its instruction retires, squashed or not, and a presented low
+  // half is followed by its high half
   if (record.port && record.results != record.dispatched)
     fail("warp %u seq %u: retired with %d of its %d dispatches written back", warp, seq, record.results,
          record.dispatched);
+  if (options.half_rate && record.port && record.half_dispatched[0] != record.half_dispatched[1])
+    fail("warp %u seq %u: retired with only its %s half sent", warp, seq, record.half_dispatched[0] ? "low" : "high");
+  if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu) {
+    --sfu_open_[partition_of(warp)];
+    sfu_done_[partition_of(warp)] = cycle;
+  }
   if (track.timing_trap || track.unexplained_squash) return;
   if (!squashed) {
     if (track.squashing) {
@@ -1139,6 +1490,7 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   track.squashing = true;
   if (record.faulting) {
     track.fault_retired = cycle;
+    settle_fault(track, record);
     if (record.step.pc != record.pc)
       fail("warp %u seq %u: pc %08x squashed as the trap, the model traps at pc %08x", warp, seq, record.pc,
            record.step.pc);
@@ -1147,10 +1499,11 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   }
   if (record.younger) {
     // an SFU instruction that had time to reach its collector before the fault and was never sent
-    const uint64_t seen = fault_bound(track);
     if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu &&
-        seen != kNever && record.issue_cycle + kIssueToPort <= seen)
+        track.seen_low != kNever && record.issue_cycle + kIssueToPort <= track.seen_low) {
       ++sfu_withdrawn_;
+      withdrawal_open_ = true;
+    }
     return;
   }
   if (workload_.timing_traps) {
@@ -1168,7 +1521,10 @@ void Harness::drive_launch() {
       (first || !stall()) && probes_.may_launch(cycle)) {
     const Launch &launch = workload_.launches[next_launch_];
     const bool free = (top_->warp_free >> launch.warp & 1u) && !slot_busy_[launch.warp];
-    if (free || launch.force) {
+    const bool wait = workload_.serial && !launch.join &&
+                      (invalidate_pending_ || std::any_of(std::begin(slot_busy_), std::end(slot_busy_),
+                                                          [](bool busy) { return busy; }));
+    if ((free || launch.force) && !wait) {
       launch_valid_ = true;
       set_bits(top_->launch, launch_bits::kWarp, 6, launch.warp);
       set_bits(top_->launch, launch_bits::kCta, 16, launch.cta);
@@ -1194,6 +1550,9 @@ void Harness::sample_launch_exit() {
   if (launch_valid_ && top_->launch_ready) {
     const Launch &launch = workload_.launches[next_launch_];
     TrapRecord error;
+    TrapRecord ghost_error;
+    ghost_->launch(launch, slot_busy_[launch.warp], &ghost_error);
+    ++partition_launches_[partition_of(launch.warp)];
     if (model_->launch(launch, slot_busy_[launch.warp], &error)) {
       slot_busy_[launch.warp] = true;
       WarpTrack &track = warps_[launch.warp];
@@ -1219,6 +1578,7 @@ void Harness::sample_launch_exit() {
       return;
     }
     slot_busy_[warp] = false;
+    ghost_->drop(warp);
     WarpTrack &track = warps_[warp];
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
     const WarpState &state = model_->warps[warp];
@@ -1243,9 +1603,16 @@ void Harness::sample_launch_exit() {
       if (state.backing_store_defined && track.blocks_seen != state.blocks.size())
         fail("warp %u: exit record after %zu stack blocks moved, the model moves %zu", warp, track.blocks_seen,
              state.blocks.size());
+      if (!state.backing_store_defined) check_squashed_exit(warp, track);
     }
     track.resident = false;
     if (options.run_cycles) relaunch_after_exit(warp);
+
+    // serial launches start from empty L0 caches
+    if (workload_.serial && std::none_of(std::begin(slot_busy_), std::end(slot_busy_), [](bool busy) { return busy; })) {
+      apb_queue(true, kApbCtrl, ctrl_value_ | 2u, kApbInvalidate);
+      invalidate_pending_ = true;
+    }
   }
 }
 
@@ -1325,6 +1692,10 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
       break;
     }
     case kApbCounter: counters_[request.addr] = data; break;
+    case kApbInvalidate:
+      invalidate_pending_ = false;
+      for (auto &lines : line_request_) lines.clear();
+      break;
     case kApbZeroCheck:
       if (data) fail("register %03x reads %08x after reset, expected 0", request.addr, data);
       break;
@@ -1348,19 +1719,31 @@ void Harness::sample_trace() {
   if (sfu_issues == 2) ++sfu_pair_cycles_;
   if (sfu_issues == 2 && (squash_retire || (poison_cycle_ && cycle - poison_cycle_ <= 4))) ++sfu_trap_cycles_;
 
-  // a warp whose next instruction goes to the SFU sees its fault in the cycle that the other scheduler
-  // picks an SFU instruction
+  // a warp sees its fault in the cycle that the other scheduler picks an SFU instruction, while its own
+  // next instruction goes to the SFU with its operands and its partition's credit free, so it can be
+  // picked in that cycle too
   if (cycle >= kPickToIssue) {
     for (uint32_t warp = 0; warp < kWarps; ++warp) {
       const WarpTrack &track = warps_[warp];
-      if (track.fault_seen != cycle - kPickToIssue) continue;
-      const int other = warp < kWarpsPerPartition ? 1 : 0;
+      const uint64_t fault_cycle = cycle - kPickToIssue;
+      if (track.fault_seen != fault_cycle || is_control(static_cast<uint8_t>(track.last_opcode))) continue;
+      const uint32_t partition = partition_of(warp);
+      const int other = partition == 0 ? 1 : 0;
       const int base = trace_issue_bits::kWidth * other;
-      const auto next = workload_.code.find(track.last_issue_pc + 8);
-      if ((top_->trace_issue_valid >> other & 1u) &&
+      const auto next = workload_.code.find(ghost_->warps[warp].pc);
+      if (next == workload_.code.end() || sfu_open_[partition] != 0 || sfu_done_[partition] >= fault_cycle) continue;
+      const Decoded inst = decode(next->second);
+      bool ready = inst.legal && inst.port == kPortSfu;
+      for (const auto &older : track.inflight) {
+        if (!older.port || older.results == older.transfers) continue;
+        const Decoded &prior = older.inst;
+        if (!prior.dst_valid) continue;
+        if (prior.dst_predicate ? inst.guard == prior.dst : inst.src_valid[0] && inst.src[0] == prior.dst)
+          ready = false;
+      }
+      if (ready && (top_->trace_issue_valid >> other & 1u) &&
           opcode_port(static_cast<uint8_t>(get_bits(top_->trace_issue, base + trace_issue_bits::kOpcode, 8))) ==
-              kPortSfu &&
-          next != workload_.code.end() && decode(next->second).port == kPortSfu)
+              kPortSfu)
         ++sfu_corner_cycles_;
     }
   }
@@ -1643,6 +2026,7 @@ int Harness::run() {
   top_->rst_n = 0;
   top_->eval();
   options.probe.breakdown = !options.mix_dir.empty() && !options.containment;
+  if (workload_.stall_percent >= 0) options.stall_percent = workload_.stall_percent;
   probes_.configure(workload_, options.probe, options.rfc >= 0 ? options.rfc != 0 : workload_.rfc_enable);
   restart();
   reset(8);
@@ -1756,8 +2140,32 @@ int Harness::run() {
               static_cast<unsigned long long>(uncompared_blocks_));
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
+  std::printf("corner: %llu SFU instructions issued after such a withdrawal, %llu half-rate faults seen as the "
+              "warp's SFU instruction issued, with the other partition's SFU instruction next\n",
+              static_cast<unsigned long long>(sfu_after_withdrawal_),
+              static_cast<unsigned long long>(sfu_corner_half_));
   if (workload_.expect_sfu_drop && options.half_rate && sfu_withdrawn_ == 0)
     fail("no squashed SFU instruction was withdrawn after reaching its collector");
+  if (workload_.expect_sfu_drop && options.half_rate && sfu_after_withdrawal_ == 0)
+    fail("no SFU instruction issued after a withdrawal, so the return of its credit was not seen");
+  if (workload_.expect_sfu_corner_half && options.half_rate && sfu_corner_half_ == 0)
+    fail("the test did not reach its half-rate SFU corner case");
+  std::printf("faults: %llu poisoned, %llu with the fault cycle fixed at the ports, %llu of them aimed; squashed in "
+              "the fault cycle: %llu SSY, %llu BRA, %llu BRX, %llu EXIT, %llu spilling pushes, %llu SFU; %llu "
+              "redirects of those checked at the fetch port; %llu SFU picks cancelled in the fault cycle\n",
+              static_cast<unsigned long long>(poison_faults_), static_cast<unsigned long long>(exact_faults_),
+              static_cast<unsigned long long>(aimed_faults_), static_cast<unsigned long long>(hits_[0]),
+              static_cast<unsigned long long>(hits_[1]), static_cast<unsigned long long>(hits_[2]),
+              static_cast<unsigned long long>(hits_[3]), static_cast<unsigned long long>(hits_[4]),
+              static_cast<unsigned long long>(hits_[5]), static_cast<unsigned long long>(redirect_checks_),
+              static_cast<unsigned long long>(hits_[6]));
+  static const char *const kAimNames[7] = {"SSY", "BRA", "BRX", "EXIT", "spilling push", "SFU instruction",
+                                           "pick of an SFU instruction"};
+  for (int kind = 0; kind < 7; ++kind)
+    if ((workload_.aim >> kind & 1u) && hits_[kind] == 0)
+      fail("no %s issued in the cycle its warp's fault was seen, so the case was not reached", kAimNames[kind]);
+  if ((workload_.aim & (kAimBra | kAimBrx | kAimExit)) && redirect_checks_ == 0)
+    fail("no redirect of a control instruction squashed in its fault cycle could be checked at the fetch port");
   // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
   if (workload_.expect_sfu_corner && !options.half_rate && sfu_corner_cycles_ == 0)
     fail("the test did not reach its SFU corner case");

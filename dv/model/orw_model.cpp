@@ -131,6 +131,11 @@ bool Model::barrier_ready(uint32_t warp_index) const {
   return arrived >= warp.launch.cta_warps;
 }
 
+void Model::drop(uint32_t warp_index) {
+  WarpState &warp = warps[warp_index];
+  if (warp.resident && !warp.ended) end_warp(warp, true, kCauseNone);
+}
+
 void Model::release_barrier(uint32_t warp_index) {
   WarpState &warp = warps[warp_index];
   if (!warp.at_barrier) return;
@@ -274,13 +279,14 @@ Step Model::step(uint32_t warp_index) {
         if (!(mask >> lane & 1u)) continue;
         if (!address_ok(warp_index, step.operand[0][lane] + sign_extend16(inst.imm))) poisoned = true;
       }
-      if (poisoned) {
+      if (poisoned && !ignore_poison) {
         trap(warp, step, kCausePoison, mask);
         return step;
       }
       for (int lane = 0; lane < kLanes; ++lane) {
         if (!(mask >> lane & 1u)) continue;
         const uint32_t addr = step.operand[0][lane] + sign_extend16(inst.imm);
+        if (!address_ok(warp_index, addr)) continue;
         if (inst.opcode == kLd)
           step.value[lane] = read_word(addr);
         else

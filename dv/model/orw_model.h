@@ -89,6 +89,8 @@ class Model {
   bool launch(const Launch &launch, bool slot_busy, TrapRecord *error);
   Step step(uint32_t warp);
   void release_barrier(uint32_t warp);
+  // ends a warp that the model would run on, such as one that trapped in the design
+  void drop(uint32_t warp);
 
   // runs every launch to completion with its own warp scheduler
   bool run(uint64_t max_steps, std::string *error);
@@ -98,6 +100,9 @@ class Model {
   uint32_t spill_depth_limit(const WarpState &warp) const;
 
   const Workload &workload;
+  // a load or store outside the warp's memory completes instead of trapping, so that a second model can
+  // follow the instructions that issue behind a poisoned load
+  bool ignore_poison = false;
   std::map<uint32_t, uint32_t> memory;
   WarpState warps[kWarps];
   std::vector<TrapRecord> traps;

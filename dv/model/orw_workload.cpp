@@ -117,6 +117,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
         launch.stack_base = get(fields, "stack_base", kStackRegion + launch.warp * kStackBytes);
         launch.stack_limit = get(fields, "stack_limit", launch.stack_base + kStackBytes);
         launch.force = get(fields, "force", 0) != 0;
+        launch.join = get(fields, "join", 0) != 0;
         workload->launches.push_back(launch);
       }
     } else if (kind == "config") {
@@ -131,8 +132,16 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
       workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
+      workload->expect_sfu_corner_half =
+          get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;
       workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
       workload->expect_sfu_drop = get(fields, "expect_sfu_drop", workload->expect_sfu_drop) != 0;
+      if (fields.count("stall")) workload->stall_percent = static_cast<int>(fields["stall"]);
+      workload->fetch_min = get(fields, "fetch_min", workload->fetch_min);
+      workload->fetch_max = get(fields, "fetch_max", workload->fetch_max);
+      workload->serial = get(fields, "serial", workload->serial) != 0;
+      workload->aim = get(fields, "aim", workload->aim);
+      workload->aim_sfu = get(fields, "aim_sfu", workload->aim_sfu) != 0;
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }

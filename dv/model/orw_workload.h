@@ -37,6 +37,8 @@ struct Launch {
   uint32_t stack_base = 0;
   uint32_t stack_limit = 0;
   bool force = false;
+  // launched beside the previous launch instead of after its exit, where launches are serial
+  bool join = false;
 };
 
 struct Window {
@@ -59,6 +61,16 @@ struct ExpectTrap {
 struct ExpectMem {
   uint32_t addr = 0;
   uint32_t value = 0;
+};
+
+enum AimKind : uint32_t {
+  kAimSsy = 1,
+  kAimBra = 2,
+  kAimBrx = 4,
+  kAimExit = 8,
+  kAimSpill = 16,
+  kAimSfu = 32,
+  kAimSfuPick = 64,
 };
 
 enum class Kernel { kNone, kDct, kCordic, kAngle };
@@ -87,10 +99,27 @@ struct Workload {
   uint32_t lsu_max = 200;
   // the run must see a fault while the other scheduler picks the SFU
   bool expect_sfu_corner = false;
+  // at half rate, the run must see a fault in the cycle its warp's SFU instruction issues, with the other
+  // partition's SFU instruction issued next
+  bool expect_sfu_corner_half = false;
   // every warp must end in one of the timing traps
   bool expect_timing = false;
   // at half rate the run must withdraw a squashed SFU instruction after it reached its collector
   bool expect_sfu_drop = false;
+  // random stall percentage of the harness's handshakes, or -1 for the command line's
+  int stall_percent = -1;
+  // instruction-fetch burst latency range of the harness
+  uint32_t fetch_min = 4;
+  uint32_t fetch_max = 40;
+  // each launch waits for every earlier warp to exit, and the L0 caches are invalidated after each exit,
+  // so that every launch of a program runs with the same timing
+  bool serial = false;
+  // kinds of squashed instruction that must issue in the exact cycle their warp's fault is seen (bits of
+  // AimKind); a nonzero value times each poisoned load result against the previous launch of its program
+  uint32_t aim = 0;
+  // a poisoned load result is held until its warp issues an SFU instruction that cannot reach the port
+  // before the fault is seen
+  bool aim_sfu = false;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;
