@@ -1,8 +1,11 @@
 # the warps of partition 0 load from outside their window and then stream SFU
-# instructions, so an SFU instruction is dropped while it waits for the port,
-# and the warps of partition 1 stream SFU instructions beside them; a media
-# instruction in the warm-up loop gives every shared port a dispatch to time
-.config lsu_min=24 lsu_max=48 port_bound=8 expect_sfu_drop=1
+# instructions, and the warps of partition 1 stream SFU instructions beside them.
+# The poisoned result of a warp is held until the warp issues an SFU instruction
+# while the port stays closed after the previous transfer, and is then returned
+# so that the fault is seen three cycles after that issue. The instruction has
+# reached its collector by then and must be withdrawn. A media instruction in
+# the warm-up loop gives every shared port a dispatch to time.
+.config lsu_min=24 lsu_max=48 port_bound=8 expect_sfu_drop=1 aim_sfu=1
 .org 0x100
 start:
     S2R r2, laneid
