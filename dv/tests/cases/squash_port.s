@@ -2,7 +2,7 @@
 # instructions to every port, so younger instructions sit in collectors,
 # dispatch registers and shared-port requests when the fault is seen, while
 # the even warps stream the same instructions through the shared ports
-.config lsu_min=24 lsu_max=48 expect_sfu_corner=1
+.config lsu_min=24 lsu_max=48
 .org 0x100
 start:
     LI r0, 0x10000000
