@@ -46,9 +46,24 @@ two such rows.
      - A COS and a SIN younger than the fault are presented 2 cycles after the fault of their
        warp is seen (see Squash window at the shared ports).
    * - ``dv-top-sfu_drop-half``
-     - The test requires at least one squashed SFU instruction that reached its collector to be
-       withdrawn at half rate, and in its run none is, so the case it was written for is not
-       reached. The SFU spacing and the 8-cycle bound held.
+     - The poisoned result of each trapping warp is returned so that its fault is seen three
+       cycles after the warp issues an SFU instruction, while the port stays closed after the
+       previous transfer. Each of the 8 such SIN instructions is presented 2 cycles after the
+       fault is seen instead of being withdrawn (see Squash window at the shared ports), so no
+       withdrawal and no return of its credit is seen. The SFU spacing and the 8-cycle bound
+       held.
+   * - ``dv-top-sfu_corner``
+     - SFU instructions that issue in the cycle their warp's fault is seen are presented 2 cycles
+       later (see Squash window at the shared ports). The corner in which both schedulers pick
+       the SFU in the fault cycle is reached twice, and there the surviving SFU instruction is
+       sent once and the cancelled pick never issues. The half-rate run passes.
+   * - ``dv-top-trap_seen_aim``
+     - A control instruction that issues in the cycle its warp's fault is seen still acts (see
+       Younger control instructions after a fault). An SSY, a divergent BRA and a BRX that push
+       at a full stack spill a block, and the squashed BRA, BRX and partial EXIT fetch the line
+       of their target, before the trap of the older poisoned load kills the warp.
+   * - ``dv-top-trap_seen_aim-half``
+     - As ``dv-top-trap_seen_aim``, at half rate.
    * - ``dv-top-first-pick-half``
      - At half rate a ready warp that waits for the shared SFU credit counts toward the 16-cycle
        starvation bound, so the first pick after reset, and after a reset in mid-traffic, goes to
@@ -79,13 +94,24 @@ two such rows.
      - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
        independent. The top-level tests use the independent reference model.
    * - Hazard checks of the top-level harness
-     - The ports do not show when write-back releases a result. The Architecture manual
-       (Wake-up and operand timing) releases a result two cycles after it is accepted only when
-       it waits neither in its skid buffer nor in write-back stage 1, and neither wait is
-       visible at the ports. The harness takes a poisoned result as seen two cycles after it is
-       accepted only when no other result of its write-back bus was accepted in the 8 cycles
-       before, and otherwise takes the retire record of the fault, which is later. A longer
-       wait of an earlier result for its bank would make the first bound too early. WAR is
+     - The ports do not show when write-back releases a result, and a poisoned result is seen as
+       a fault in the cycle of its release. The Architecture manual (Wake-up and operand timing)
+       releases a result two cycles after it is accepted, later only when it waits in its skid
+       buffer or in write-back stage 1, and neither wait is visible at the ports. The harness
+       therefore bounds the fault cycle from below by two cycles after the last result of the
+       faulting instruction, and from above by the cycle before its retire record, which is
+       registered. The bounds meet when the retire record comes three cycles after the result.
+       Otherwise the harness takes the lower bound as the fault cycle when no other result of
+       the same write-back bus was accepted in the 8 cycles before. This is an inference: a
+       poisoned result writes nothing, so it cannot wait in stage 1 for a bank, but an earlier
+       result that waited longer than 7 cycles for its bank would hold it in the skid buffer and
+       make the fault later than taken. Where neither applies, the checks that nothing of the
+       warp issues or is presented after its fault use the upper bound, once the retire record
+       has come. The aimed tests (``dv-top-trap_seen_aim``, ``dv-top-sfu_corner``) assume that
+       a program launched alone into empty L0 caches, with fixed fetch and load latencies,
+       issues in the same cycles each time. A launch that does not misses its aim, and each test
+       fails when an aimed case is never reached. A squashed redirect is seen only as a fetch of
+       a line that nothing else fetches, before the warp's exit record. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
        the pc and lane mask of the next issue record after each BRX. The five invariants are
