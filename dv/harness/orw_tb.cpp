@@ -73,6 +73,7 @@ constexpr uint64_t kResultToDependent = 3;
 constexpr uint64_t kResultToRelease = 2;
 constexpr uint64_t kPickToIssue = 2;
 constexpr uint64_t kIssueToPort = 3;
+constexpr uint64_t kIssueToRfcPort = 2;
 // a poisoned result needs no bank, so it waits in write-back only behind an earlier result of its bus.
 // One with no other result on its bus in this many cycles before it is taken as released at R+2.
 constexpr uint64_t kQuietBus = 8;
@@ -355,7 +356,7 @@ class Harness {
     uint32_t last_tag = ~0u;
   };
   BusHistory bus_result_[kPartitions][4];
-  uint64_t spills_seen_ = 0, fills_seen_ = 0, uncompared_blocks_ = 0;
+  uint64_t spills_seen_ = 0, fills_seen_ = 0, trapped_blocks_ = 0;
   uint64_t sfu_corner_cycles_ = 0;
   uint64_t sfu_withdrawn_ = 0;
   uint64_t checked_barriers_ = 0, checked_operands_ = 0, checked_brx_ = 0, checked_reconverge_ = 0;
@@ -385,6 +386,7 @@ class Harness {
     uint32_t warp = 0;
     uint32_t seq = 0;
     uint64_t issue = 0;
+    uint64_t granted = kNever;
   } sfu_owner_[kPartitions];
   bool withdrawal_open_ = false;
   uint64_t sfu_after_withdrawal_ = 0;
@@ -513,7 +515,7 @@ void Harness::restart() {
   std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
   std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
   sfu_dispatched_ = false;
-  spills_seen_ = fills_seen_ = uncompared_blocks_ = 0;
+  spills_seen_ = fills_seen_ = trapped_blocks_ = 0;
   for (auto &lines : line_return_) lines.clear();
   for (auto &lines : line_request_) lines.clear();
   for (auto &issues : sfu_issues_) issues.clear();
@@ -876,6 +878,13 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
          record->seq, opcode_name(static_cast<uint8_t>(record->opcode)), track.fault_seq, unit,
          static_cast<unsigned long long>(valid_since_[unit] - seen),
          track.fault_seen == kNever ? "the retire of the fault" : "the fault was seen");
+  // a dispatch valid earlier than two cycles after the issue belongs to an older instruction of the
+  // same entry, such as a squashed one that should have been withdrawn
+  if (valid_since_[unit] < record->issue_cycle + kIssueToRfcPort)
+    fail("warp %u seq %u: %s presented at unit %d in cycle %llu, %s its issue at cycle %llu", warp, record->seq,
+         opcode_name(static_cast<uint8_t>(record->opcode)), unit, static_cast<unsigned long long>(valid_since_[unit]),
+         valid_since_[unit] < record->issue_cycle ? "before" : "less than two cycles after",
+         static_cast<unsigned long long>(record->issue_cycle));
   record->present_cycle[half] = valid_since_[unit];
   record->present_checked[half] = seen != kNever;
   record->half_dispatched[half] = true;
@@ -900,7 +909,10 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
     sfu_done_[partition_of(warp)] = cycle;
     --sfu_open_[partition_of(warp)];
     SfuOwner &owner = sfu_owner_[options.half_rate ? 0 : partition_of(warp)];
-    if (owner.active && owner.warp == warp && owner.seq == record->seq) owner.active = false;
+    if (owner.active && owner.warp == warp && owner.seq == record->seq) {
+      owner.active = false;
+      owner.granted = cycle;
+    }
   }
   if (unit >= 4 && half == 0) {
     const uint64_t low = ready_low_[unit - 4] - record->low_at_issue[unit - 4];
@@ -971,7 +983,7 @@ void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words)
 
   // a push younger than a fault may spill until the fault is seen, so the blocks of a trapped warp follow
   // the second model, which runs on past a poisoned load
-  if (!model_->warps[warp].backing_store_defined) ++uncompared_blocks_;
+  if (!model_->warps[warp].backing_store_defined) ++trapped_blocks_;
   const auto &expected = ghost_->warps[warp].blocks;
   if (track.blocks_seen >= expected.size()) {
     fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
@@ -1298,7 +1310,12 @@ void Harness::on_sfu_issue(const Inflight &record, WarpTrack &track) {
            "credit", record.warp, record.seq, owner.warp, owner.seq, static_cast<unsigned long long>(owner.issue),
            options.half_rate ? "shared " : "partition's ");
   }
-  owner = {true, record.warp, record.seq, cycle};
+  // the shared credit is free in the cycle after the grant, a partition's own credit from the grant on
+  const uint64_t repick = options.half_rate ? 1 : 0;
+  if (!owner.active && owner.granted != kNever && cycle < owner.granted + repick + kPickToIssue)
+    fail("warp %u seq %u: SFU instruction issued %llu cycles after the grant of the last transfer that held its "
+         "credit", record.warp, record.seq, static_cast<unsigned long long>(cycle - owner.granted));
+  owner = {true, record.warp, record.seq, cycle, kNever};
   ++sfu_open_[partition];
   sfu_issue_[partition] = cycle;
   if (withdrawal_open_) {
@@ -2130,14 +2147,15 @@ int Harness::run() {
   std::printf("corner: %llu cycles in which both partitions issued to the SFU, %llu of them within 4 cycles of a "
               "poisoned result or with a squashed retire\n",
               static_cast<unsigned long long>(sfu_pair_cycles_), static_cast<unsigned long long>(sfu_trap_cycles_));
-  std::printf("corner: %llu faults seen while the warp's next instruction was an SFU one and the other scheduler "
-              "picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
+  std::printf("corner: %llu faults seen while the warp's next instruction was a ready SFU one with its credit free "
+              "and the other scheduler picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
   std::printf("checks: %llu dispatches against program-order operands, %llu BAR releases, %llu issues after a BRX, "
-              "%llu after a SYNC or EXIT, %llu stack blocks (%llu of trapped warps, not compared)\n",
+              "%llu after a SYNC or EXIT, %llu stack blocks (%llu of trapped warps, against a model that runs on past "
+              "the poisoned load)\n",
               static_cast<unsigned long long>(checked_operands_), static_cast<unsigned long long>(checked_barriers_),
               static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
               static_cast<unsigned long long>(spills_seen_ + fills_seen_),
-              static_cast<unsigned long long>(uncompared_blocks_));
+              static_cast<unsigned long long>(trapped_blocks_));
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
   std::printf("corner: %llu SFU instructions issued after such a withdrawal, %llu half-rate faults seen as the "
