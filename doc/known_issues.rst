@@ -60,8 +60,10 @@ two such rows.
    * - ``dv-top-trap_seen_aim``
      - A control instruction that issues in the cycle its warp's fault is seen still acts (see
        Younger control instructions after a fault). An SSY, a divergent BRA and a BRX that push
-       at a full stack spill a block, and the squashed BRA, BRX and partial EXIT fetch the line
-       of their target, before the trap of the older poisoned load kills the warp.
+       at a full stack spill a block, an EXIT of every lane above a spilled block fills it, and
+       the squashed BRA, BRX and partial EXIT fetch the line of their target, before the trap of
+       the poisoned load, which waits for an older load, kills the warp. The run stops at 30
+       errors, after 41 of its 70 launches.
    * - ``dv-top-trap_seen_aim-half``
      - As ``dv-top-trap_seen_aim``, at half rate.
    * - ``dv-top-first-pick-half``
@@ -107,11 +109,15 @@ two such rows.
        result that waited longer than 7 cycles for its bank would hold it in the skid buffer and
        make the fault later than taken. Where neither applies, the checks that nothing of the
        warp issues or is presented after its fault use the upper bound, once the retire record
-       has come. The aimed tests (``dv-top-trap_seen_aim``, ``dv-top-sfu_corner``) assume that
-       a program launched alone into empty L0 caches, with fixed fetch and load latencies,
-       issues in the same cycles each time. A launch that does not misses its aim, and each test
-       fails when an aimed case is never reached. A squashed redirect is seen only as a fetch of
-       a line that nothing else fetches, before the warp's exit record. WAR is
+       has come. In the runs so far the retire record came four cycles after the result, so the
+       bounds never met. The aimed tests (``dv-top-trap_seen_aim``, ``dv-top-sfu_corner``)
+       assume that a program launched alone, or beside the same partner, into empty L0 caches
+       and with fixed fetch and load latencies issues in the same cycles each time. A launch
+       that does not misses its aim, and each test fails when an aimed case is never reached. A
+       squashed redirect is seen only as a fetch of a line that nothing else fetches, and a
+       squashed push or pop only as a spill or fill, so ``dv-top-trap_seen_aim`` keeps an older
+       load outstanding to delay the kill of the warp, and returns spill stores sooner than
+       loads, because a fill waits for the warp's spill stores. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
        the pc and lane mask of the next issue record after each BRX. The five invariants are

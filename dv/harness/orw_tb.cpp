@@ -832,8 +832,9 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
 
   PendingResult pending;
   pending.result = execute(words, &pending);
-  const uint32_t latency =
-      unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : unit == 5 ? between(workload_.lsu_min, workload_.lsu_max) : 4;
+  uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : 4;
+  if (unit == 5)
+    latency = simt && workload_.stack_latency ? workload_.stack_latency : between(workload_.lsu_min, workload_.lsu_max);
   pending.ready_cycle = cycle + latency;
   unit_queue_[unit].push_back(pending);
   if (unit == 4) {

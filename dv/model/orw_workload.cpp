@@ -131,6 +131,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
+      workload->stack_latency = get(fields, "stack_latency", workload->stack_latency);
       workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
       workload->expect_sfu_corner_half =
           get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;

@@ -97,6 +97,8 @@ struct Workload {
   // load-store latency range of the harness, narrowed by tests that time a result against an issue
   uint32_t lsu_min = 24;
   uint32_t lsu_max = 200;
+  // load-store latency of stack spills and fills, or 0 for the range above
+  uint32_t stack_latency = 0;
   // the run must see a fault while the other scheduler picks the SFU
   bool expect_sfu_corner = false;
   // at half rate, the run must see a fault in the cycle its warp's SFU instruction issues, with the other

@@ -3,9 +3,10 @@
 # same slot, one warp at a time, and the poisoned result of each launch is timed against the first
 # launch of its program, so that the fault is seen in the cycle one of those instructions issues.
 # The older load is still outstanding then, so the trap event and the kill of the warp wait for it,
-# and a squashed instruction that acted would have time to spill, fill or fetch. A branch target
+# and a squashed instruction that acted would have time to spill, fill or fetch. Spill stores
+# return sooner than loads, so that a fill is not held back by them until the kill. A branch target
 # and the line after a partial EXIT lie in lines that nothing else fetches.
-.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 aim=0x1f
+.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 stack_latency=24 aim=0x1f
 
 .macro SSY8 target
     SSY \target
@@ -31,14 +32,11 @@
 .launch warp=24 cta=\@1 barrier=1 cta_warps=1 entry=\entry regs=16 reg_base=0
 .endm
 
-.macro ROUNDS entry
-ROUND \entry
-ROUND \entry
-ROUND \entry
-ROUND \entry
-ROUND \entry
-ROUND \entry
-ROUND \entry
+.macro ROUNDS
+ROUND ssy_spill
+ROUND bra_spill
+ROUND brx_spill
+ROUND exit_part
 ROUND clean
 .endm
 
@@ -139,10 +137,13 @@ clean_join:
 clean_out:
     EXIT
 
-ROUNDS ssy_spill
-ROUNDS bra_spill
-ROUNDS brx_spill
-ROUNDS exit_part
+ROUNDS
+ROUNDS
+ROUNDS
+ROUNDS
+ROUNDS
+ROUNDS
+ROUNDS
 
 .expect_trap warp=0 cause=11 pc=fault_ssy
 .expect_trap warp=24 cause=11 pc=fault_bra
