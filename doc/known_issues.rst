@@ -62,8 +62,8 @@ two such rows.
        Younger control instructions after a fault). An SSY, a divergent BRA and a BRX that push
        at a full stack spill a block, an EXIT of every lane above a spilled block fills it, and
        the squashed BRA, BRX and partial EXIT fetch the line of their target, before the trap of
-       the poisoned load, which waits for an older load, kills the warp. The run stops at 30
-       errors, after 41 of its 70 launches.
+       the poisoned load, which waits for an older load, kills the warp. The run stops at its
+       limit of 30 errors, after 41 of its 56 trapping launches.
    * - ``dv-top-trap_seen_aim-half``
      - As ``dv-top-trap_seen_aim``, at half rate.
    * - ``dv-top-first-pick-half``
