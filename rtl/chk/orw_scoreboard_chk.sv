@@ -8,7 +8,7 @@ module orw_scoreboard_chk
     input warp_id_t                                              issue_warp,
     input entry_id_t                                             issue_entry,
     // verilator lint_off UNUSEDSIGNAL
-    // only the source, guard and predicate fields are compared
+    // only the register, predicate and class fields are compared
     input inst_t                                                 issue_inst,
     // verilator lint_on UNUSEDSIGNAL
     input sb_entry_t [WarpsPerPartition-1:0][PendingEntries-1:0] entry_q,
@@ -19,6 +19,10 @@ module orw_scoreboard_chk
     input logic      [WarpsPerPartition-1:0]                     launch_hit,
     input logic      [WarpsPerPartition-1:0]                     trap_grant,
     input logic      [WarpsPerPartition-1:0]                     retire_grant,
+    input logic      [    NumCollectors-1:0]                     collect_sb_war_valid,
+    input warp_id_t  [    NumCollectors-1:0]                     collect_sb_war_warp,
+    input reg_idx_t  [    NumCollectors-1:0][    NumSources-1:0] collect_sb_war_reg,
+    input logic      [    NumCollectors-1:0][    NumSources-1:0] collect_sb_war_pending,
     input logic      [      ResultBuses-1:0]                     wb_sb_release_valid,
     input tag_t      [      ResultBuses-1:0]                     wb_sb_release_tag,
     input logic                                                  simt_sb_complete_valid,
@@ -52,15 +56,77 @@ module orw_scoreboard_chk
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // no operand is read before the write it depends on: at issue every producer is done
-  for (genvar e = 0; e < PendingEntries; e++) begin : g_raw
-    issue_after_write_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sched_issue_valid && !issue_inst.fault && valid_q[issue_warp][e] && !done_q[issue_warp][e]
-      |-> !reads_entry(
-        issue_inst, entry_q[issue_warp][e]
-    ));
+  // the instruction writes the destination of the entry
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic writes_entry(inst_t inst, sb_entry_t entry);
+    if (!inst.dst_valid || !entry.dst_valid || inst.dst_predicate != entry.dst_predicate) begin
+      return 1'b0;
+    end
+    if (inst.dst_predicate) begin
+      return inst.dst[PredWidth-1:0] == entry.dst[PredWidth-1:0];
+    end
+    return inst.dst == entry.dst;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // hazards against the pending entries of the issuing warp, in the issue cycle
+  logic                      issue_checked;
+  logic [PendingEntries-1:0] issue_pending;
+  logic [PendingEntries-1:0] issue_raw;
+  logic [PendingEntries-1:0] issue_waw;
+  logic [PendingEntries-1:0] issue_store_order;
+  logic [PendingEntries-1:0] issue_control;
+  logic [ NumCollectors-1:0] issue_war;
+
+  assign issue_checked = sched_issue_valid && !issue_inst.fault;
+  assign issue_pending = valid_q[issue_warp] & ~done_q[issue_warp];
+
+  always_comb begin
+    for (int e = 0; e < PendingEntries; e++) begin
+      issue_raw[e] = issue_pending[e] && reads_entry(issue_inst, entry_q[issue_warp][e]);
+      issue_waw[e] = issue_pending[e] && writes_entry(issue_inst, entry_q[issue_warp][e]);
+      issue_store_order[e] = issue_pending[e] && issue_inst.is_load
+                           && entry_q[issue_warp][e].is_store;
+      issue_control[e] = issue_pending[e] && entry_q[issue_warp][e].port == PortCtrl;
+    end
   end
+
+  // every source of an older instruction that a collector has not read yet
+  always_comb begin
+    for (int c = 0; c < NumCollectors; c++) begin
+      issue_war[c] = 1'b0;
+      for (int s = 0; s < NumSources; s++) begin
+        issue_war[c] |= collect_sb_war_valid[c] && collect_sb_war_warp[c] == issue_warp
+                      && collect_sb_war_pending[c][s] && collect_sb_war_reg[c][s] == issue_inst.dst;
+      end
+      issue_war[c] &= issue_inst.dst_valid && !issue_inst.dst_predicate;
+    end
+  end
+
+  issue_raw_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_raw == '0);
+
+  issue_waw_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_waw == '0);
+
+  issue_war_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_war == '0);
+
+  issue_load_after_store_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_store_order == '0);
+
+  issue_after_control_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_control == '0);
+
+  issue_store_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_checked && (issue_inst.is_store || issue_inst.opcode == OpBar)
+    |-> valid_q[issue_warp] == '0);
+
+  // a write issued while an older result of the warp is still pending
+  issue_beside_pending_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_checked && issue_inst.dst_valid && |issue_pending);
 
   // every issued instruction completes once before it retires
   for (genvar w = 0; w < W; w++) begin : g_retire
@@ -149,6 +215,10 @@ bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
     .launch_hit            (launch_hit),
     .trap_grant            (trap_grant),
     .retire_grant          (retire_grant),
+    .collect_sb_war_valid  (collect_sb_war_valid),
+    .collect_sb_war_warp   (collect_sb_war_warp),
+    .collect_sb_war_reg    (collect_sb_war_reg),
+    .collect_sb_war_pending(collect_sb_war_pending),
     .wb_sb_release_valid   (wb_sb_release_valid),
     .wb_sb_release_tag     (wb_sb_release_tag),
     .simt_sb_complete_valid(simt_sb_complete_valid),
