@@ -4,7 +4,9 @@ module orw_operand_chk
   import orw_collect_pkg::*;
   import orw_rfcwb_pkg::*;
 #(
-    parameter bit PartitionId = 1'b0
+    parameter bit                               PartitionId = 1'b0,
+    parameter int                               Follows     = 4,
+    parameter logic [Follows-1:0][RegWidth-1:0] FollowRegs  = {8'd80, 8'd4, 8'd3, 8'd1}
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,16 +50,38 @@ module orw_operand_chk
   localparam int W = WarpsPerPartition;
   localparam int Registers = 1 << RegWidth;
 
-  logic [   NumSources-1:0]                                capture_early;
-  logic [NumCollectors-1:0][NumSources-1:0]                read_early;
+  logic       [   NumSources-1:0]                                capture_early;
+  logic       [NumCollectors-1:0][NumSources-1:0]                read_early;
 
   // lane 0 of the last program-order write of every register
-  logic [            W-1:0][ Registers-1:0]                shadow_valid_q;
-  logic [            W-1:0][ Registers-1:0][DataWidth-1:0] shadow_q;
-  logic [NumCollectors-1:0][NumSources-1:0]                lane_bank_q;
-  logic [   NumSources-1:0]                                capture_stale;
-  logic [     NumBanks-1:0]                                check_valid_q;
-  logic [     NumBanks-1:0][ DataWidth-1:0]                check_value_q;
+  logic       [            W-1:0][ Registers-1:0]                shadow_valid_q;
+  logic       [            W-1:0][ Registers-1:0][DataWidth-1:0] shadow_q;
+  logic       [NumCollectors-1:0][NumSources-1:0]                lane_bank_q;
+  logic       [   NumSources-1:0]                                capture_stale;
+  logic       [     NumBanks-1:0]                                check_valid_q;
+  logic       [     NumBanks-1:0][ DataWidth-1:0]                check_value_q;
+
+  // every lane of the last write of the followed registers
+  row_data_t                                                     row_shadow_q          [W][Follows];
+  lane_mask_t [            W-1:0][   Follows-1:0]                row_known_q;
+  lane_mask_t [NumCollectors-1:0][NumSources-1:0]                bank_lanes_q;
+  lane_mask_t [   NumSources-1:0]                                capture_lanes_checked;
+  lane_mask_t [   NumSources-1:0]                                capture_lanes_stale;
+  logic       [     NumBanks-1:0]                                check_row_valid_q;
+  lane_mask_t [     NumBanks-1:0]                                check_row_lanes_q;
+  row_data_t  [     NumBanks-1:0]                                check_row_value_q;
+
+  function automatic logic followed(reg_idx_t register_index, int follow);
+    return register_index == FollowRegs[follow];
+  endfunction
+
+  function automatic lane_mask_t lanes_differ(row_data_t seen, row_data_t expected);
+    lane_mask_t differ;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      differ[lane] = seen[lane*DataWidth+:DataWidth] != expected[lane*DataWidth+:DataWidth];
+    end
+    return differ;
+  endfunction
 
   // a register with a pending write of an older instruction of the same warp
   function automatic logic write_pending(warp_id_t warp, reg_idx_t register_index, logic own_valid,
@@ -181,6 +205,119 @@ module orw_operand_chk
 
   operand_read_value_c :
   cover property (@(posedge clk) disable iff (!rst_n) |check_valid_q);
+
+  // shadow rows of the followed registers, lane by lane under the write mask
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_known_q <= '0;
+    end else begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        for (int follow = 0; follow < Follows; follow++) begin
+          if (wb_valid_s2[bus] && followed(
+                  wb_dst_s2[bus], follow
+              ) && (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc ||
+                    wb_action_s2[bus] == ActionBank)) begin
+            row_known_q[wb_tag_s2[bus].warp][follow] <=
+                row_known_q[wb_tag_s2[bus].warp][follow] | wb_mask_s2[bus];
+          end
+        end
+      end
+      if (launch_valid && warp_in_partition(launch_warp, PartitionId)) begin
+        row_known_q[local_warp(launch_warp, PartitionId)] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int follow = 0; follow < Follows; follow++) begin
+        if (wb_valid_s2[bus] && followed(wb_dst_s2[bus], follow)) begin
+          for (int lane = 0; lane < NumLanes; lane++) begin
+            if (wb_mask_s2[bus][lane] &&
+                (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc)) begin
+              row_shadow_q[wb_tag_s2[bus].warp][follow][lane*DataWidth+:DataWidth] <=
+                  wb_rfc_write_data_s2[bus][lane*DataWidth+:DataWidth];
+            end else if (wb_mask_s2[bus][lane] && wb_action_s2[bus] == ActionBank) begin
+              row_shadow_q[wb_tag_s2[bus].warp][follow][lane*DataWidth+:DataWidth] <=
+                  wb_bank_data[row_bank(wb_row_s2[bus])][lane*DataWidth+:DataWidth];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // every written lane of a followed register, from the rfc at issue
+  always_comb begin
+    for (int source = 0; source < NumSources; source++) begin
+      capture_lanes_checked[source] = '0;
+      capture_lanes_stale[source]   = '0;
+      for (int follow = 0; follow < Follows; follow++) begin
+        if (sched_issue_valid && collect_rfc_lookup_valid[source] && followed(
+                collect_rfc_lookup_reg[source], follow
+            )) begin
+          capture_lanes_checked[source] = rfc_collect_hit_mask[source] &
+              row_known_q[sched_issue_warp][follow];
+          capture_lanes_stale[source] = capture_lanes_checked[source] &
+              lanes_differ(rfc_collect_data[source], row_shadow_q[sched_issue_warp][follow]);
+        end
+      end
+    end
+  end
+
+  operand_capture_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_lanes_stale == '0);
+
+  // and from the bank, on the lanes the rfc did not supply, one cycle after the macro read
+  always_ff @(posedge clk) begin
+    for (int collector = 0; collector < NumCollectors; collector++) begin
+      if (alloc[collector]) begin
+        for (int source = 0; source < NumSources; source++) begin
+          bank_lanes_q[collector][source] <= collect_rfc_lookup_valid[source] ?
+              ~rfc_collect_hit_mask[source] : '1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_row_valid_q <= '0;
+    end else begin
+      check_row_valid_q <= '0;
+      for (int collector = 0; collector < NumCollectors; collector++) begin
+        for (int source = 0; source < NumSources; source++) begin
+          for (int follow = 0; follow < Follows; follow++) begin
+            if (unit_read_now[collector][source] && followed(
+                    unit_src[collector][source], follow
+                )) begin
+              check_row_valid_q[unit_read_bank[collector][source]] <= 1'b1;
+              check_row_lanes_q[unit_read_bank[collector][source]] <=
+                  bank_lanes_q[collector][source] & row_known_q[unit_info[collector].warp][follow];
+              check_row_value_q[unit_read_bank[collector][source]] <=
+                  row_shadow_q[unit_info[collector].warp][follow];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_row
+    operand_read_lanes_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_row_valid_q[bank] |->
+        (check_row_lanes_q[bank] &
+         lanes_differ(
+        rf_collect_read_data[bank], check_row_value_q[bank]
+    )) == '0);
+  end
+
+  operand_capture_lanes_c :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_lanes_checked != '0);
+
+  operand_read_lanes_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |check_row_valid_q);
 
 endmodule
 
