@@ -104,7 +104,7 @@ module orw_complete_chk
   always_comb begin
     for (int w = 0; w < W; w++) begin
       for (int e = 0; e < E; e++) begin
-        lost[w][e] = outstanding[w][e] && !barrier_q[w][e] && 32'(age_q[w][e]) >= LostBound;
+        lost[w][e] = in_use_q[w][e] && !barrier_q[w][e] && 32'(age_q[w][e]) >= LostBound;
       end
     end
   end
@@ -139,7 +139,7 @@ module orw_complete_chk
               end else if (complete_hit[w][e]) begin
                 done_q[w][e] <= 1'b1;
               end
-              if (outstanding[w][e] && 32'(age_q[w][e]) < LostBound) begin
+              if (in_use_q[w][e] && 32'(age_q[w][e]) < LostBound) begin
                 age_q[w][e] <= age_q[w][e] + 1'b1;
               end
             end
@@ -165,7 +165,7 @@ module orw_complete_chk
   entry_retire_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) (retire_hit & ~(in_use_q & done_q)) == '0);
 
-  // no entry is lost: none is left at a relaunch, and every one but a BAR completes in the bound
+  // no entry is lost: none is left at a relaunch, and every one but a bar retires in the bound
   for (genvar w = 0; w < W; w++) begin : g_warp
     entry_launch_drained_a :
     assert property (@(posedge clk) disable iff (!rst_n) launch_hit[w] |-> in_use_now[w] == '0);
@@ -175,9 +175,10 @@ module orw_complete_chk
   assert property (@(posedge clk) disable iff (!rst_n) lost == '0);
 
   final begin
-    if (rst_n === 1'b1 && outstanding != '0) begin
-      $error("orw_complete_chk: %0d issued instructions of partition %0d never completed",
-             $countones(outstanding), PartitionId);
+    if (rst_n === 1'b1 && in_use_q != '0) begin
+      $error(
+          "orw_complete_chk: partition %0d ends with %0d entries not retired, %0d of them not complete",
+          PartitionId, $countones(in_use_q), $countones(outstanding));
     end
   end
 
