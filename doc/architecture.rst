@@ -830,12 +830,9 @@ Cases that meet in one cycle are resolved as follows.
        cancelled, so is the second's, and the next pick starts again from the
        head.
 
-The scoreboard checker asserts at every issue that the producer of each
-register source, guard and SEL predicate is done, and the scheduler checker
-asserts that no select passes with a woken entry of its depend set that is
-neither done nor released. The collector checker asserts that no source is
-captured from the RFC or read from a bank while the scoreboard holds an older
-entry of the warp for that register that is not done.
+The scheduler checker asserts that no select passes with a woken entry of its
+depend set that is neither done nor released (``select_after_write_a``). The
+checks at issue and at the operand read are listed under Invariant checkers.
 
 Port arbitration
 ----------------
@@ -1030,3 +1027,84 @@ released later and its dependent issues 3 cycles after the release.
 
 With L = 4 for the ALU and 6 for the FMA, a dependent ALU instruction issues 10
 cycles after its producer (9 with RFC operands) and an FMA dependent 12 (11).
+
+Invariant checkers
+------------------
+
+The invariants of each unit are concurrent assertions in checker modules that
+are bound into the unit (``rtl/chk``). The top-level tests build every checker
+listed in ``rtl/orw_chk.f``, and a unit testbench builds the checkers of the
+units it contains, so a failing assertion fails the test. The five invariants
+of the block are asserted as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Invariant
+     - Checker, bound in
+     - Assertions
+   * - Nothing issues over a pending hazard.
+     - ``orw_scoreboard_chk``, ``orw_scoreboard``
+     - ``issue_raw_a``, ``issue_waw_a``, ``issue_war_a``,
+       ``issue_load_after_store_a``, ``issue_after_control_a``,
+       ``issue_store_alone_a``, ``issue_entry_free_a``
+   * - An operand read returns the last program-order write, from the RFC or
+       a bank.
+     - ``orw_operand_chk``, ``orw_partition``
+     - ``operand_capture_order_a``, ``operand_read_order_a``,
+       ``operand_capture_value_a``, ``operand_read_value_a``,
+       ``operand_capture_lanes_a``, ``operand_read_lanes_a``
+   * - The active mask at reconvergence equals the mask at divergence.
+     - ``orw_simt_chk``, ``orw_simt``
+     - ``reconv_mask_restored_a``
+   * - No shared port is granted twice.
+     - ``orw_port_arb_chk``, ``orw_port_arb``
+     - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``
+   * - Every issued instruction completes exactly once, by its write-back,
+       by the stack unit or by its drop when squashed.
+     - ``orw_complete_chk``, ``orw_scoreboard``
+     - ``entry_issue_free_a``, ``entry_complete_issued_a``,
+       ``entry_complete_once_a``, ``entry_retire_done_a``,
+       ``entry_launch_drained_a``, ``entry_lost_a``
+
+The scoreboard, operand and completion checkers run in the top-level tests,
+and the scoreboard and completion checkers also in ``test-sched``. The stack
+checker runs in ``test-simt`` and the arbiter checker in ``test-port_arb``.
+
+The hazard assertions look at the issue cycle. The issuing instruction is
+compared with every entry of its warp that is valid and not done, under the
+rules of the Scoreboard section, and its register destination with every source
+that a collector has not yet read (``collect_sb_war_*``). A fault entry is not
+checked, and a store or BAR must find no valid entry of its warp at all.
+
+The operand checker keeps lane 0 of the last write of every register of every
+warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The
+shadow is written in write-back stage 2 under the lane mask of the write, and
+is cleared at a launch. An RFC capture is compared in the issue cycle on its
+hit lanes, and a bank read in the cycle after its macro read on the lanes the
+RFC did not supply. Lanes not written since the launch are not compared. The
+two order assertions check that no capture or bank read happens while an older
+write of the same register is pending.
+
+The stack checker records the active mask with each push, for up to 16 levels
+of each warp including spilled ones, and checks at the pop of a RECONV entry
+that the new active mask is the recorded mask less the lanes that exited.
+
+The arbiter checker allows one grant per shared port and cycle, only to a
+request that the port shows, and checks that a collector does not request the
+tag it was just granted in the next cycle. At half rate the two halves of an
+instruction carry different tags (``tag.half``) and are granted separately.
+
+The completion checker follows every scoreboard entry from issue to retire
+(192 per partition). An entry completes when write-back releases it
+(``wb_sb_release_*`` without ``tag.simt``), when the stack unit completes it
+or when a collector drops it, and a fault entry completes at its issue. The
+retire record frees the entry at the head of its warp. A completion of an
+entry that is not in use, a second completion, a retire before completion, an
+issue onto an entry in use and a launch of a warp that still has an entry in
+use all fail. An entry other than a BAR must retire within 16,384 cycles of its
+issue (``entry_lost_a``). A BAR is left out of that bound because it waits for
+its barrier for up to BAR_TIMEOUT cycles, and nothing of its warp issues or
+waits behind it. At the end of the simulation the checker reports every entry
+that has not retired as an error.

@@ -89,8 +89,8 @@ two such rows.
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
        the pc and lane mask of the next issue record after each BRX. The five invariants are
-       checked at the ports only, and the concurrent assertions in the bound checkers of the
-       units have not been written.
+       also asserted inside the units, by the checkers listed under Invariant checkers in the
+       Architecture manual.
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 8 cycles after reset
        (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per
@@ -165,9 +165,10 @@ two such rows.
        through the RFC tags to the address flops is not timed as one path. ``orw_wb`` alone
        meets it with 80 ps to spare, its worst path being the stage-1 decision that loads the
        bank write data from the RFC slot state (given the same 520 ps input budget).
-   * - Operand value check on lane 0
-     - The partition checker compares lane 0 of every RFC capture and bank read with a shadow of
-       the last write of that register. The other lanes are checked only through the results that
+   * - Operand value check on four registers
+     - The operand checker compares every lane of each RFC capture and bank read of registers r1,
+       r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
+       registers. Lanes 1 to 31 of the other registers are checked only through the results that
        the top-level harness compares with the reference model.
    * - Layout of part of the design only
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``. ``orw_trap``,
