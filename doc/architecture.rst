@@ -513,11 +513,14 @@ warp controller and waits for release or timeout. Faults of control
 instructions (stack underflow, mismatched reconvergence, spill limit, barrier
 partial mask, barrier timeout, and poison of a spill or fill) complete the
 entry with its cause. A killed warp's pending operation is completed without
-effect, even while it waits for targets or a barrier. An operation whose
-scoreboard entry is squashed, or whose warp is stopped (``sb_sched_stopped``),
-is treated the same way before its Execute stage, so a control instruction that
-issued in the cycle its warp's fault was seen changes no stack, mask, memory or
-fetch state. A squashed BRX completes its entry here, not in the collector.
+effect, even while it waits for targets or a barrier. An operation of a warp
+that is stopped (``sb_sched_stopped``, taken as ``sb_simt_stopped``) is treated
+the same way at its pick and in its Execute stage. The stop rises in the cycle
+after the fault is seen, no later than the first pick of a control instruction
+issued in that cycle. Such an instruction therefore changes no stack, mask,
+memory or fetch state. The stop alone marks the operations to squash, because a
+squashed entry always belongs to a stopped warp. A squashed BRX completes its
+entry here, not in the collector.
 
 Spill and fill
 ~~~~~~~~~~~~~~

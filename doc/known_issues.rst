@@ -27,12 +27,13 @@ two such rows.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
-   * - Younger control instructions after a fault
-     - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
-       an instruction that issues in that same cycle is only squashed in the scoreboard. When it
-       is a control instruction, the stack unit still applies it (stack change, redirect, exit,
-       a push that spills), because the stack unit does not yet check the squash. A BRX whose
-       second push traps with spill limit has applied its first push.
+   * - Squashed BRX in its collector
+     - The stack unit completes a squashed BRX, but a collector that learns of the squash before
+       it has sent the targets still drops the BRX and reports the drop to the scoreboard. When
+       the drop comes in the same cycle as the completion, the scoreboard counts one. When it
+       comes later, the entry is completed twice, which the scoreboard checker reports. The
+       collector must release a squashed BRX without a drop report. This was found by reading the
+       RTL and has not been seen in a run.
    * - Squash window at the shared ports
      - A squashed instruction that has not been presented at its port is withdrawn, but the
        collectors learn of a squash one to two cycles after the fault of the warp is seen, and an

@@ -160,6 +160,7 @@ module orw_simt_formal
       .launch                       (launch),
       .warp_info                    (warp_info),
       .warp_kill                    (warp_kill),
+      .sb_simt_stopped              ('0),
       .sched_issue_valid            (issue_valid),
       .sched_issue                  (sched_issue),
       .collect_simt_brx_valid       (brx_valid),

@@ -434,6 +434,7 @@ module orw_partition
       .launch                       (launch),
       .warp_info                    (warp_info),
       .warp_kill                    (warp_kill),
+      .sb_simt_stopped              (sb_sched_stopped),
       .sched_issue_valid            (sched_issue_valid),
       .sched_issue                  (sched_issue),
       .collect_simt_brx_valid       (collect_simt_brx_valid),

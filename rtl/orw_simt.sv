@@ -20,6 +20,7 @@ module orw_simt
     input launch_t                launch,
     input warp_info_t [Warps-1:0] warp_info,
     input logic       [Warps-1:0] warp_kill,
+    input logic       [Warps-1:0] sb_simt_stopped,
 
     // control instructions
     input logic       sched_issue_valid,
@@ -109,6 +110,7 @@ module orw_simt
   level_t       [         Warps-1:0] bottom_q;
   pc_t          [         Warps-1:0] spill_addr_q;
   logic         [         Warps-1:0] poisoned_q;
+  logic         [         Warps-1:0] warp_halted;
 
   // launch and issue capture
   logic                              launch_here;
@@ -328,12 +330,16 @@ module orw_simt
     end
   end
 
-  // a killed warp is picked even while it waits for targets or a barrier, so
+  // An operation of a stopped warp is younger than the fault and is squashed. It is completed
+  // without effect, as for a killed warp.
+  assign warp_halted = warp_kill | sb_simt_stopped;
+
+  // a halted warp is picked even while it waits for targets or a barrier, so
   // that its instruction still completes
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
       pickable[w] = slot_valid_q[w] && !spill_busy[w] && !fill_busy[w] &&
-                    (!slot_q[w].wait_targets && !slot_q[w].wait_barrier || warp_kill[w]) &&
+                    (!slot_q[w].wait_targets && !slot_q[w].wait_barrier || warp_halted[w]) &&
                     !(r_valid_q && r_warp_q == warp_id_t'(w)) &&
                     !(x_valid_q && x_warp_q == warp_id_t'(w)) && !spill_ram_claim;
     end
@@ -431,7 +437,7 @@ module orw_simt
 
   // execute stage
   always_comb begin
-    x_kill   = warp_kill[x_warp_q[WarpIndexWidth-1:0]];
+    x_kill   = warp_halted[x_warp_q[WarpIndexWidth-1:0]];
     x_below  = ram_rdata[StackEntryWidth-1:0];
     x_blocks = x_spill_addr_q != x_stack_base_q;
     x_room   = {1'b0, x_spill_addr_q} + (PcWidth + 1)'(BlockBytes) <= {1'b0, x_stack_limit_q};

@@ -11,6 +11,8 @@ module orw_simt_chk
     input logic                                            rst_n,
     input logic                                            launch_here,
     input warp_id_t                                        launch_warp,
+    input logic       [         Warps-1:0]                 warp_kill,
+    input logic       [         Warps-1:0]                 sb_simt_stopped,
     input logic                                            issue_control,
     input logic       [WarpIndexWidth-1:0]                 issue_warp,
     input logic       [         Warps-1:0]                 slot_valid_q,
@@ -20,7 +22,12 @@ module orw_simt_chk
     input logic                                            x_valid_q,
     input warp_id_t                                        x_warp_q,
     input logic                                            x_kill,
+    input logic                                            x_launch,
     input logic                                            x_poisoned_q,
+    input logic                                            x_complete,
+    input logic                                            x_redirect,
+    input logic                                            x_exit,
+    input logic                                            x_bar_arrive,
     input logic                                            pop_valid,
     input logic                                            push_valid,
     input logic                                            push_merge,
@@ -87,6 +94,14 @@ module orw_simt_chk
   pop_empty_no_blocks_a :
   assert property (x_valid_q && pop_valid && !push_valid && !x_kill && !x_poisoned_q &&
                    x_count_q == '0 |-> !x_blocks);
+
+  // an operation of a killed or stopped warp completes and changes nothing
+  halted_op_no_effect_a :
+  assert property (x_valid_q && !x_launch &&
+                   (warp_kill[x_warp_q[WarpIndexWidth-1:0]] ||
+                    sb_simt_stopped[x_warp_q[WarpIndexWidth-1:0]]) |->
+                   x_complete && x_cause == CauseNone && !x_state_we && !x_redirect && !x_exit &&
+                   !x_bar_arrive && !x_spill_request && !x_fill_request);
 
   // spill only from a full stack, fill only from the last on-chip entry
   spill_from_full_a :
@@ -203,6 +218,10 @@ module orw_simt_chk
   kill_in_flight_c :
   cover property (x_valid_q && x_kill);
 
+  stopped_in_flight_c :
+  cover property (x_valid_q && !x_launch && sb_simt_stopped[x_warp_q[WarpIndexWidth-1:0]] &&
+                  !warp_kill[x_warp_q[WarpIndexWidth-1:0]]);
+
 endmodule
 
 bind orw_simt orw_simt_chk #(
@@ -213,6 +232,8 @@ bind orw_simt orw_simt_chk #(
     .rst_n                    (rst_n),
     .launch_here              (launch_here),
     .launch_warp              (launch_warp),
+    .warp_kill                (warp_kill),
+    .sb_simt_stopped          (sb_simt_stopped),
     .issue_control            (issue_control),
     .issue_warp               (sched_issue.warp[WarpIndexWidth-1:0]),
     .slot_valid_q             (slot_valid_q),
@@ -222,7 +243,12 @@ bind orw_simt orw_simt_chk #(
     .x_valid_q                (x_valid_q),
     .x_warp_q                 (x_warp_q),
     .x_kill                   (x_kill),
+    .x_launch                 (x_op_q.step == StepLaunch),
     .x_poisoned_q             (x_poisoned_q),
+    .x_complete               (x_complete),
+    .x_redirect               (x_redirect),
+    .x_exit                   (x_exit),
+    .x_bar_arrive             (x_bar_arrive),
     .pop_valid                (pop_valid),
     .push_valid               (push_valid),
     .push_merge               (push_merge),

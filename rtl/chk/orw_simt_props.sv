@@ -12,6 +12,7 @@ module orw_simt_props
     input logic                   launch_here,
     input warp_id_t               launch_warp,
     input logic       [Warps-1:0] warp_kill,
+    input logic       [Warps-1:0] sb_simt_stopped,
     input lane_mask_t [Warps-1:0] simt_sched_active,
     input logic       [Warps-1:0] simt_sched_wait,
     input logic                   simt_warpctl_exit_valid,
@@ -160,7 +161,7 @@ module orw_simt_props
       for (int w = 0; w < Warps; w++) begin
         if (launch_here && launch_warp == warp_id_t'(w)) begin
           live_q[w] <= 1'b1;
-        end else if (warp_kill[w] ||
+        end else if (warp_kill[w] || sb_simt_stopped[w] ||
                      (simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w))) begin
           live_q[w] <= 1'b0;
         end
@@ -171,7 +172,7 @@ module orw_simt_props
   for (genvar w = 0; w < Warps; w++) begin : g_warp
     simt_active_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(live_q[w] && !simt_sched_wait[w] && !warp_kill[w] &&
+        !(live_q[w] && !simt_sched_wait[w] && !warp_kill[w] && !sb_simt_stopped[w] &&
           !(simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w))) ||
         simt_sched_active[w] != '0);
   end
@@ -187,6 +188,7 @@ bind orw_simt orw_simt_props #(
     .launch_here            (launch_here),
     .launch_warp            (launch_warp),
     .warp_kill              (warp_kill),
+    .sb_simt_stopped        (sb_simt_stopped),
     .simt_sched_active      (simt_sched_active),
     .simt_sched_wait        (simt_sched_wait),
     .simt_warpctl_exit_valid(simt_warpctl_exit_valid),

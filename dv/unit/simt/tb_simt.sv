@@ -312,6 +312,7 @@ module tb_simt;
   launch_t                               launch;
   warp_info_t [Warps-1:0]                warp_info;
   logic       [Warps-1:0]                warp_kill;
+  logic       [Warps-1:0]                sb_simt_stopped;
   logic                                  sched_issue_valid;
   issue_t                                sched_issue;
   logic                                  collect_simt_brx_valid;
@@ -360,6 +361,7 @@ module tb_simt;
       .launch                       (launch),
       .warp_info                    (warp_info),
       .warp_kill                    (warp_kill),
+      .sb_simt_stopped              (sb_simt_stopped),
       .sched_issue_valid            (sched_issue_valid),
       .sched_issue                  (sched_issue),
       .collect_simt_brx_valid       (collect_simt_brx_valid),
@@ -442,6 +444,8 @@ module tb_simt;
   int                   fills_seen;
   int                   brx_multi;
   int                   kills_in_flight;
+  int                   stops_in_flight;
+  int                   squash_cases;
   int                   launches;
   int                   endings;
   int                   cause_count     [   16];
@@ -583,17 +587,16 @@ module tb_simt;
 
   // one control instruction from the model of the warp
   task automatic issue_control(int w);
-    WarpModel             m;
-    opcode_e              opcode;
-    int unsigned          label;
-    int unsigned          target;
-    bit            [31:0] lanes;
-    int unsigned          lane_target  [32];
-    int unsigned          choices      [ 4];
-    int                   choice_count;
-    int                   pick;
-    int                   depth;
-    brx_delivery_t        delivery;
+    WarpModel           m;
+    opcode_e            opcode;
+    int unsigned        label;
+    int unsigned        target;
+    bit          [31:0] lanes;
+    int unsigned        lane_target  [32];
+    int unsigned        choices      [ 4];
+    int                 choice_count;
+    int                 pick;
+    int                 depth;
 
     m     = model[w];
     depth = m.stack.size();
@@ -654,7 +657,22 @@ module tb_simt;
     if (opcode == OpBra) begin
       label = target;
     end
+    send_control(w, opcode, lanes, label, lane_target, opcode == OpBrx ? rand_range(1, 12) : 0,
+                 1'b0);
+    if (opcode == OpBrx && choice_count > 1 && lanes != '0) begin
+      brx_multi++;
+    end
+  endtask
 
+  // Drive one control instruction. A squashed one leaves the model alone and is expected to
+  // complete with no fault, redirect, exit or barrier arrival. A negative delay keeps the BRX
+  // targets back.
+  task automatic send_control(int w, opcode_e opcode, bit [31:0] lanes, int unsigned label,
+                              int unsigned lane_target[32], int brx_delay, bit squashed);
+    WarpModel      m;
+    brx_delivery_t delivery;
+
+    m                           = model[w];
     sched_issue_valid           = 1'b1;
     sched_issue                 = '0;
     sched_issue.warp            = warp_id_t'(w);
@@ -678,6 +696,26 @@ module tb_simt;
     next_entry[w]     = (next_entry[w] + 1) % PendingEntries;
     issued_ops++;
 
+    if (opcode == OpBrx && brx_delay >= 0) begin
+      delivery.due   = cycle + brx_delay;
+      delivery.warp  = w;
+      delivery.entry = pending_entry[w];
+      delivery.mask  = lanes;
+      for (int l = 0; l < 32; l++) begin
+        delivery.targets[32*l+:32] = lane_target[l];
+      end
+      brx_queue.push_back(delivery);
+    end
+
+    if (squashed) begin
+      expect_fault[w]    = 1'b0;
+      expect_cause[w]    = CauseNone;
+      expect_redirect[w] = 1'b0;
+      expect_pc[w]       = 0;
+      expect_exit[w]     = 1'b0;
+      return;
+    end
+
     unique case (opcode)
       OpNop:   m.do_nop();
       OpSsy:   m.do_ssy(label);
@@ -689,20 +727,7 @@ module tb_simt;
           pending_bar[w] = 1'b1;
         end
       end
-      OpBrx: begin
-        m.do_brx(lanes, lane_target);
-        if (choice_count > 1 && lanes != '0) begin
-          brx_multi++;
-        end
-        delivery.due   = cycle + rand_range(1, 12);
-        delivery.warp  = w;
-        delivery.entry = pending_entry[w];
-        delivery.mask  = lanes;
-        for (int l = 0; l < 32; l++) begin
-          delivery.targets[32*l+:32] = lane_target[l];
-        end
-        brx_queue.push_back(delivery);
-      end
+      OpBrx:   m.do_brx(lanes, lane_target);
       default: ;
     endcase
     expect_fault[w]    = m.fault;
@@ -1011,20 +1036,29 @@ module tb_simt;
     // kills and relaunches
     for (int v = 0; v < Warps; v++) begin
       if (unkill_at[v] >= 0 && unkill_at[v] <= cycle) begin
-        warp_kill[v] = 1'b0;
-        unkill_at[v] = -1;
+        warp_kill[v]       = 1'b0;
+        sb_simt_stopped[v] = 1'b0;
+        unkill_at[v]       = -1;
       end
     end
     if (issuing && !deep_mode && chance(1)) begin
       w = $urandom % Warps;
       if (state[w] == WarpRunning) begin
-        state[w]       = WarpDead;
-        warp_kill[w]   = 1'b1;
+        // a stop, as the scoreboard gives after a fault, or a kill
+        state[w] = WarpDead;
+        if (chance(50)) begin
+          sb_simt_stopped[w] = 1'b1;
+          if (pending[w]) begin
+            stops_in_flight++;
+          end
+        end else begin
+          warp_kill[w] = 1'b1;
+          if (pending[w]) begin
+            kills_in_flight++;
+          end
+        end
         relaunch_at[w] = cycle + rand_range(2, 20);
         since[w]       = cycle;
-        if (pending[w]) begin
-          kills_in_flight++;
-        end
       end
     end
     for (int v = 0; v < Warps; v++) begin
@@ -1106,10 +1140,11 @@ module tb_simt;
     end
   endtask
 
-  task automatic apply_reset();
+  task automatic apply_reset(bit traffic = 1'b1);
     rst_n = 1'b0;
     drive_idle();
     warp_kill = '0;
+    sb_simt_stopped = '0;
     repeat (ResetCycles) begin
       @(negedge clk);
       cycle++;
@@ -1120,8 +1155,167 @@ module tb_simt;
     end
     reset_testbench();
     rst_n   = 1'b1;
-    issuing = 1'b1;
-    drive_warps();
+    issuing = traffic;
+    if (traffic) begin
+      drive_warps();
+    end
+  endtask
+
+  // one cycle of the squash cases, with the ports served and nothing issued at random
+  task automatic directed_cycle();
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    drive_idle();
+    serve_lsu();
+    serve_brx();
+    serve_barriers();
+    for (int v = 0; v < Warps; v++) begin
+      if (unkill_at[v] >= 0 && unkill_at[v] <= cycle) begin
+        warp_kill[v]       = 1'b0;
+        sb_simt_stopped[v] = 1'b0;
+        unkill_at[v]       = -1;
+      end
+    end
+  endtask
+
+  task automatic wait_issue_ready(int w);
+    int stop;
+    stop = cycle + OpTimeout;
+    do begin
+      directed_cycle();
+    end while ((pending[w] || simt_sched_wait[w] || state[w] != WarpRunning) && cycle < stop);
+    if (cycle >= stop) begin
+      fail($sformatf("warp %0d never became ready to issue", w));
+    end
+  endtask
+
+  task automatic launch_fixed(int w, int blocks);
+    int unsigned base;
+    int unsigned limit;
+    int unsigned start_pc;
+    base                     = 32'h0800_0000 + 32'h0001_0000 * w;
+    limit                    = base + BlockBytes * blocks;
+    start_pc                 = PcLow + 32'h1000 * w;
+    launch_valid             = 1'b1;
+    launch                   = '0;
+    launch.warp              = global_warp_t'(GlobalBase + w);
+    launch.start_pc          = start_pc;
+    launch.mask              = '1;
+    launch.stack_base        = base;
+    launch.stack_limit       = limit;
+    launch.cta_warps         = CtaWarpsWidth'(1);
+    launch.reg_count         = RegCountWidth'(8);
+    warp_info[w]             = '0;
+    warp_info[w].stack_base  = base;
+    warp_info[w].stack_limit = limit;
+    model[w].start(start_pc, '1, base, limit);
+    state[w]     = WarpLaunching;
+    since[w]     = cycle;
+    unkill_at[w] = cycle + 1;
+    launches++;
+  endtask
+
+  // the on-chip stack against the model: depth, top entry and exited lanes
+  task automatic check_stack(int w, string what);
+    WarpModel     m;
+    stack_entry_t top;
+    ref_entry_t   expected;
+    m = model[w];
+    if (int'(u_dut.count_q[w]) != m.on_chip) begin
+      fail($sformatf(
+           "%s: warp %0d holds %0d entries on chip, expected %0d",
+           what,
+           w,
+           u_dut.count_q[w],
+           m.on_chip
+           ));
+    end else if (m.on_chip > 0) begin
+      top      = u_dut.top_q[w];
+      expected = m.stack[$];
+      if (top.kind != (expected.diverge ? StackDiverge : StackReconv) ||
+          top.pc_word != expected.pc[31:3] || top.mask != expected.mask) begin
+        fail($sformatf(
+             "%s: warp %0d top entry %h, expected diverge %0d pc %h mask %h",
+             what,
+             w,
+             top,
+             expected.diverge,
+             expected.pc,
+             expected.mask
+             ));
+      end
+    end
+    if (u_dut.exited_q[w] != m.exited) begin
+      fail($sformatf(
+           "%s: warp %0d exited lanes %h, expected %h", what, w, u_dut.exited_q[w], m.exited));
+    end
+  endtask
+
+  // A control instruction issued in the cycle in which its warp's fault is seen. The warp is
+  // stopped from the next cycle, as the scoreboard does, and the instruction must complete
+  // without a fault and change no stack, mask, fetch, barrier or backing-store state.
+  task automatic run_squash_case(int w, opcode_e opcode, int pushes, int blocks, bit [31:0] lanes,
+                                 int brx_delay, string what);
+    int unsigned lane_target[32];
+    int unsigned label;
+    int stop;
+
+    launch_fixed(w, blocks);
+    wait_issue_ready(w);
+    for (int k = 0; k < pushes; k++) begin
+      send_control(w, OpSsy, model[w].active, model[w].pc + 8 * (64 + k), lane_target, 0, 1'b0);
+      wait_issue_ready(w);
+    end
+    check_stack(w, {what, " before"});
+
+    label = model[w].stack.size() > 0 ? model[w].stack[$].pc : model[w].pc + 8 * 64;
+    for (int l = 0; l < 32; l++) begin
+      lane_target[l] = PcLow + 32'h0200_0000 + 8 * (l % 3);
+    end
+    send_control(w, opcode, lanes, label, lane_target, brx_delay, 1'b1);
+    directed_cycle();
+    sb_simt_stopped[w] = 1'b1;
+
+    stop = cycle + 100;
+    while (cycle < stop) begin
+      if (simt_arb_req_valid && int'(simt_arb_req.tag.warp) == w) begin
+        fail($sformatf("%s: warp %0d asks the load-store port after its fault", what, w));
+        stop = cycle;
+      end
+      directed_cycle();
+    end
+    if (pending[w]) begin
+      fail($sformatf("%s: warp %0d did not complete", what, w));
+      pending[w] = 1'b0;
+    end
+    check_stack(w, what);
+    if (simt_sched_active[w] != model[w].active) begin
+      fail($sformatf(
+           "%s: warp %0d active %h, expected %h", what, w, simt_sched_active[w], model[w].active));
+    end
+
+    state[w]     = WarpDead;
+    warp_kill[w] = 1'b1;
+    squash_cases++;
+  endtask
+
+  task automatic run_squash_cases();
+    apply_reset(1'b0);
+    run_squash_case(0, OpSsy, 2, 8, '1, 0, "SSY");
+    run_squash_case(1, OpBra, 2, 8, 32'h0000_ffff, 0, "divergent BRA");
+    run_squash_case(2, OpBra, 1, 8, '1, 0, "uniform BRA");
+    run_squash_case(3, OpBrx, 1, 8, '1, -1, "BRX without targets");
+    run_squash_case(4, OpBrx, 1, 8, 32'h00ff_00ff, 1, "divergent BRX");
+    run_squash_case(5, OpSync, 2, 8, '1, 0, "SYNC");
+    run_squash_case(6, OpExit, 0, 8, '1, 0, "EXIT of every lane");
+    run_squash_case(7, OpExit, 1, 8, 32'hffff_0000, 0, "EXIT of some lanes");
+    run_squash_case(8, OpSsy, Depth, 8, '1, 0, "SSY at a full stack");
+    run_squash_case(9, OpBra, Depth, 8, 32'h0000_0f0f, 0, "divergent BRA at a full stack");
+    run_squash_case(10, OpBrx, Depth - 1, 0, 32'h0000_ffff, 1, "BRX at the spill limit");
+    run_squash_case(11, OpBar, 0, 8, '1, 0, "BAR");
+    run_squash_case(12, OpNop, 1, 8, '1, 0, "NOP");
+    drain();
   endtask
 
   task automatic require(string what, int seen, int least);
@@ -1163,6 +1357,10 @@ module tb_simt;
     run_phase(PhaseCycles / 4);
     drain();
 
+    // control instructions in the cycle of their warp's fault
+    deep_mode = 1'b0;
+    run_squash_cases();
+
     merges    = 0;
     discards  = 0;
     max_depth = 0;
@@ -1179,6 +1377,7 @@ module tb_simt;
              spills_seen, fills_seen, merges, discards, max_depth);
     $display("simt: %0d multi-target brx, %0d kills in flight, %0d stores of a warp in flight",
              brx_multi, kills_in_flight, stores_out_max);
+    $display("simt: %0d stops in flight, %0d squash cases", stops_in_flight, squash_cases);
     for (int c = 0; c < 16; c++) begin
       cause_e cause;
       cause = cause_e'(c);
@@ -1192,6 +1391,8 @@ module tb_simt;
     require("discarded entry", discards, 5);
     require("multi-target brx", brx_multi, 20);
     require("kill in flight", kills_in_flight, 3);
+    require("stop in flight", stops_in_flight, 3);
+    require("squash case", squash_cases, 13);
     require("stack underflow", cause_count[CauseStackUnderflow], 1);
     require("mismatched reconvergence", cause_count[CauseReconvMismatch], 1);
     require("spill limit", cause_count[CauseSpillLimit], 1);
