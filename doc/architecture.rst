@@ -396,9 +396,12 @@ write-back instead, so a predicate released in the select cycle is seen.
 
 The greedy warp keeps priority while it stays a candidate or has an
 instruction in the pick or select stage. A candidate that has waited 16 cycles
-without being picked is starved and goes ahead of the greedy warp. Starved
-candidates are taken in rotation over the warp numbers, so that a warp that is
-always ready cannot hold a younger starved warp back.
+without being picked is starved and goes ahead of the greedy warp. Only the
+cycles in which the warp is a candidate count. A cycle in which it lacks only a
+free collector or the credit of its port neither counts nor ends the wait, and
+the count starts again when the warp is picked or any other condition fails.
+Starved candidates are taken in rotation over the warp numbers, so that a warp
+that is always ready cannot hold a younger starved warp back.
 
 Each partition holds one credit for the SFU and two for each of the LSU and
 media ports. A credit is taken at pick and given back at the grant of the last

@@ -183,7 +183,7 @@ quotes.
        completes only when write-back has released both halves.
      - ``test-collect`` at half rate (squashes between the halves, counted, and
        no drop of a presented instruction), ``dv-top-trap_poison-half`` and
-       ``dv-top-poison_halves-half`` (a failing test, see the known issues)
+       ``dv-top-poison_halves-half``
    * - P5
      - A wake-up comes from a result that does not complete its entry (the
        first half-rate half, a spill store, a media result behind an SFU

@@ -43,19 +43,30 @@ two such rows.
    * - ``dv-top-squash_port``
      - An LD and a SIN younger than the fault are presented 1 and 2 cycles after the fault of
        their warp is seen (see Squash window at the shared ports).
-   * - ``dv-top-poison_halves-half``
-     - A COS and a SIN younger than the fault are presented 2 cycles after the fault of their
-       warp is seen (see Squash window at the shared ports).
+   * - ``dv-top-poison_halves``
+     - Two EX2 instructions younger than the fault are presented 1 cycle after the fault of
+       their warp is seen (see Squash window at the shared ports). The case arises from the
+       order in which the warps take the SFU, because a warp that waits only for the SFU credit
+       does not count toward the starvation bound.
+   * - ``dv-top-sfu_drop``
+     - A COS and an EX2 younger than the fault are presented 1 and 2 cycles after the fault of
+       their warp is seen (see Squash window at the shared ports), for the same reason as in
+       ``dv-top-poison_halves``.
+   * - ``dv-top-sfu_trap``
+     - Two COS instructions younger than the fault are presented 1 and 2 cycles after the fault
+       of their warp is seen (see Squash window at the shared ports), for the same reason as in
+       ``dv-top-poison_halves``.
+   * - ``dv-top-sfu_trap-half``
+     - An ISETPI and a COS younger than the fault are presented 1 and 2 cycles after the fault of
+       their warp is seen (see Squash window at the shared ports, which also holds at the ALU
+       port), for the same reason as in ``dv-top-poison_halves``.
+   * - ``dv-top-squash_port-half``
+     - A COS younger than the fault is presented 1 cycle after the fault of its warp is seen (see
+       Squash window at the shared ports), for the same reason as in ``dv-top-poison_halves``.
    * - ``dv-top-sfu_drop-half``
      - The test requires at least one squashed SFU instruction that reached its collector to be
        withdrawn at half rate, and in its run none is, so the case it was written for is not
        reached. The SFU spacing and the 8-cycle bound held.
-   * - ``dv-top-first-pick-half``
-     - At half rate a ready warp that waits for the shared SFU credit counts toward the 16-cycle
-       starvation bound, so the first pick after reset, and after a reset in mid-traffic, goes to
-       warp 24 instead of the oldest by launch order (warp 29). The Scheduler section says a
-       candidate needs the credit of its port, so the RTL and the manual disagree, and which one
-       changes has not been settled.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3

@@ -433,10 +433,11 @@ module orw_sched
         greedy_valid_q <= 1'b0;
       end
 
+      // a warp held back only by a collector or a port credit keeps its count without adding to it
       for (int w = 0; w < W; w++) begin
         if (pick[w] || !eligible[w]) begin
           issue_wait_q[w] <= '0;
-        end else if (issue_wait_q[w] < IssueWaitWidth'(IssueBound)) begin
+        end else if (candidate[w] && issue_wait_q[w] < IssueWaitWidth'(IssueBound)) begin
           issue_wait_q[w] <= issue_wait_q[w] + 1'b1;
         end
       end
