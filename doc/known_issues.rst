@@ -27,44 +27,6 @@ two such rows.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
-   * - Younger control instructions after a fault
-     - Nothing of a warp issues after the cycle in which its fault is seen (``test-sched``), but
-       an instruction that issues in that same cycle is only squashed in the scoreboard. When it
-       is a control instruction, the stack unit still applies it (stack change, redirect, exit,
-       a push that spills), because the stack unit does not yet check the squash. A BRX whose
-       second push traps with spill limit has applied its first push.
-   * - ``dv-top-squash_port``
-     - The test requires a fault to be seen in a cycle in which the other scheduler picks an SFU
-       instruction while the next instruction of the faulting warp is an SFU one, and in its run
-       this never happens, so the case it was written for is not reached. No squashed instruction
-       is presented after the cycle in which its fault is seen.
-   * - ``dv-top-sfu_drop-half``
-     - The poisoned result of each trapping warp is returned so that its fault is seen three
-       cycles after the warp issues an SFU instruction, while the port stays closed after the
-       previous transfer. Each of the 8 such SIN instructions is presented 2 cycles after the
-       fault is seen instead of being withdrawn (see Squash window at the shared ports), so no
-       withdrawal and no return of its credit is seen. The SFU spacing and the 8-cycle bound
-       held.
-   * - ``dv-top-sfu_corner``
-     - SFU instructions that issue in the cycle their warp's fault is seen are presented 2 cycles
-       later (see Squash window at the shared ports). The corner in which both schedulers pick
-       the SFU in the fault cycle is reached twice, and there the surviving SFU instruction is
-       sent once and the cancelled pick never issues. The half-rate run passes.
-   * - ``dv-top-trap_seen_aim``
-     - A control instruction that issues in the cycle its warp's fault is seen still acts (see
-       Younger control instructions after a fault). An SSY, a divergent BRA and a BRX that push
-       at a full stack spill a block, an EXIT of every lane above a spilled block fills it, and
-       the squashed BRA, BRX and partial EXIT fetch the line of their target, before the trap of
-       the poisoned load, which waits for an older load, kills the warp. The run stops at its
-       limit of 30 errors, after 41 of its 56 trapping launches.
-   * - ``dv-top-trap_seen_aim-half``
-     - As ``dv-top-trap_seen_aim``, at half rate.
-   * - ``dv-top-first-pick-half``
-     - At half rate a ready warp that waits for the shared SFU credit counts toward the 16-cycle
-       starvation bound, so the first pick after reset, and after a reset in mid-traffic, goes to
-       warp 24 instead of the oldest by launch order (warp 29). The Scheduler section says a
-       candidate needs the credit of its port, so the RTL and the manual disagree, and which one
-       changes has not been settled.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
