@@ -222,10 +222,10 @@ quotes.
        like a killed warp's operation, and only it completes a squashed BRX.
      - ``test-simt`` (each control instruction issued in the cycle its warp's
        fault is seen, and random stops), stack checker (no effect of a stopped
-       or killed warp's operation), ``test-sched`` (pick and select). The
-       top-level tests ``dv-top-trap_seen_ctrl`` and ``dv-top-trap_seen_spill``
-       also pass without the stack-unit fix, so they do not cover it. The
-       collector side is open (Known issues).
+       or killed warp's operation), ``test-sched`` (pick and select),
+       ``dv-top-trap_seen_aim`` and ``dv-top-trap_seen_aim-half`` (SSY, BRA,
+       BRX, EXIT and spilling pushes squashed in their fault cycle), and
+       ``test-collect`` (a squashed BRX dropped without a completion)
    * - P9
      - The issue and dependent budgets do not hold for a warp whose two buffer
        entries are used up, or for a dependent store or BAR.
