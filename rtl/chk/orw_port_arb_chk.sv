@@ -26,7 +26,10 @@ module orw_port_arb_chk
 
     input logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return,
     input logic [NumPartitions-1:0]                     sched_arb_sfu_issue,
-    input logic [NumPartitions-1:0]                     arb_sched_sfu_credit_turn
+    input logic [NumPartitions-1:0]                     arb_sched_sfu_credit_turn,
+
+    input logic         [NumPartitions-1:0] trace_issue_valid,
+    input trace_issue_t [NumPartitions-1:0] trace_issue
 );
 
   localparam int WaitWidth = 8;
@@ -39,6 +42,42 @@ module orw_port_arb_chk
   assign port_valid   = {media_dispatch_valid, lsu_dispatch_valid, sfu_dispatch_valid};
   assign port_ready   = {media_dispatch_ready, lsu_dispatch_ready, sfu_dispatch_ready};
   assign port_payload = {media_dispatch, lsu_dispatch, sfu_dispatch};
+
+  // A granted tag stays marked until its entry issues again, because a request that returns after
+  // its grant looks the same at the arbiter as the next instruction on that entry.
+  logic     [NumPartitions-1:0][WarpsPerPartition-1:0][PendingEntries-1:0][1:0] granted_q;
+  logic     [NumPartitions-1:0][WarpsPerPartition-1:0][PendingEntries-1:0]      reissued_q;
+  warp_id_t [NumPartitions-1:0]                                                 issue_warp;
+
+  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_issue_warp
+    assign issue_warp[partition] = warp_id_t'(trace_issue[partition].warp -
+                                              GlobalWarpWidth'(partition * WarpsPerPartition));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q  <= '0;
+      reissued_q <= '0;
+    end else begin
+      for (int partition = 0; partition < NumPartitions; partition++) begin
+        if (trace_issue_valid[partition]) begin
+          granted_q[partition][issue_warp[partition]][trace_issue[partition].entry] <= '0;
+          if (|granted_q[partition][issue_warp[partition]][trace_issue[partition].entry]) begin
+            reissued_q[partition][issue_warp[partition]][trace_issue[partition].entry] <= 1'b1;
+          end
+        end
+        for (int port = 0; port < NumSharedPorts; port++) begin
+          if (arb_collect_grant[partition][port]) begin
+            granted_q[partition][collect_arb_req[partition][port].tag.warp][
+                collect_arb_req[partition][port].tag.entry][
+                collect_arb_req[partition][port].tag.half] <= 1'b1;
+            reissued_q[partition][collect_arb_req[partition][port].tag.warp][
+                collect_arb_req[partition][port].tag.entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   for (genvar port = 0; port < NumSharedPorts; port++) begin : g_port
     for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_partition
@@ -116,20 +155,37 @@ module orw_port_arb_chk
           collect_arb_req_valid[partition][port] && !arb_collect_hold[partition][port] ##1
           !collect_arb_req_valid[partition][port]);
 
-      // no request is granted twice: a grant goes to a valid request, and the tag just granted
-      // is not requested again in the next cycle
+      // no request is granted twice
       arb_grant_valid_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           arb_collect_grant[partition][port] |-> collect_arb_req_valid[partition][port] &&
           arb_collect_hold[partition][port]);
 
-      arb_grant_once_a :
+      arb_request_after_grant_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           arb_collect_grant[partition][port] |=>
           !(collect_arb_req_valid[partition][port] &&
             collect_arb_req[partition][port].tag == $past(
           collect_arb_req[partition][port].tag
       )));
+
+      warp_id_t  grant_warp;
+      entry_id_t grant_entry;
+      logic      grant_half;
+
+      assign grant_warp  = collect_arb_req[partition][port].tag.warp;
+      assign grant_entry = collect_arb_req[partition][port].tag.entry;
+      assign grant_half  = collect_arb_req[partition][port].tag.half;
+
+      arb_grant_once_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_grant[partition][port] |->
+          !granted_q[partition][grant_warp][grant_entry][grant_half]);
+
+      arb_grant_again_c :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          arb_collect_grant[partition][port] &&
+          reissued_q[partition][grant_warp][grant_entry]);
     end
   end
 
@@ -189,29 +245,3 @@ module orw_port_arb_chk
   end
 
 endmodule
-
-bind orw_port_arb orw_port_arb_chk #(
-    .HalfRate(HalfRate)
-) u_orw_port_arb_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .collect_arb_req_valid    (collect_arb_req_valid),
-    .collect_arb_req          (collect_arb_req),
-    .arb_collect_grant        (arb_collect_grant),
-    .arb_collect_hold         (arb_collect_hold),
-    .simt_arb_req_valid       (simt_arb_req_valid),
-    .simt_arb_req             (simt_arb_req),
-    .arb_simt_grant           (arb_simt_grant),
-    .sfu_dispatch_valid       (sfu_dispatch_valid),
-    .sfu_dispatch_ready       (sfu_dispatch_ready),
-    .sfu_dispatch             (sfu_dispatch),
-    .lsu_dispatch_valid       (lsu_dispatch_valid),
-    .lsu_dispatch_ready       (lsu_dispatch_ready),
-    .lsu_dispatch             (lsu_dispatch),
-    .media_dispatch_valid     (media_dispatch_valid),
-    .media_dispatch_ready     (media_dispatch_ready),
-    .media_dispatch           (media_dispatch),
-    .collect_arb_credit_return(collect_arb_credit_return),
-    .sched_arb_sfu_issue      (sched_arb_sfu_issue),
-    .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn)
-);

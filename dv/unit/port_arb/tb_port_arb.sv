@@ -8,31 +8,33 @@ module tb_port_arb;
   localparam int Requesters = CollectRequesters + NumPartitions;
   localparam int Transfers = HalfRate ? 2 : 1;
 
-  logic                                              clk;
-  logic                                              rst_n;
+  logic                                                 clk;
+  logic                                                 rst_n;
 
-  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
-  dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
-  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
-  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
-  logic      [NumPartitions-1:0]                     simt_arb_req_valid;
-  dispatch_t [NumPartitions-1:0]                     simt_arb_req;
-  logic      [NumPartitions-1:0]                     arb_simt_grant;
-  logic                                              sfu_dispatch_valid;
-  logic                                              sfu_dispatch_ready;
-  dispatch_t                                         sfu_dispatch;
-  logic                                              lsu_dispatch_valid;
-  logic                                              lsu_dispatch_ready;
-  dispatch_t                                         lsu_dispatch;
-  logic                                              media_dispatch_valid;
-  logic                                              media_dispatch_ready;
-  dispatch_t                                         media_dispatch;
-  logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return;
-  logic      [NumPartitions-1:0]                     sched_arb_sfu_issue;
-  logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_sched_grant;
-  logic      [NumPartitions-1:0]                     arb_sched_sfu_credit_turn;
-  logic                                              arb_event_wait;
-  logic      [NumPartitions-1:0]                     want_sfu;
+  logic         [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req_valid;
+  dispatch_t    [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
+  logic         [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
+  logic         [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
+  logic         [NumPartitions-1:0]                     simt_arb_req_valid;
+  dispatch_t    [NumPartitions-1:0]                     simt_arb_req;
+  logic         [NumPartitions-1:0]                     arb_simt_grant;
+  logic                                                 sfu_dispatch_valid;
+  logic                                                 sfu_dispatch_ready;
+  dispatch_t                                            sfu_dispatch;
+  logic                                                 lsu_dispatch_valid;
+  logic                                                 lsu_dispatch_ready;
+  dispatch_t                                            lsu_dispatch;
+  logic                                                 media_dispatch_valid;
+  logic                                                 media_dispatch_ready;
+  dispatch_t                                            media_dispatch;
+  logic         [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return;
+  logic         [NumPartitions-1:0]                     sched_arb_sfu_issue;
+  logic         [NumPartitions-1:0][NumSharedPorts-1:0] arb_sched_grant;
+  logic         [NumPartitions-1:0]                     arb_sched_sfu_credit_turn;
+  logic                                                 arb_event_wait;
+  logic         [NumPartitions-1:0]                     want_sfu;
+  logic         [NumPartitions-1:0]                     trace_issue_valid;
+  trace_issue_t [NumPartitions-1:0]                     trace_issue;
 
   // a scheduler takes the shared credit in a cycle in which it is offered
   assign sched_arb_sfu_issue = HalfRate ? want_sfu & arb_sched_sfu_credit_turn : '0;
@@ -66,6 +68,34 @@ module tb_port_arb;
       .arb_event_wait           (arb_event_wait)
   );
 
+  orw_port_arb_chk #(
+      .HalfRate(HalfRate)
+  ) u_orw_port_arb_chk (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .collect_arb_req_valid    (collect_arb_req_valid),
+      .collect_arb_req          (collect_arb_req),
+      .arb_collect_grant        (arb_collect_grant),
+      .arb_collect_hold         (arb_collect_hold),
+      .simt_arb_req_valid       (simt_arb_req_valid),
+      .simt_arb_req             (simt_arb_req),
+      .arb_simt_grant           (arb_simt_grant),
+      .sfu_dispatch_valid       (sfu_dispatch_valid),
+      .sfu_dispatch_ready       (sfu_dispatch_ready),
+      .sfu_dispatch             (sfu_dispatch),
+      .lsu_dispatch_valid       (lsu_dispatch_valid),
+      .lsu_dispatch_ready       (lsu_dispatch_ready),
+      .lsu_dispatch             (lsu_dispatch),
+      .media_dispatch_valid     (media_dispatch_valid),
+      .media_dispatch_ready     (media_dispatch_ready),
+      .media_dispatch           (media_dispatch),
+      .collect_arb_credit_return(collect_arb_credit_return),
+      .sched_arb_sfu_issue      (sched_arb_sfu_issue),
+      .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn),
+      .trace_issue_valid        (trace_issue_valid),
+      .trace_issue              (trace_issue)
+  );
+
   // requester state, collectors first (partition-major), then the stack units
   typedef enum int {
     Idle,
@@ -89,6 +119,9 @@ module tb_port_arb;
   int     withdrawals;
   int     late_drops;
   bit     returned_early       [    Requesters];
+  bit     issued               [    Requesters];
+  tag_t   issued_tag           [    Requesters];
+  tag_t   active_tag           [    Requesters];
   int     request_rate;
   int     ready_rate;
   bit     running;
@@ -126,19 +159,30 @@ module tb_port_arb;
         requester - CollectRequesters;
   endfunction
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_port_arb: cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
+  // A collector's instruction takes the tag issued for its requester, and its high half keeps the
+  // warp and entry of the low half. The stack units take any tag.
   function automatic dispatch_t new_request(int requester, int half);
     dispatch_t request;
     request = '0;
-    request.tag.simt = requester >= CollectRequesters;
-    request.tag.partition = partition_of(requester) != 0;
-    request.tag.warp = warp_id_t'($urandom_range(0, WarpsPerPartition - 1));
-    request.tag.entry = entry_id_t'($urandom);
-    request.tag.half = half != 0;
+    if (requester >= CollectRequesters) begin
+      request.tag.simt = 1'b1;
+      request.tag.partition = partition_of(requester) != 0;
+      request.tag.warp = warp_id_t'($urandom_range(0, WarpsPerPartition - 1));
+      request.tag.entry = entry_id_t'($urandom);
+    end else if (half == 0) begin
+      if (!issued[requester]) fail($sformatf("requester %0d starts without an issue", requester));
+      request.tag = issued_tag[requester];
+      issued[requester] = 1'b0;
+      active_tag[requester] = request.tag;
+    end else begin
+      request.tag = active_tag[requester];
+      request.tag.half = 1'b1;
+    end
     request.imm = ImmWidth'(serial);
     request.mask = $urandom;
     request.operand[0][31:0] = $urandom;
@@ -346,6 +390,8 @@ module tb_port_arb;
         Delay: begin
           if (delay[requester] > 0) begin
             delay[requester]--;
+          end else if (!issued[requester]) begin
+            // the instruction has not issued yet
           end else if (shared_sfu && $urandom_range(0, 19) == 0) begin
             // the instruction is squashed in its collector and its credit comes back
             collect_arb_credit_return[partition][port] <= 1'b1;
@@ -371,7 +417,9 @@ module tb_port_arb;
               want_sfu[partition] <= running &&
                   (first_after_reset || $urandom_range(0, 99) < request_rate);
             end
-          end else if (running && (first_after_reset || $urandom_range(0, 99) < request_rate)) begin
+          end else if (running && (first_after_reset || $urandom_range(
+                  0, 99
+              ) < request_rate) && (requester >= CollectRequesters || issued[requester])) begin
             state[requester] = Requesting;
             transfer[requester] = 0;
             wait_cycles[requester] = 0;
@@ -496,6 +544,38 @@ module tb_port_arb;
     endcase
   endtask
 
+  // one issue record per partition and cycle, for a collector that has no instruction waiting, on
+  // a warp of its own port and never on the entry of the instruction it may still be sending
+  task automatic issue_instructions();
+    trace_issue_valid <= '0;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      for (int port = 0; port < NumSharedPorts; port++) begin
+        int           requester;
+        int           group;
+        tag_t         tag;
+        trace_issue_t record;
+        requester = partition * NumSharedPorts + port;
+        if (issued[requester]) continue;
+        tag = '0;
+        tag.partition = partition != 0;
+        do begin
+          group = $urandom_range(0, WarpsPerPartition / NumSharedPorts - 1);
+          tag.warp = warp_id_t'(NumSharedPorts * group + port);
+          tag.entry = entry_id_t'($urandom);
+        end while (tag.warp == active_tag[requester].warp &&
+                   tag.entry == active_tag[requester].entry);
+        issued[requester] = 1'b1;
+        issued_tag[requester] = tag;
+        record = '0;
+        record.warp = global_warp_t'(partition * WarpsPerPartition) + global_warp_t'(tag.warp);
+        record.entry = tag.entry;
+        trace_issue_valid[partition] <= 1'b1;
+        trace_issue[partition] <= record;
+        break;
+      end
+    end
+  endtask
+
   task automatic clear_requesters();
     for (int requester = 0; requester < Requesters; requester++) begin
       state[requester] = Idle;
@@ -579,6 +659,7 @@ module tb_port_arb;
     cycle <= cycle + 1;
     if (!rst_n) begin
       clear_requesters();
+      issue_instructions();
     end else begin
       check_cycle();
       if (directed) begin
@@ -586,6 +667,7 @@ module tb_port_arb;
       end else begin
         plan_requests();
       end
+      issue_instructions();
     end
   end
 
