@@ -1072,8 +1072,9 @@ of the block are asserted as follows.
      - ``orw_simt_chk``, ``orw_simt``
      - ``reconv_mask_restored_a``
    * - No shared port is granted twice.
-     - ``orw_port_arb_chk``, ``orw_port_arb``
-     - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``
+     - ``orw_port_arb_chk``, ``orw_top``
+     - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
+       ``arb_request_after_grant_a``
    * - Every issued instruction completes exactly once, by its write-back,
        by the stack unit or by its drop when squashed.
      - ``orw_complete_chk``, ``orw_scoreboard``
