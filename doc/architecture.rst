@@ -1113,8 +1113,12 @@ that the new active mask is the recorded mask less the lanes that exited.
 
 The arbiter checker allows one grant per shared port and cycle, only to a
 request that the port shows, and checks that a collector does not request the
-tag it was just granted in the next cycle. At half rate the two halves of an
-instruction carry different tags (``tag.half``) and are granted separately.
+tag it was just granted in the next cycle. It also keeps a granted bit per
+partition, warp, scoreboard entry and half, set by a grant and cleared by the
+issue record of the entry (``trace_issue``), and a grant onto a set bit fails,
+so no instruction is sent twice however long after its first grant. The
+checker is bound in ``orw_top`` for that record. At half rate the two halves of
+an instruction carry different tags (``tag.half``) and are granted separately.
 
 The completion checker follows every scoreboard entry from issue to retire
 (192 per partition). An entry completes when write-back releases it
