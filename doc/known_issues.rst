@@ -14,16 +14,17 @@ two such rows.
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.18
+     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.16
        warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
        issue, early wake-up, the shorter operand path and a second LSU and media credit per
-       partition (1.07 before them). ``dv-top-mix`` prints the rate per 2,000-cycle window, which
-       stays between 1.5 and 1.7 in the compute phase and falls to 0.8 to 0.9 in the second half,
-       where the active warps wait on load results and on the order of stores and loads. Its stall
-       breakdown gives each partition an issue in 59% of the cycles, and a scoreboard wait in 37%,
-       an empty buffer in 1.7%, a shared-port credit in 0.9% and no active warp in 0.2% to 0.9%.
-       With the RFC disabled the rate is 1.14. The bank-read target of the same test is met (55%
-       fewer reads with the RFC on).
+       partition (1.07 before them). The best figure, 1.18, was measured before the starvation
+       wait was made to count only the cycles in which a warp is a candidate, which the Scheduler
+       section requires. ``dv-top-targets`` prints the rate per 2,000-cycle window, which stays
+       between 1.5 and 1.7 in the compute phase and falls to 0.85 to 1.0 in the second half, where
+       the active warps wait on load results and on the order of stores and loads. Its stall
+       breakdown gives each partition an issue in 58% of the cycles, and a scoreboard wait in 38%,
+       an empty buffer in 1.8%, a shared-port credit in 0.8% and no active warp in 1.1% or less.
+       The bank-read target of the same test is met (56% fewer reads with the RFC on).
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
