@@ -28,6 +28,14 @@ foreach parameter $parameters {
   lappend parameter_args -parameter $parameter
 }
 read_rtl -top $top {*}$parameter_args -ignore_assertions {*}$files
+
+# Registers named *_copy_*_q are copies that split the load of one value between groups of
+# readers. They are kept apart, since merging them would put the whole load back on one flop.
+set copies [get_cells -quiet -hierarchical {*_copy_*_q*}]
+if {[llength $copies] > 0} {
+  set_dont_touch $copies
+}
+
 read_sdc $sdc
 synthesize -stages $out_dir/stages
 
@@ -36,3 +44,10 @@ report_results > $out_dir/results.rpt
 report_checks -path_count 50 > $out_dir/timing.rpt
 report_cell_usage > $out_dir/cells.rpt
 write_netlist $out_dir/$top.v
+
+# every copy must still have a register of its own
+set kept [llength [get_cells -quiet -hierarchical {*_copy_*_q*}]]
+puts "register copies: [llength $copies] in the source, $kept in the netlist"
+if {$kept < [llength $copies]} {
+  error "register copies were merged: [llength $copies] in the source, $kept in the netlist"
+}
