@@ -25,22 +25,22 @@ module orw_rf
   localparam int GroupLanes = (Lanes + Groups - 1) / Groups;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [Groups-1:0]              read_valid_q;
-    logic [Groups-1:0][RowBits-1:0] read_row_q;
+    logic [Groups-1:0]              read_copy_valid_q;
+    logic [Groups-1:0][RowBits-1:0] read_copy_row_q;
 
     // the read address of the next cycle, one copy per group of macros to keep the fan-out low
     for (genvar group = 0; group < Groups; group++) begin : g_group
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          read_valid_q[group] <= 1'b0;
+          read_copy_valid_q[group] <= 1'b0;
         end else begin
-          read_valid_q[group] <= collect_rf_read_valid[bank];
+          read_copy_valid_q[group] <= collect_rf_read_valid[bank];
         end
       end
 
       always_ff @(posedge clk) begin
         if (collect_rf_read_valid[bank]) begin
-          read_row_q[group] <= collect_rf_read_row[bank];
+          read_copy_row_q[group] <= collect_rf_read_row[bank];
         end
       end
     end
@@ -53,9 +53,9 @@ module orw_rf
       // a write wins over the read of the same bank, which is then void
       assign lane_write = wb_rf_write_valid[bank][lane/GroupLanes] & wb_rf_write_mask[bank][lane];
       assign lane_enable = wb_rf_write_valid[bank][lane/GroupLanes] ? lane_write :
-          read_valid_q[lane/GroupLanes];
+          read_copy_valid_q[lane/GroupLanes];
       assign bank_addr = wb_rf_write_valid[bank][lane/GroupLanes] ?
-          wb_rf_write_row[bank][lane/GroupLanes] : read_row_q[lane/GroupLanes];
+          wb_rf_write_row[bank][lane/GroupLanes] : read_copy_row_q[lane/GroupLanes];
 
       orw_ram_sp #(
           .Width(DataWidth),
