@@ -66,7 +66,6 @@ package orw_rfcwb_pkg;
   typedef struct packed {
     logic valid;
     bank_row_t row;
-    lane_mask_t mask;
   } bank_write_t;
 
 endpackage

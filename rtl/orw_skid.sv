@@ -1,5 +1,6 @@
 module orw_skid #(
-    parameter type payload_t = logic
+    parameter type payload_t = logic,
+    parameter type data_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -7,10 +8,12 @@ module orw_skid #(
     input  logic     in_valid,
     output logic     in_ready,
     input  payload_t in_payload,
+    input  data_t    in_data,
 
     output logic     out_valid,
     input  logic     out_ready,
-    output payload_t out_payload
+    output payload_t out_payload,
+    output data_t    out_data
 );
 
   logic     main_valid_q;
@@ -18,6 +21,9 @@ module orw_skid #(
   logic     ready_q;
   payload_t main_q;
   payload_t skid_q;
+  data_t    data_q          [2];
+  logic     data_write_q;
+  logic     data_read_q;
 
   logic     accept;
   logic     pop;
@@ -76,8 +82,31 @@ module orw_skid #(
     end
   end
 
+  // The wide data is held in two entries in arrival order and read through a registered pointer,
+  // so a late out_ready steers the pointer only and never the load of the data flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_write_q <= 1'b0;
+      data_read_q  <= 1'b0;
+    end else begin
+      if (accept) begin
+        data_write_q <= !data_write_q;
+      end
+      if (pop) begin
+        data_read_q <= !data_read_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      data_q[data_write_q] <= in_data;
+    end
+  end
+
   assign in_ready    = ready_q;
   assign out_valid   = main_valid_q;
   assign out_payload = main_q;
+  assign out_data    = data_q[data_read_q];
 
 endmodule

@@ -88,6 +88,14 @@ module orw_wb
   localparam int HalfLanes = Lanes / 2;
   localparam int HalfBits = HalfLanes * DataWidth;
 
+  // control fields of a result, held apart from its data in the skid buffers
+  typedef struct packed {
+    tag_t       tag;
+    lane_mask_t mask;
+    lane_mask_t pred_value;
+    logic       poison;
+  } result_control_t;
+
   // input queues, the sfu and media queues share one bus
   localparam int Queues = 5;
   localparam int QueueAlu = 0;
@@ -167,11 +175,12 @@ module orw_wb
   lane_mask_t       [ResultBuses-1:0]                     pred_s2_q;
   result_t          [ResultBuses-1:0]                     result_s2_q;
   bank_write_t      [   NumBanks-1:0]                     bank_write_s1;
-  bank_write_t      [   NumBanks-1:0]                     bank_write_q;
+  logic             [   NumBanks-1:0]                     bank_busy_q;
+  logic             [   NumBanks-1:0][   ResultBuses-1:0] bank_bus_q;
   logic             [   NumBanks-1:0][    BankGroups-1:0] write_copy_valid_q;
   bank_row_t        [   NumBanks-1:0][    BankGroups-1:0] write_copy_row_q;
   logic             [   NumBanks-1:0]                     bank_evict_q;
-  row_data_t        [   NumBanks-1:0]                     bank_data_q;
+  row_data_t        [ResultBuses-1:0]                     data_s2;
 
   // skid buffers
   assign queue_in_valid = {
@@ -180,18 +189,40 @@ module orw_wb
   assign queue_in = {lsu_result, media_result, sfu_result, fma_result, alu_result};
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
+    result_control_t                     in_control;
+    result_control_t                     out_control;
+    logic            [PortDataWidth-1:0] out_data;
+
+    assign in_control = '{
+            tag: queue_in[queue].tag,
+            mask: queue_in[queue].mask,
+            pred_value: queue_in[queue].pred_value,
+            poison: queue_in[queue].poison
+        };
+
     orw_skid #(
-        .payload_t(result_t)
+        .payload_t(result_control_t),
+        .data_t   (logic [PortDataWidth-1:0])
     ) u_skid (
         .clk        (clk),
         .rst_n      (rst_n),
         .in_valid   (queue_in_valid[queue]),
         .in_ready   (queue_in_ready[queue]),
-        .in_payload (queue_in[queue]),
+        .in_payload (in_control),
+        .in_data    (queue_in[queue].data),
         .out_valid  (queue_out_valid[queue]),
         .out_ready  (queue_pop[queue]),
-        .out_payload(queue_out[queue])
+        .out_payload(out_control),
+        .out_data   (out_data)
     );
+
+    always_comb begin
+      queue_out[queue].tag        = out_control.tag;
+      queue_out[queue].mask       = out_control.mask;
+      queue_out[queue].data       = out_data;
+      queue_out[queue].pred_value = out_control.pred_value;
+      queue_out[queue].poison     = out_control.poison;
+    end
   end
 
   assign alu_result_ready   = queue_in_ready[QueueAlu];
@@ -648,11 +679,11 @@ module orw_wb
     end
   end
 
-  // stage 2 data, kept for cache writes and fills only
+  // Stage-2 data loads on a valid head rather than on go_s1, which is too late in the cycle to
+  // enable a thousand flops. It is read only when its stage-2 entry is valid.
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (go_s1[bus] && (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc ||
-                         action_s1[bus] == ActionFill)) begin
+      if (head_valid_s1[bus]) begin
         result_s2_q[bus] <= head_s1[bus];
       end
     end
@@ -677,7 +708,6 @@ module orw_wb
           if (bank_bus_s1[bank][bus]) begin
             bank_write_s1[bank].valid = 1'b1;
             bank_write_s1[bank].row   = row_in_bank(row_s1[bus]);
-            bank_write_s1[bank].mask  = mask_s1[bus];
           end
         end
       end
@@ -686,11 +716,13 @@ module orw_wb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_write_q <= '0;
+      bank_busy_q  <= '0;
+      bank_bus_q   <= '0;
       bank_evict_q <= '0;
     end else begin
-      bank_write_q <= bank_write_s1;
+      bank_bus_q <= bank_bus_s1;
       for (int bank = 0; bank < NumBanks; bank++) begin
+        bank_busy_q[bank]  <= bank_write_s1[bank].valid;
         bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
       end
     end
@@ -713,24 +745,21 @@ module orw_wb
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (|bank_bus_s1[bank]) begin
-        row_data_t data;
-        data = '0;
-        for (int bus = 0; bus < ResultBuses; bus++) begin
-          if (bank_bus_s1[bank][bus]) begin
-            data = data | data_s1[bus];
-          end
-        end
-        bank_data_q[bank] <= data;
+  // stage 2 row data
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (HalfRate) begin
+        data_s2[bus] = {2{result_s2_q[bus].data[HalfBits-1:0]}};
+      end else begin
+        data_s2[bus] = result_s2_q[bus].data;
       end
     end
   end
 
-  // an eviction reads its lanes and data through the eviction port in stage 2, its row having
-  // been registered in stage 1. a locked victim keeps its data until its install at the end of
-  // stage 2, and a flushed entry written in place meanwhile is dirty again and flushed once more
+  // An eviction reads its lanes and data through the eviction port in stage 2, its row having
+  // been registered in stage 1. A result's lanes and data are chosen in stage 2 by the registered
+  // bus grant. A locked victim keeps its data until its install at the end of stage 2, and a
+  // flushed entry written in place meanwhile is dirty again and flushed once more.
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -740,11 +769,17 @@ module orw_wb
         wb_rf_write_mask[bank] = rfc_wb_evict_mask_s2[bank];
         wb_rf_write_data[bank] = rfc_wb_evict_data_s2[bank];
       end else begin
-        wb_rf_write_mask[bank] = bank_write_q[bank].mask;
-        wb_rf_write_data[bank] = bank_data_q[bank];
+        wb_rf_write_mask[bank] = '0;
+        wb_rf_write_data[bank] = '0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (bank_bus_q[bank][bus]) begin
+            wb_rf_write_mask[bank] = wb_rf_write_mask[bank] | mask_s2_q[bus];
+            wb_rf_write_data[bank] = wb_rf_write_data[bank] | data_s2[bus];
+          end
+        end
       end
-      wb_collect_bank_busy[bank] = bank_write_q[bank].valid;
-      wb_event_bank_writes = wb_event_bank_writes + 3'(bank_write_q[bank].valid);
+      wb_collect_bank_busy[bank] = bank_busy_q[bank];
+      wb_event_bank_writes = wb_event_bank_writes + 3'(bank_busy_q[bank]);
     end
   end
 
@@ -759,11 +794,7 @@ module orw_wb
       wb_rfc_write_s2[bus].row = row_s2_q[bus];
       wb_rfc_write_s2[bus].hint = hint_s2_q[bus];
       wb_rfc_write_s2[bus].mask = mask_s2_q[bus];
-      if (HalfRate) begin
-        wb_rfc_write_data_s2[bus] = {2{result_s2_q[bus].data[HalfBits-1:0]}};
-      end else begin
-        wb_rfc_write_data_s2[bus] = result_s2_q[bus].data;
-      end
+      wb_rfc_write_data_s2[bus] = data_s2[bus];
     end
   end
 

@@ -213,5 +213,5 @@ bind orw_partition orw_operand_chk #(
     .wb_row_s2               (u_wb.row_s2_q),
     .wb_mask_s2              (u_wb.mask_s2_q),
     .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
-    .wb_bank_data            (u_wb.bank_data_q)
+    .wb_bank_data            (u_wb.wb_rf_write_data)
 );

@@ -3,7 +3,7 @@ RFC_BUILD := $(BUILD)/rfc
 RFC_SEEDS := 1 2 3
 RFC_VARIANTS := 0 1
 RFC_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/orw_rfc.sv rtl/orw_wb.sv \
-  rtl/chk/orw_rfc_chk.sv rtl/chk/orw_wb_chk.sv $(RFC_TB_DIR)/tb_rfc.sv
+  rtl/chk/orw_rfc_chk.sv rtl/chk/orw_wb_chk.sv rtl/chk/orw_skid_chk.sv $(RFC_TB_DIR)/tb_rfc.sv
 
 .PHONY: test-rfc
 

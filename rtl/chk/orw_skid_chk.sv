@@ -1,0 +1,31 @@
+module orw_skid_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic main_valid_q,
+    input logic skid_valid_q,
+    input logic data_write_q,
+    input logic data_read_q
+);
+
+  // the skid register holds the second entry only
+  skid_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> main_valid_q);
+
+  // the data pointers are apart by the number of held entries
+  skid_data_pointers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (data_write_q ^ data_read_q) == (main_valid_q ^ skid_valid_q));
+
+  skid_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) skid_valid_q);
+
+endmodule
+
+bind orw_skid orw_skid_chk u_orw_skid_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .main_valid_q(main_valid_q),
+    .skid_valid_q(skid_valid_q),
+    .data_write_q(data_write_q),
+    .data_read_q (data_read_q)
+);
