@@ -455,12 +455,14 @@ module orw_rfc
     end
   end
 
+  // An allocation locks only its slot's victim, so any lock in the slot is taken as the victim's.
+  // This keeps the late lock off the index by the victim.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_victim_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (wb_rfc_lock_s1[slot][slot_victim_q[slot]]) begin
+        if (|wb_rfc_lock_s1[slot]) begin
           slot_victim_q[slot] <= victim_other[slot];
         end else begin
           slot_victim_q[slot] <= victim_all[slot];

@@ -29,7 +29,8 @@ module orw_rfc_chk
     input logic     [ActiveSlots-1:0]                                  slot_drop_q,
     input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  entry_dirty_q,
     input logic     [ActiveSlots-1:0][RfcEntries-1:0]                  flush_clear,
-    input logic     [ActiveSlots-1:0]                                  flush_end
+    input logic     [ActiveSlots-1:0]                                  flush_end,
+    input way_t     [ActiveSlots-1:0]                                  slot_victim_q
 );
 
   localparam int Slots = ActiveSlots;
@@ -98,6 +99,13 @@ module orw_rfc_chk
   // a lock lasts exactly the cycle before the stage-2 write of the allocation
   rfc_lock_one_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) lock_without_alloc == '0);
+
+  // an allocation locks only the victim of its slot
+  for (genvar slot = 0; slot < ActiveSlots; slot++) begin : g_victim_lock
+    rfc_lock_victim_only_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wb_rfc_lock_s1[slot] & ~(RfcEntries'(1) << slot_victim_q[slot])) == '0);
+  end
 
   rfc_write_collision_a :
   assert property (@(posedge clk) disable iff (!rst_n) write_collision == '0);
@@ -186,5 +194,6 @@ bind orw_rfc orw_rfc_chk u_orw_rfc_chk (
     .slot_drop_q             (slot_drop_q),
     .entry_dirty_q           (entry_dirty_q),
     .flush_clear             (flush_clear),
-    .flush_end               (flush_end)
+    .flush_end               (flush_end),
+    .slot_victim_q           (slot_victim_q)
 );
