@@ -1,6 +1,6 @@
-# arguments, parameters as a list of name=value
-lassign $argv out_dir top parameters file_list sdc dont_use
-set libs [lrange $argv 6 end]
+# arguments, parameters as a list of name=value and kept modules as a list of names
+lassign $argv out_dir top parameters file_list sdc dont_use kept_modules
+set libs [lrange $argv 7 end]
 
 foreach lib $libs {
   read_liberty $lib
@@ -11,6 +11,11 @@ set_thread_count 2
 # registers keep the polarity of the source for the equivalence check
 set_design_rules -same_polarity
 set_reset_inputs rst_n
+
+# kept modules are built apart, each once, with the design around them
+if {[llength $kept_modules] > 0} {
+  set_keep_hierarchy -ports {*}$kept_modules
+}
 
 # sources from the file list
 set files {}
@@ -42,6 +47,7 @@ synthesize -stages $out_dir/stages
 report_results
 report_results > $out_dir/results.rpt
 report_checks -path_count 50 > $out_dir/timing.rpt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
 write_netlist $out_dir/$top.v
 
