@@ -26,6 +26,7 @@ SYN_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT
 SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(addsuffix .lib,$(MACROS)))
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/orw_top.sdc
+SYN_KEPT := orw_partition
 
 # layout, one unit at a time from syn/config.mk
 PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb
@@ -101,7 +102,21 @@ synth: $(addprefix synth-,$(VARIANTS))
 $(addprefix synth-,$(VARIANTS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(BUILD)/synth/halfrate$*
-	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" $(SYN_LIBS)
+	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" \
+	  "$(SYN_KEPT)" $(SYN_LIBS)
+
+# one unit at the slow corner, timed with the port budgets of the unit constraints
+SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf
+SYNTH_HALF_RATE_UNITS := orw_sched orw_collect orw_wb
+SYNTH_HALF_RATE ?= 0
+
+.PHONY: $(addprefix synth-,$(SYNTH_UNITS))
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE)
+	$(SYNTH) $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE) $* \
+	  "$(if $(filter $*,$(SYNTH_HALF_RATE_UNITS)),HalfRate=$(SYNTH_HALF_RATE))" \
+	  $(RTL_F) $(PNR_SDC) "$(SYN_DONT_USE)" "" $(SYN_LIBS)
 
 pnr: pnr-$(PNR_UNIT)
 
@@ -113,7 +128,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(SYNTH) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
 	  $(RTL_F) $(PNR_SDC) \
-	  "$(SYN_DONT_USE)" $(SYN_LIBS)
+	  "$(SYN_DONT_USE)" "" $(SYN_LIBS)
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) ORW_UNIT=$* HALF_RATE=$(PNR_HALF_RATE) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)) NUM_CORES=2 \
 	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth/$*.v)
