@@ -76,8 +76,10 @@ module orw_skid #(
     end
   end
 
+  // The skid register takes every accepted input, which never overwrites a held entry because
+  // nothing is accepted while it is valid. This keeps the late out_ready off its load.
   always_ff @(posedge clk) begin
-    if (skid_load) begin
+    if (accept) begin
       skid_q <= in_payload;
     end
   end
