@@ -90,10 +90,11 @@ module orw_wb
 
   // control fields of a result, held apart from its data in the skid buffers
   typedef struct packed {
-    tag_t       tag;
-    lane_mask_t mask;
-    lane_mask_t pred_value;
-    logic       poison;
+    tag_t             tag;
+    lane_mask_t       mask;
+    lane_mask_t       pred_value;
+    logic             poison;
+    logic [Warps-1:0] warp_onehot;
   } result_control_t;
 
   // input queues, the sfu and media queues share one bus
@@ -113,10 +114,16 @@ module orw_wb
   logic             [     Queues-1:0]                     queue_completes;
   logic             [     Queues-1:0]                     queue_pop;
   result_t          [     Queues-1:0]                     queue_out;
+  logic             [     Queues-1:0][         Warps-1:0] queue_warp;
 
   // stage 1
   logic             [ResultBuses-1:0]                     head_valid_s1;
   result_t          [ResultBuses-1:0]                     head_s1;
+  logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
+  logic             [ResultBuses-1:0][PendingEntries-1:0] squash_row_s1;
+  row_addr_t        [ResultBuses-1:0]                     reg_base_s1;
+  slot_id_t         [ResultBuses-1:0]                     warp_slot_s1;
+  logic             [ResultBuses-1:0]                     warp_active_s1;
   lane_mask_t       [ResultBuses-1:0]                     mask_s1;
   lane_mask_t       [ResultBuses-1:0]                     pred_s1;
   row_data_t        [ResultBuses-1:0]                     data_s1;
@@ -197,7 +204,8 @@ module orw_wb
             tag: queue_in[queue].tag,
             mask: queue_in[queue].mask,
             pred_value: queue_in[queue].pred_value,
-            poison: queue_in[queue].poison
+            poison: queue_in[queue].poison,
+            warp_onehot: Warps'(1) << queue_in[queue].tag.warp
         };
 
     orw_skid #(
@@ -223,6 +231,8 @@ module orw_wb
       queue_out[queue].pred_value = out_control.pred_value;
       queue_out[queue].poison     = out_control.poison;
     end
+
+    assign queue_warp[queue] = out_control.warp_onehot;
   end
 
   assign alu_result_ready   = queue_in_ready[QueueAlu];
@@ -235,12 +245,17 @@ module orw_wb
   always_comb begin
     head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
     head_s1[BusAlu] = queue_out[QueueAlu];
+    warp_s1[BusAlu] = queue_warp[QueueAlu];
     head_valid_s1[BusFma] = queue_out_valid[QueueFma];
     head_s1[BusFma] = queue_out[QueueFma];
+    warp_s1[BusFma] = queue_warp[QueueFma];
     head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
     head_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_out[QueueSfu] : queue_out[QueueMedia];
+    warp_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_warp[QueueSfu] :
+        queue_warp[QueueMedia];
     head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
     head_s1[BusLsu] = queue_out[QueueLsu];
+    warp_s1[BusLsu] = queue_warp[QueueLsu];
 
     queue_pop[QueueAlu] = go_s1[BusAlu];
     queue_pop[QueueFma] = go_s1[BusFma];
@@ -316,21 +331,38 @@ module orw_wb
     end
   end
 
+  // The warp state of each head is chosen by a one-hot warp decoded when the result entered its
+  // skid buffer, which keeps a decoder and its fan-out off the start of stage 1.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      squash_row_s1[bus]  = '0;
+      reg_base_s1[bus]    = '0;
+      warp_slot_s1[bus]   = '0;
+      warp_active_s1[bus] = 1'b0;
+      for (int warp = 0; warp < Warps; warp++) begin
+        if (warp_s1[bus][warp]) begin
+          squash_row_s1[bus]  = squash_row_s1[bus] | sb_squash[warp];
+          reg_base_s1[bus]    = reg_base_s1[bus] | warp_info[warp].reg_base;
+          warp_slot_s1[bus]   = warp_slot_s1[bus] | sched_warp_slot[warp];
+          warp_active_s1[bus] = warp_active_s1[bus] | sched_warp_active[warp];
+        end
+      end
+    end
+  end
+
   // result class
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      warp_id_t  warp;
       entry_id_t entry;
-      warp = head_s1[bus].tag.warp;
       entry = head_s1[bus].tag.entry;
       fill_s1[bus] = bus == BusLsu && head_s1[bus].tag.simt;
-      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || sb_squash[warp][entry]);
+      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || squash_row_s1[bus][entry]);
       predicate_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
           sb_wb_lookup_dst_valid[bus] && sb_wb_lookup_dst_predicate[bus] &&
           (bus == BusAlu || bus == BusFma);
       register_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
           sb_wb_lookup_dst_valid[bus] && !sb_wb_lookup_dst_predicate[bus] && |mask_s1[bus];
-      row_s1[bus] = warp_info[warp].reg_base + RowAddrWidth'(sb_wb_lookup_dst[bus]);
+      row_s1[bus] = reg_base_s1[bus] + RowAddrWidth'(sb_wb_lookup_dst[bus]);
     end
   end
 
@@ -368,7 +400,7 @@ module orw_wb
           victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
           victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
           victim_open_s1[bus] = victim_open_s1[bus] |
-              (rfc_wb_slot_alloc_ok[slot] && sched_warp_slot[warp] == SlotWidth'(slot) &&
+              (rfc_wb_slot_alloc_ok[slot] && warp_slot_s1[bus] == SlotWidth'(slot) &&
                !slot_victim_state[slot].lock && !slot_victim_written_s2[slot]);
         end
       end
@@ -428,8 +460,6 @@ module orw_wb
     for (int bus = 0; bus < ResultBuses; bus++) begin
       logic [HintWidth:0] victim_distance;
       logic victim_hit;
-      warp_id_t warp;
-      warp = head_s1[bus].tag.warp;
       victim_hit = 1'b0;
       for (int other = 0; other < ResultBuses; other++) begin
         victim_hit = victim_hit | (same_warp_s1[bus][other] && hit_way_s1[other][victim_s1[bus]]);
@@ -442,7 +472,7 @@ module orw_wb
         victim_distance = {1'b0, victim_state_s1[bus].distance};
       end
       alloc_ready_s1[bus] = head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
-          victim_open_s1[bus] && sched_warp_active[warp] && sb_wb_lookup_hint[bus] != HintDead &&
+          victim_open_s1[bus] && warp_active_s1[bus] && sb_wb_lookup_hint[bus] != HintDead &&
           !victim_hit &&
           (!victim_state_s1[bus].valid || {1'b0, sb_wb_lookup_hint[bus]} <= victim_distance);
     end
@@ -610,12 +640,20 @@ module orw_wb
 
     always_comb begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        warp_id_t  warp;
+        logic [PendingEntries-1:0] seen_row;
+        logic [PendingEntries-1:0] poison_row;
         entry_id_t entry;
-        warp = head_s1[bus].tag.warp;
         entry = head_s1[bus].tag.entry;
-        release_s1[bus] = !fill_s1[bus] && half_seen_q[warp][entry];
-        poison_s1[bus] = !drop_s1[bus] && (head_s1[bus].poison || half_poison_q[warp][entry]);
+        seen_row = '0;
+        poison_row = '0;
+        for (int warp = 0; warp < Warps; warp++) begin
+          if (warp_s1[bus][warp]) begin
+            seen_row   = seen_row | half_seen_q[warp];
+            poison_row = poison_row | half_poison_q[warp];
+          end
+        end
+        release_s1[bus] = !fill_s1[bus] && seen_row[entry];
+        poison_s1[bus]  = !drop_s1[bus] && (head_s1[bus].poison || poison_row[entry]);
       end
     end
 
