@@ -1,5 +1,5 @@
-# arguments, parameters as a list of name=value and kept modules as a list of names
-lassign $argv out_dir top parameters file_list sdc dont_use kept_modules
+# arguments, parameters as a list of name=value and black boxes as a list of module names
+lassign $argv out_dir top parameters file_list sdc dont_use boxes
 set libs [lrange $argv 7 end]
 
 foreach lib $libs {
@@ -12,11 +12,6 @@ set_thread_count 2
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
-# kept modules are built apart, each once, with the design around them
-if {[llength $kept_modules] > 0} {
-  set_keep_hierarchy -ports {*}$kept_modules
-}
-
 # sources from the file list
 set files {}
 set list_file [open $file_list]
@@ -28,11 +23,14 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-set parameter_args {}
+set read_args {}
 foreach parameter $parameters {
-  lappend parameter_args -parameter $parameter
+  lappend read_args -parameter $parameter
 }
-read_rtl -top $top {*}$parameter_args -ignore_assertions {*}$files
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
+read_rtl -top $top {*}$read_args -ignore_assertions {*}$files
 
 # Registers named *_copy_*_q are copies that split the load of one value between groups of
 # readers. They are kept apart, since merging them would put the whole load back on one flop.

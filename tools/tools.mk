@@ -10,8 +10,10 @@ SYNTH_LINT ?= gatesyn lint --rules chip --no-latches --clock clk --reset rst_n \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) \
   $(foreach macro,$(MACROS),--blackbox $(macro))
 
-# synthesis with a timing report, and the reference for equivalence
+# synthesis with a timing report, timing of a netlist joined from parts, and the reference for
+# equivalence
 SYNTH ?= gatesyn tools/synth.tcl
+SYNTH_TIME ?= gatesyn tools/synth_time.tcl
 SYNTH_REF ?= gatesyn ref
 
 # router under the stock OpenROAD flow, and equivalence
