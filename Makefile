@@ -26,7 +26,6 @@ SYN_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT
 SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(addsuffix .lib,$(MACROS)))
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/orw_top.sdc
-SYN_KEPT := orw_partition
 
 # layout, one unit at a time from syn/config.mk
 PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb
@@ -99,11 +98,38 @@ $(TEST_PASSED)/%: %
 
 synth: $(addprefix synth-,$(VARIANTS))
 
-$(addprefix synth-,$(VARIANTS)): synth-%:
+# The full design takes more memory in one run than a shared machine has, so each partition is
+# synthesized alone with the unit constraints, the top around black boxes, and the joined netlist
+# is then timed as a whole with the top constraints. A partition takes about 7 GB.
+SYN_PARTITION := orw_partition
+SYN_PARTITION_IDS := 0 1
+SYN_INPUTS = $(shell cat $(RTL_F)) $(MACRO_MODELS) tools/synth.tcl
+
+define syn_partition_rule
+$(BUILD)/synth/halfrate$(1)/partition$(2)/$(SYN_PARTITION).v: $$(SYN_INPUTS) $$(PNR_SDC)
+	@test -n "$$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $$(@D)
+	mkdir -p $$(@D)
+	$$(SYNTH) $$(@D) $(SYN_PARTITION) "HalfRate=$(1) PartitionId=$(2)" $$(RTL_F) $$(PNR_SDC) \
+	  "$$(SYN_DONT_USE)" "" $$(SYN_LIBS)
+endef
+$(foreach variant,$(VARIANTS),$(foreach id,$(SYN_PARTITION_IDS),\
+  $(eval $(call syn_partition_rule,$(variant),$(id)))))
+
+$(BUILD)/synth/halfrate%/top/$(TOP).v: $(SYN_INPUTS) $(SYN_SDC)
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(BUILD)/synth/halfrate$*
-	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" \
-	  "$(SYN_KEPT)" $(SYN_LIBS)
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(SYNTH) $(@D) $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" "$(SYN_PARTITION)" \
+	  $(SYN_LIBS)
+
+$(addprefix synth-,$(VARIANTS)): synth-%: $(BUILD)/synth/halfrate%/top/$(TOP).v \
+  $(foreach id,$(SYN_PARTITION_IDS),$(BUILD)/synth/halfrate%/partition$(id)/$(SYN_PARTITION).v)
+	rm -rf $(BUILD)/synth/halfrate$*/full
+	mkdir -p $(BUILD)/synth/halfrate$*/full
+	$(SYNTH_TIME) $(BUILD)/synth/halfrate$*/full $(TOP) $(SYN_SDC) $(BUILD)/synth/halfrate$*/top/$(TOP).v \
+	  "$(foreach id,$(SYN_PARTITION_IDS),g_partition[$(id)].u_partition \
+	  $(BUILD)/synth/halfrate$*/partition$(id)/$(SYN_PARTITION).v)" $(SYN_LIBS)
 
 # one unit at the slow corner, timed with the port budgets of the unit constraints
 SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf
