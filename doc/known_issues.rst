@@ -150,21 +150,81 @@ two such rows.
        of the scheduler (``m10`` and ``m12`` waived, ``m11`` surviving). The full ``make mutants``
        fails on ``m11`` until one of the three is proved equivalent.
    * - Timing at the slow corner
-     - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
-       -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on
-       the address pins of the 32 macros of a register-file bank, driven by one gate from the
-       collectors' bank arbiter with no buffering (about 1.15 ns of logic and 1.66 ns on the
-       unbuffered net). The layout flow's repair was not run on the full design. An earlier run,
-       before the barrier counters, write-back, RFC, fetch, decode, stack, scoreboard and
-       error-queue paths were restructured, missed by 10.6 ns. Since then the bank address and
-       enables come from four flop copies per bank, and the collectors arbitrate the banks in the
-       issue cycle. ``make synth`` of the full design has not been repeated after that change (the
-       run was stopped for lack of memory on the shared machine). ``orw_collect`` synthesized alone
-       at 2.6 ns meets timing with 204 ps to spare, but there the RFC lookup of the issue cycle is
-       stood in for by the 520 ps input and output budgets, so the loop from ``sched_issue``
-       through the RFC tags to the address flops is not timed as one path. ``orw_wb`` alone
-       meets it with 80 ps to spare, its worst path being the stage-1 decision that loads the
-       bank write data from the RFC slot state (given the same 520 ps input budget).
+     - ``make synth`` misses 2.6 ns at the slow corner. Each partition is synthesized alone with the
+       unit constraints, the top around them as black boxes, and the joined netlist is timed with
+       the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
+       README). The table gives the joined netlist and each part as synthesis reports it, where a
+       very wide net that synthesis leaves to layout counts as buffered.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Target, part
+            - Cells
+            - Worst slack
+            - Total negative slack
+            - Peak memory, time
+          * - ``synth-0``, joined
+            - 2,457,252 (260 macros)
+            - -699.6 ps
+            - -852.4 ns
+            - 3.0 GB, 3 minutes
+          * - ``synth-0``, partition 0
+            - 1,191,249
+            - -290.9 ps
+            - -101.2 ns
+            - 7.0 GB, 22 minutes
+          * - ``synth-0``, partition 1
+            - 1,195,157
+            - -441.0 ps
+            - -271.9 ns
+            - 6.9 GB, 10 minutes
+          * - ``synth-0``, top
+            - 70,848
+            - +124.0 ps
+            - 0
+            - 0.9 GB, 1 minute
+          * - ``synth-1``, joined
+            - 2,421,888 (260 macros)
+            - -462.9 ps
+            - -808.1 ns
+            - 3.0 GB, 2 minutes
+          * - ``synth-1``, partition 0
+            - 1,169,353
+            - -251.2 ps
+            - -80.7 ns
+            - 6.8 GB, 15 minutes
+          * - ``synth-1``, partition 1
+            - 1,181,737
+            - -251.0 ps
+            - -163.7 ns
+            - 6.7 GB, 12 minutes
+          * - ``synth-1``, top
+            - 70,800
+            - +191.0 ps
+            - 0
+            - 0.9 GB, 1 minute
+
+       The worst joined paths pass nets that synthesis left unbuffered for layout and that the
+       joined timing counts as they stand. On the worst one, from ``sched_issue`` through the
+       collectors' bank arbitration to the read-row copies of ``orw_rf``, 1.6 ns of the 3.3 ns
+       arrival are spent on two nets of the issue register with 244 and 913 loads. The same holds
+       for the collector units, the stack unit's spill arbiter and slot registers and the
+       scoreboard's retire order, whose negative slack is smaller than the time spent on such
+       nets. No maximum fan-out is set in the constraints, so these nets are not buffered in the
+       netlists.
+
+       Write-back stage 1 fails also without those nets. Its paths run from a skid-buffer head
+       through the scoreboard lookup, the RFC hit and allocation checks and the bank grant to the
+       RFC victim and lock registers, the bank-write row copies, the stall report and the skid
+       loads, and at half rate also to the registers of halves seen. They fail by 290 ps to
+       477 ps joined, of which 250 ps to 450 ps lie on wide nets, and by 180 ps in full-rate
+       partition 0 alone. At half rate the worst joined path ends at the RFC victim register, and
+       the stack unit's spill arbiter fails by 294.8 ps.
+
+       Synthesized alone with the unit constraints, ``orw_sched`` meets with 260.2 ps to spare at
+       full rate and 188.2 ps at half rate (``synth-orw_sched``), and ``orw_scoreboard`` with
+       242.7 ps (``synth-orw_scoreboard``). The full design has not been through layout.
    * - Operand value check on lane 0
      - The partition checker compares lane 0 of every RFC capture and bank read with a shadow of
        the last write of that register. The other lanes are checked only through the results that
