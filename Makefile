@@ -98,10 +98,51 @@ $(TEST_PASSED)/%: %
 
 synth: $(addprefix synth-,$(VARIANTS))
 
-$(addprefix synth-,$(VARIANTS)): synth-%:
+# The full design takes more memory in one run than a shared machine has, so each partition is
+# synthesized alone with the unit constraints, the top around black boxes, and the joined netlist
+# is then timed as a whole with the top constraints. A partition takes about 7 GB.
+SYN_PARTITION := orw_partition
+SYN_PARTITION_IDS := 0 1
+SYN_INPUTS = $(shell cat $(RTL_F)) $(MACRO_MODELS) tools/synth.tcl
+
+define syn_partition_rule
+$(BUILD)/synth/halfrate$(1)/partition$(2)/$(SYN_PARTITION).v: $$(SYN_INPUTS) $$(PNR_SDC)
+	@test -n "$$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $$(@D)
+	mkdir -p $$(@D)
+	$$(SYNTH) $$(@D) $(SYN_PARTITION) "HalfRate=$(1) PartitionId=$(2)" $$(RTL_F) $$(PNR_SDC) \
+	  "$$(SYN_DONT_USE)" "" $$(SYN_LIBS)
+endef
+$(foreach variant,$(VARIANTS),$(foreach id,$(SYN_PARTITION_IDS),\
+  $(eval $(call syn_partition_rule,$(variant),$(id)))))
+
+$(BUILD)/synth/halfrate%/top/$(TOP).v: $(SYN_INPUTS) $(SYN_SDC)
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(BUILD)/synth/halfrate$*
-	$(SYNTH) $(BUILD)/synth/halfrate$* $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" $(SYN_LIBS)
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(SYNTH) $(@D) $(TOP) HalfRate=$* $(RTL_F) $(SYN_SDC) "$(SYN_DONT_USE)" "$(SYN_PARTITION)" \
+	  $(SYN_LIBS)
+
+$(addprefix synth-,$(VARIANTS)): synth-%: $(BUILD)/synth/halfrate%/top/$(TOP).v \
+  $(foreach id,$(SYN_PARTITION_IDS),$(BUILD)/synth/halfrate%/partition$(id)/$(SYN_PARTITION).v)
+	rm -rf $(BUILD)/synth/halfrate$*/full
+	mkdir -p $(BUILD)/synth/halfrate$*/full
+	$(SYNTH_TIME) $(BUILD)/synth/halfrate$*/full $(TOP) $(SYN_SDC) $(BUILD)/synth/halfrate$*/top/$(TOP).v \
+	  "$(foreach id,$(SYN_PARTITION_IDS),g_partition[$(id)].u_partition \
+	  $(BUILD)/synth/halfrate$*/partition$(id)/$(SYN_PARTITION).v)" $(SYN_LIBS)
+
+# one unit at the slow corner, timed with the port budgets of the unit constraints
+SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf
+SYNTH_HALF_RATE_UNITS := orw_sched orw_collect orw_wb
+SYNTH_HALF_RATE ?= 0
+
+.PHONY: $(addprefix synth-,$(SYNTH_UNITS))
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE)
+	$(SYNTH) $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE) $* \
+	  "$(if $(filter $*,$(SYNTH_HALF_RATE_UNITS)),HalfRate=$(SYNTH_HALF_RATE))" \
+	  $(RTL_F) $(PNR_SDC) "$(SYN_DONT_USE)" "" $(SYN_LIBS)
 
 pnr: pnr-$(PNR_UNIT)
 
@@ -113,7 +154,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(SYNTH) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
 	  $(RTL_F) $(PNR_SDC) \
-	  "$(SYN_DONT_USE)" $(SYN_LIBS)
+	  "$(SYN_DONT_USE)" "" $(SYN_LIBS)
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) ORW_UNIT=$* HALF_RATE=$(PNR_HALF_RATE) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)) NUM_CORES=2 \
 	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth/$*.v)

@@ -88,6 +88,15 @@ module orw_wb
   localparam int HalfLanes = Lanes / 2;
   localparam int HalfBits = HalfLanes * DataWidth;
 
+  // control fields of a result, held apart from its data in the skid buffers
+  typedef struct packed {
+    tag_t             tag;
+    lane_mask_t       mask;
+    lane_mask_t       pred_value;
+    logic             poison;
+    logic [Warps-1:0] warp_onehot;
+  } result_control_t;
+
   // input queues, the sfu and media queues share one bus
   localparam int Queues = 5;
   localparam int QueueAlu = 0;
@@ -105,10 +114,16 @@ module orw_wb
   logic             [     Queues-1:0]                     queue_completes;
   logic             [     Queues-1:0]                     queue_pop;
   result_t          [     Queues-1:0]                     queue_out;
+  logic             [     Queues-1:0][         Warps-1:0] queue_warp;
 
   // stage 1
   logic             [ResultBuses-1:0]                     head_valid_s1;
   result_t          [ResultBuses-1:0]                     head_s1;
+  logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
+  logic             [ResultBuses-1:0][PendingEntries-1:0] squash_row_s1;
+  row_addr_t        [ResultBuses-1:0]                     reg_base_s1;
+  slot_id_t         [ResultBuses-1:0]                     warp_slot_s1;
+  logic             [ResultBuses-1:0]                     warp_active_s1;
   lane_mask_t       [ResultBuses-1:0]                     mask_s1;
   lane_mask_t       [ResultBuses-1:0]                     pred_s1;
   row_data_t        [ResultBuses-1:0]                     data_s1;
@@ -167,11 +182,12 @@ module orw_wb
   lane_mask_t       [ResultBuses-1:0]                     pred_s2_q;
   result_t          [ResultBuses-1:0]                     result_s2_q;
   bank_write_t      [   NumBanks-1:0]                     bank_write_s1;
-  bank_write_t      [   NumBanks-1:0]                     bank_write_q;
+  logic             [   NumBanks-1:0]                     bank_busy_q;
+  logic             [   NumBanks-1:0][   ResultBuses-1:0] bank_bus_q;
   logic             [   NumBanks-1:0][    BankGroups-1:0] write_copy_valid_q;
   bank_row_t        [   NumBanks-1:0][    BankGroups-1:0] write_copy_row_q;
   logic             [   NumBanks-1:0]                     bank_evict_q;
-  row_data_t        [   NumBanks-1:0]                     bank_data_q;
+  row_data_t        [ResultBuses-1:0]                     data_s2;
 
   // skid buffers
   assign queue_in_valid = {
@@ -180,18 +196,43 @@ module orw_wb
   assign queue_in = {lsu_result, media_result, sfu_result, fma_result, alu_result};
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
+    result_control_t                     in_control;
+    result_control_t                     out_control;
+    logic            [PortDataWidth-1:0] out_data;
+
+    assign in_control = '{
+            tag: queue_in[queue].tag,
+            mask: queue_in[queue].mask,
+            pred_value: queue_in[queue].pred_value,
+            poison: queue_in[queue].poison,
+            warp_onehot: Warps'(1) << queue_in[queue].tag.warp
+        };
+
     orw_skid #(
-        .payload_t(result_t)
+        .payload_t(result_control_t),
+        .data_t   (logic [PortDataWidth-1:0])
     ) u_skid (
         .clk        (clk),
         .rst_n      (rst_n),
         .in_valid   (queue_in_valid[queue]),
         .in_ready   (queue_in_ready[queue]),
-        .in_payload (queue_in[queue]),
+        .in_payload (in_control),
+        .in_data    (queue_in[queue].data),
         .out_valid  (queue_out_valid[queue]),
         .out_ready  (queue_pop[queue]),
-        .out_payload(queue_out[queue])
+        .out_payload(out_control),
+        .out_data   (out_data)
     );
+
+    always_comb begin
+      queue_out[queue].tag        = out_control.tag;
+      queue_out[queue].mask       = out_control.mask;
+      queue_out[queue].data       = out_data;
+      queue_out[queue].pred_value = out_control.pred_value;
+      queue_out[queue].poison     = out_control.poison;
+    end
+
+    assign queue_warp[queue] = out_control.warp_onehot;
   end
 
   assign alu_result_ready   = queue_in_ready[QueueAlu];
@@ -204,12 +245,17 @@ module orw_wb
   always_comb begin
     head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
     head_s1[BusAlu] = queue_out[QueueAlu];
+    warp_s1[BusAlu] = queue_warp[QueueAlu];
     head_valid_s1[BusFma] = queue_out_valid[QueueFma];
     head_s1[BusFma] = queue_out[QueueFma];
+    warp_s1[BusFma] = queue_warp[QueueFma];
     head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
     head_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_out[QueueSfu] : queue_out[QueueMedia];
+    warp_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_warp[QueueSfu] :
+        queue_warp[QueueMedia];
     head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
     head_s1[BusLsu] = queue_out[QueueLsu];
+    warp_s1[BusLsu] = queue_warp[QueueLsu];
 
     queue_pop[QueueAlu] = go_s1[BusAlu];
     queue_pop[QueueFma] = go_s1[BusFma];
@@ -285,21 +331,38 @@ module orw_wb
     end
   end
 
+  // The warp state of each head is chosen by a one-hot warp decoded when the result entered its
+  // skid buffer, which keeps a decoder and its fan-out off the start of stage 1.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      squash_row_s1[bus]  = '0;
+      reg_base_s1[bus]    = '0;
+      warp_slot_s1[bus]   = '0;
+      warp_active_s1[bus] = 1'b0;
+      for (int warp = 0; warp < Warps; warp++) begin
+        if (warp_s1[bus][warp]) begin
+          squash_row_s1[bus]  = squash_row_s1[bus] | sb_squash[warp];
+          reg_base_s1[bus]    = reg_base_s1[bus] | warp_info[warp].reg_base;
+          warp_slot_s1[bus]   = warp_slot_s1[bus] | sched_warp_slot[warp];
+          warp_active_s1[bus] = warp_active_s1[bus] | sched_warp_active[warp];
+        end
+      end
+    end
+  end
+
   // result class
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      warp_id_t  warp;
       entry_id_t entry;
-      warp = head_s1[bus].tag.warp;
       entry = head_s1[bus].tag.entry;
       fill_s1[bus] = bus == BusLsu && head_s1[bus].tag.simt;
-      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || sb_squash[warp][entry]);
+      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || squash_row_s1[bus][entry]);
       predicate_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
           sb_wb_lookup_dst_valid[bus] && sb_wb_lookup_dst_predicate[bus] &&
           (bus == BusAlu || bus == BusFma);
       register_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
           sb_wb_lookup_dst_valid[bus] && !sb_wb_lookup_dst_predicate[bus] && |mask_s1[bus];
-      row_s1[bus] = warp_info[warp].reg_base + RowAddrWidth'(sb_wb_lookup_dst[bus]);
+      row_s1[bus] = reg_base_s1[bus] + RowAddrWidth'(sb_wb_lookup_dst[bus]);
     end
   end
 
@@ -337,7 +400,7 @@ module orw_wb
           victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
           victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
           victim_open_s1[bus] = victim_open_s1[bus] |
-              (rfc_wb_slot_alloc_ok[slot] && sched_warp_slot[warp] == SlotWidth'(slot) &&
+              (rfc_wb_slot_alloc_ok[slot] && warp_slot_s1[bus] == SlotWidth'(slot) &&
                !slot_victim_state[slot].lock && !slot_victim_written_s2[slot]);
         end
       end
@@ -397,8 +460,6 @@ module orw_wb
     for (int bus = 0; bus < ResultBuses; bus++) begin
       logic [HintWidth:0] victim_distance;
       logic victim_hit;
-      warp_id_t warp;
-      warp = head_s1[bus].tag.warp;
       victim_hit = 1'b0;
       for (int other = 0; other < ResultBuses; other++) begin
         victim_hit = victim_hit | (same_warp_s1[bus][other] && hit_way_s1[other][victim_s1[bus]]);
@@ -411,7 +472,7 @@ module orw_wb
         victim_distance = {1'b0, victim_state_s1[bus].distance};
       end
       alloc_ready_s1[bus] = head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
-          victim_open_s1[bus] && sched_warp_active[warp] && sb_wb_lookup_hint[bus] != HintDead &&
+          victim_open_s1[bus] && warp_active_s1[bus] && sb_wb_lookup_hint[bus] != HintDead &&
           !victim_hit &&
           (!victim_state_s1[bus].valid || {1'b0, sb_wb_lookup_hint[bus]} <= victim_distance);
     end
@@ -579,12 +640,20 @@ module orw_wb
 
     always_comb begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        warp_id_t  warp;
+        logic [PendingEntries-1:0] seen_row;
+        logic [PendingEntries-1:0] poison_row;
         entry_id_t entry;
-        warp = head_s1[bus].tag.warp;
         entry = head_s1[bus].tag.entry;
-        release_s1[bus] = !fill_s1[bus] && half_seen_q[warp][entry];
-        poison_s1[bus] = !drop_s1[bus] && (head_s1[bus].poison || half_poison_q[warp][entry]);
+        seen_row = '0;
+        poison_row = '0;
+        for (int warp = 0; warp < Warps; warp++) begin
+          if (warp_s1[bus][warp]) begin
+            seen_row   = seen_row | half_seen_q[warp];
+            poison_row = poison_row | half_poison_q[warp];
+          end
+        end
+        release_s1[bus] = !fill_s1[bus] && seen_row[entry];
+        poison_s1[bus]  = !drop_s1[bus] && (head_s1[bus].poison || poison_row[entry]);
       end
     end
 
@@ -648,11 +717,11 @@ module orw_wb
     end
   end
 
-  // stage 2 data, kept for cache writes and fills only
+  // Stage-2 data loads on a valid head rather than on go_s1, which is too late in the cycle to
+  // enable a thousand flops. It is read only when its stage-2 entry is valid.
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (go_s1[bus] && (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc ||
-                         action_s1[bus] == ActionFill)) begin
+      if (head_valid_s1[bus]) begin
         result_s2_q[bus] <= head_s1[bus];
       end
     end
@@ -677,7 +746,6 @@ module orw_wb
           if (bank_bus_s1[bank][bus]) begin
             bank_write_s1[bank].valid = 1'b1;
             bank_write_s1[bank].row   = row_in_bank(row_s1[bus]);
-            bank_write_s1[bank].mask  = mask_s1[bus];
           end
         end
       end
@@ -686,11 +754,13 @@ module orw_wb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_write_q <= '0;
+      bank_busy_q  <= '0;
+      bank_bus_q   <= '0;
       bank_evict_q <= '0;
     end else begin
-      bank_write_q <= bank_write_s1;
+      bank_bus_q <= bank_bus_s1;
       for (int bank = 0; bank < NumBanks; bank++) begin
+        bank_busy_q[bank]  <= bank_write_s1[bank].valid;
         bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
       end
     end
@@ -713,24 +783,21 @@ module orw_wb
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (|bank_bus_s1[bank]) begin
-        row_data_t data;
-        data = '0;
-        for (int bus = 0; bus < ResultBuses; bus++) begin
-          if (bank_bus_s1[bank][bus]) begin
-            data = data | data_s1[bus];
-          end
-        end
-        bank_data_q[bank] <= data;
+  // stage 2 row data
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (HalfRate) begin
+        data_s2[bus] = {2{result_s2_q[bus].data[HalfBits-1:0]}};
+      end else begin
+        data_s2[bus] = result_s2_q[bus].data;
       end
     end
   end
 
-  // an eviction reads its lanes and data through the eviction port in stage 2, its row having
-  // been registered in stage 1. a locked victim keeps its data until its install at the end of
-  // stage 2, and a flushed entry written in place meanwhile is dirty again and flushed once more
+  // An eviction reads its lanes and data through the eviction port in stage 2, its row having
+  // been registered in stage 1. A result's lanes and data are chosen in stage 2 by the registered
+  // bus grant. A locked victim keeps its data until its install at the end of stage 2, and a
+  // flushed entry written in place meanwhile is dirty again and flushed once more.
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -740,11 +807,17 @@ module orw_wb
         wb_rf_write_mask[bank] = rfc_wb_evict_mask_s2[bank];
         wb_rf_write_data[bank] = rfc_wb_evict_data_s2[bank];
       end else begin
-        wb_rf_write_mask[bank] = bank_write_q[bank].mask;
-        wb_rf_write_data[bank] = bank_data_q[bank];
+        wb_rf_write_mask[bank] = '0;
+        wb_rf_write_data[bank] = '0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (bank_bus_q[bank][bus]) begin
+            wb_rf_write_mask[bank] = wb_rf_write_mask[bank] | mask_s2_q[bus];
+            wb_rf_write_data[bank] = wb_rf_write_data[bank] | data_s2[bus];
+          end
+        end
       end
-      wb_collect_bank_busy[bank] = bank_write_q[bank].valid;
-      wb_event_bank_writes = wb_event_bank_writes + 3'(bank_write_q[bank].valid);
+      wb_collect_bank_busy[bank] = bank_busy_q[bank];
+      wb_event_bank_writes = wb_event_bank_writes + 3'(bank_busy_q[bank]);
     end
   end
 
@@ -759,11 +832,7 @@ module orw_wb
       wb_rfc_write_s2[bus].row = row_s2_q[bus];
       wb_rfc_write_s2[bus].hint = hint_s2_q[bus];
       wb_rfc_write_s2[bus].mask = mask_s2_q[bus];
-      if (HalfRate) begin
-        wb_rfc_write_data_s2[bus] = {2{result_s2_q[bus].data[HalfBits-1:0]}};
-      end else begin
-        wb_rfc_write_data_s2[bus] = result_s2_q[bus].data;
-      end
+      wb_rfc_write_data_s2[bus] = data_s2[bus];
     end
   end
 

@@ -1,6 +1,6 @@
-# arguments, parameters as a list of name=value
-lassign $argv out_dir top parameters file_list sdc dont_use
-set libs [lrange $argv 6 end]
+# arguments, parameters as a list of name=value and black boxes as a list of module names
+lassign $argv out_dir top parameters file_list sdc dont_use boxes
+set libs [lrange $argv 7 end]
 
 foreach lib $libs {
   read_liberty $lib
@@ -23,16 +23,35 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-set parameter_args {}
+set read_args {}
 foreach parameter $parameters {
-  lappend parameter_args -parameter $parameter
+  lappend read_args -parameter $parameter
 }
-read_rtl -top $top {*}$parameter_args -ignore_assertions {*}$files
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
+read_rtl -top $top {*}$read_args -ignore_assertions {*}$files
+
+# Registers named *_copy_*_q are copies that split the load of one value between groups of
+# readers. They are kept apart, since merging them would put the whole load back on one flop.
+set copies [get_cells -quiet -hierarchical {*_copy_*_q*}]
+if {[llength $copies] > 0} {
+  set_dont_touch $copies
+}
+
 read_sdc $sdc
 synthesize -stages $out_dir/stages
 
 report_results
 report_results > $out_dir/results.rpt
 report_checks -path_count 50 > $out_dir/timing.rpt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
 write_netlist $out_dir/$top.v
+
+# every copy must still have a register of its own
+set kept [llength [get_cells -quiet -hierarchical {*_copy_*_q*}]]
+puts "register copies: [llength $copies] in the source, $kept in the netlist"
+if {$kept < [llength $copies]} {
+  error "register copies were merged: [llength $copies] in the source, $kept in the netlist"
+}
