@@ -719,8 +719,11 @@ Write-back
 ``orw_wb`` takes each result port through a two-entry skid buffer
 (``orw_skid``), whose ready is a register. The SFU and media buffers share one
 bus with SFU first, so a partition has four result buses: ALU, FMA, SFU and
-media, and LSU. Stage 2 keeps one register set per bus and one bank write
-register per bank. A bank write that evicts an RFC entry takes its lane mask
+media, and LSU. Stage 2 keeps one register set per bus, which holds the
+result's data, and the bank write row and enable of each bank in four flop
+copies. A result's bank write takes its lanes and data from the stage-2
+registers of its bus, chosen by the grant registered at the end of stage 1, so
+the wide data select lies in stage 2. A bank write that evicts an RFC entry takes its lane mask
 and data in stage 2 from the RFC eviction port, whose entry select was
 registered at the end of stage 1. Its row is the victim's or the flushed
 entry's, which is known in stage 1 and registered with the other bank write
@@ -742,7 +745,8 @@ install at the end of stage 2.
        result warp, RFC hit with forwarding of a stage-2 allocation, victim
        check, eviction-port and bank claims, and the decision: predicate,
        release only, hit, allocation, bank write or fill.
-     - stage-2 registers, bank write registers, RFC lock, stall report
+     - stage-2 registers, bank write grant, row and enable copies, RFC lock,
+       stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
