@@ -5,6 +5,11 @@ SIM ?= poppy sim
 # short simulator runs of the proofs' property modules in the unit testbenches
 FORMAL_SIM ?= $(SIM) --seed 1
 
+# gate-level runs of the synthesized top: four-state with the cells' timing paths and checks off, and the C++
+# harness on the netlist
+GL_SIM ?= $(SIM) -nospecify
+GL_VERILATE ?= $(SIM_VERILATE)
+
 # synthesis lint for elab: latches, loops, undriven and multiply driven nets
 SYNTH_LINT ?= gatesyn lint --rules chip --no-latches --clock clk --reset rst_n \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) \
