@@ -45,6 +45,7 @@ TESTS :=
 
 include tools/tools.mk
 include dv/dv.mk
+include dv/gate.mk
 include model/model.mk
 include formal/formal.mk
 include dv/coverage.mk
