@@ -1,16 +1,23 @@
 GL_VARIANT ?= 0
 GL_SEED := 5
+GL_SYNTH := $(BUILD)/synth/halfrate$(GL_VARIANT)
 
-# The joined netlist of make synth is the default. With GL_PARTITIONS=rtl the top's own netlist is read with
-# the partitions, which it leaves as black boxes, taken from the RTL, because the whole netlist needs more
-# memory in the simulator's build than a shared machine has.
+# The joined netlist of make synth is the default. The whole netlist needs more memory in the simulator's
+# build than a shared machine has, so the partitions, which the top's own netlist leaves as black boxes, can
+# come from the RTL instead (GL_PARTITIONS=rtl), or partition 0, where the harness places warp 0, from its
+# own netlist and partition 1 from the RTL (GL_PARTITIONS=first).
 GL_PARTITIONS ?= netlist
-ifeq ($(GL_PARTITIONS),rtl)
-GL_NETLIST ?= $(BUILD)/synth/halfrate$(GL_VARIANT)/top/orw_top.v
-GL_RTL := $(filter-out rtl/orw_top.sv,$(shell cat $(RTL_F)))
-else
-GL_NETLIST ?= $(BUILD)/synth/halfrate$(GL_VARIANT)/full/orw_top.v
+ifeq ($(filter $(GL_PARTITIONS),netlist rtl first),)
+$(error GL_PARTITIONS must be netlist, rtl or first)
+endif
+ifeq ($(GL_PARTITIONS),netlist)
+GL_NETLIST ?= $(GL_SYNTH)/full/orw_top.v
 GL_RTL :=
+else
+GL_RTL := $(filter-out rtl/orw_top.sv,$(shell cat $(RTL_F)))
+endif
+ifeq ($(GL_PARTITIONS),rtl)
+GL_NETLIST ?= $(GL_SYNTH)/top/orw_top.v
 endif
 
 GL_BUILD := $(BUILD)/gl/halfrate$(GL_VARIANT)_$(GL_PARTITIONS)
@@ -33,8 +40,25 @@ gl-models:
 	@test $(words $(GL_CELL_MODELS)) -eq 6 || { echo "gl: five RVT cell models expected in $(GL_CELL_DIR)"; exit 1; }
 	@for model in $(GL_MODELS); do test -f $$model || { echo "gl: no model $$model"; exit 1; }; done
 
+# partition 0 renamed in its netlist and in the top's instance, so that partition 1 can take the RTL module
+ifeq ($(GL_PARTITIONS),first)
+GL_NETLIST := $(GL_BUILD)/orw_top_first.v
+GL_NETLIST_PARTS := $(GL_SYNTH)/top/orw_top.v $(GL_SYNTH)/partition0/orw_partition.v
+
+$(GL_NETLIST): $(GL_NETLIST_PARTS)
+	@mkdir -p $(@D)
+	sed -E 's/^( *)orw_partition #\(.*\) (\\g_partition\[0\]\.u_partition )/\1orw_partition_gates \2/' \
+	  $(word 1,$^) > $@
+	sed -E '0,/^module orw_partition\(/s//module orw_partition_gates(/' $(word 2,$^) >> $@
+	@test $$(grep -c '^ *orw_partition_gates \\g_partition\[0\]\.u_partition ' $@) -eq 1 && \
+	  test $$(grep -c '^module orw_partition_gates(' $@) -eq 1 || { echo "gl: partition 0 not renamed in $@"; exit 1; }
+
+$(GL_NETLIST_PARTS):
+	@echo "gl: no netlist at $@; run make synth-$(GL_VARIANT)"; exit 1
+else
 $(GL_NETLIST):
 	@echo "gl: no netlist at $@; run make synth-$(GL_VARIANT) or set GL_NETLIST"; exit 1
+endif
 
 # unknown registers and macro outputs through reset, then every control output must be known
 gl-reset-x: gl-models $(GL_NETLIST)
