@@ -179,8 +179,14 @@ two such rows.
        ``orw_scoreboard``, ``orw_partition`` and ``orw_top`` have not been laid out, so the
        register-file bank paths of the timing item above have not been through layout.
    * - Gate-level runs not done
-     - The synthesized netlist of the top has not been run in the simulator, and no netlist has
-       been started from unknown values. The routed netlists of ``orw_trap``, ``orw_warpctl``,
+     - The joined netlist of the top from ``make synth-0`` (2,457,254 cells) passes
+       ``gl-reset-x`` from unknown values, but ``gl-top-trap_illegal`` has not been run on it. The
+       simulator's build of the harness took 7.6 GB for the top's netlist with partition 0
+       (1,262,097 cells), so the whole netlist needs about 15 GB, which the shared machine did not
+       have free. The test, whose one warp runs in partition 0, passes with partition 0 from its
+       netlist and partition 1 from the RTL (``GL_PARTITIONS=first``), and with both partitions
+       from the RTL. The half-rate netlist of ``make synth-1`` has not been run.
+       The routed netlists of ``orw_trap``, ``orw_warpctl``,
        ``orw_decode``, ``orw_simt`` and ``orw_port_arb`` were proved equal to their RTL from reset
        (``pnr-eqcheck-UNIT``). The proof of ``orw_fetch`` ended with no answer after 2,819 s of
        search, because its synthesis stages, which pair the registers, could not be read with
