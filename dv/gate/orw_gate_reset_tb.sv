@@ -7,82 +7,82 @@ module orw_gate_reset_tb;
   localparam int ResetCycles = 4;
   localparam int RunCycles = 64;
 
-  logic                                                   clk = 1'b0;
-  logic                                                   rst_n = 1'bx;
+  logic                                                  clk = 1'b0;
+  logic                                                  rst_n = 1'bx;
 
-  logic          [NumPartitions-1:0]                      icache_arvalid;
-  logic          [NumPartitions-1:0]                      icache_arready;
-  logic          [NumPartitions-1:0][   AxiIdWidth-1:0]   icache_arid;
-  logic          [NumPartitions-1:0][    AddrWidth-1:0]   icache_araddr;
-  logic          [NumPartitions-1:0][  AxiLenWidth-1:0]   icache_arlen;
-  logic          [NumPartitions-1:0][ AxiSizeWidth-1:0]   icache_arsize;
-  logic          [NumPartitions-1:0][AxiBurstWidth-1:0]   icache_arburst;
-  logic          [NumPartitions-1:0]                      icache_rvalid;
-  logic          [NumPartitions-1:0]                      icache_rready;
-  logic          [NumPartitions-1:0][   AxiIdWidth-1:0]   icache_rid;
-  logic          [NumPartitions-1:0][ AxiDataWidth-1:0]   icache_rdata;
-  logic          [NumPartitions-1:0][ AxiRespWidth-1:0]   icache_rresp;
-  logic          [NumPartitions-1:0]                      icache_rlast;
+  logic          [ NumPartitions-1:0]                    icache_arvalid;
+  logic          [ NumPartitions-1:0]                    icache_arready;
+  logic          [ NumPartitions-1:0][   AxiIdWidth-1:0] icache_arid;
+  logic          [ NumPartitions-1:0][    AddrWidth-1:0] icache_araddr;
+  logic          [ NumPartitions-1:0][  AxiLenWidth-1:0] icache_arlen;
+  logic          [ NumPartitions-1:0][ AxiSizeWidth-1:0] icache_arsize;
+  logic          [ NumPartitions-1:0][AxiBurstWidth-1:0] icache_arburst;
+  logic          [ NumPartitions-1:0]                    icache_rvalid;
+  logic          [ NumPartitions-1:0]                    icache_rready;
+  logic          [ NumPartitions-1:0][   AxiIdWidth-1:0] icache_rid;
+  logic          [ NumPartitions-1:0][ AxiDataWidth-1:0] icache_rdata;
+  logic          [ NumPartitions-1:0][ AxiRespWidth-1:0] icache_rresp;
+  logic          [ NumPartitions-1:0]                    icache_rlast;
 
-  logic                                                   launch_valid;
-  logic                                                   launch_ready;
-  launch_t                                                launch;
-  logic                                                   exit_valid;
-  logic                                                   exit_ready;
-  exit_t                                                  exit_record;
-  logic          [     NumWarps-1:0]                      warp_free;
-  logic          [  NumBarriers-1:0]                      barrier_free;
+  logic                                                  launch_valid;
+  logic                                                  launch_ready;
+  launch_t                                               launch;
+  logic                                                  exit_valid;
+  logic                                                  exit_ready;
+  exit_t                                                 exit_record;
+  logic          [      NumWarps-1:0]                    warp_free;
+  logic          [   NumBarriers-1:0]                    barrier_free;
 
-  logic          [NumPartitions-1:0]                      alu_dispatch_valid;
-  logic          [NumPartitions-1:0]                      alu_dispatch_ready;
-  dispatch_t     [NumPartitions-1:0]                      alu_dispatch;
-  logic          [NumPartitions-1:0]                      fma_dispatch_valid;
-  logic          [NumPartitions-1:0]                      fma_dispatch_ready;
-  dispatch_t     [NumPartitions-1:0]                      fma_dispatch;
-  logic          [NumPartitions-1:0]                      alu_result_valid;
-  logic          [NumPartitions-1:0]                      alu_result_ready;
-  result_t       [NumPartitions-1:0]                      alu_result;
-  logic          [NumPartitions-1:0]                      fma_result_valid;
-  logic          [NumPartitions-1:0]                      fma_result_ready;
-  result_t       [NumPartitions-1:0]                      fma_result;
+  logic          [ NumPartitions-1:0]                    alu_dispatch_valid;
+  logic          [ NumPartitions-1:0]                    alu_dispatch_ready;
+  dispatch_t     [ NumPartitions-1:0]                    alu_dispatch;
+  logic          [ NumPartitions-1:0]                    fma_dispatch_valid;
+  logic          [ NumPartitions-1:0]                    fma_dispatch_ready;
+  dispatch_t     [ NumPartitions-1:0]                    fma_dispatch;
+  logic          [ NumPartitions-1:0]                    alu_result_valid;
+  logic          [ NumPartitions-1:0]                    alu_result_ready;
+  result_t       [ NumPartitions-1:0]                    alu_result;
+  logic          [ NumPartitions-1:0]                    fma_result_valid;
+  logic          [ NumPartitions-1:0]                    fma_result_ready;
+  result_t       [ NumPartitions-1:0]                    fma_result;
 
-  logic                                                   sfu_dispatch_valid;
-  logic                                                   sfu_dispatch_ready;
-  dispatch_t                                              sfu_dispatch;
-  logic                                                   lsu_dispatch_valid;
-  logic                                                   lsu_dispatch_ready;
-  dispatch_t                                              lsu_dispatch;
-  logic                                                   media_dispatch_valid;
-  logic                                                   media_dispatch_ready;
-  dispatch_t                                              media_dispatch;
-  logic                                                   sfu_result_valid;
-  logic                                                   sfu_result_ready;
-  result_t                                                sfu_result;
-  logic                                                   lsu_result_valid;
-  logic                                                   lsu_result_ready;
-  result_t                                                lsu_result;
-  logic                                                   media_result_valid;
-  logic                                                   media_result_ready;
-  result_t                                                media_result;
+  logic                                                  sfu_dispatch_valid;
+  logic                                                  sfu_dispatch_ready;
+  dispatch_t                                             sfu_dispatch;
+  logic                                                  lsu_dispatch_valid;
+  logic                                                  lsu_dispatch_ready;
+  dispatch_t                                             lsu_dispatch;
+  logic                                                  media_dispatch_valid;
+  logic                                                  media_dispatch_ready;
+  dispatch_t                                             media_dispatch;
+  logic                                                  sfu_result_valid;
+  logic                                                  sfu_result_ready;
+  result_t                                               sfu_result;
+  logic                                                  lsu_result_valid;
+  logic                                                  lsu_result_ready;
+  result_t                                               lsu_result;
+  logic                                                  media_result_valid;
+  logic                                                  media_result_ready;
+  result_t                                               media_result;
 
-  logic                                                   apb_psel;
-  logic                                                   apb_penable;
-  logic                                                   apb_pwrite;
-  logic          [ ApbAddrWidth-1:0]                      apb_paddr;
-  logic          [ ApbDataWidth-1:0]                      apb_pwdata;
-  logic          [ApbDataWidth/8-1:0]                     apb_pstrb;
-  logic          [              2:0]                      apb_pprot;
-  logic          [ ApbDataWidth-1:0]                      apb_prdata;
-  logic                                                   apb_pready;
-  logic                                                   apb_pslverr;
+  logic                                                  apb_psel;
+  logic                                                  apb_penable;
+  logic                                                  apb_pwrite;
+  logic          [  ApbAddrWidth-1:0]                    apb_paddr;
+  logic          [  ApbDataWidth-1:0]                    apb_pwdata;
+  logic          [ApbDataWidth/8-1:0]                    apb_pstrb;
+  logic          [               2:0]                    apb_pprot;
+  logic          [  ApbDataWidth-1:0]                    apb_prdata;
+  logic                                                  apb_pready;
+  logic                                                  apb_pslverr;
 
-  logic          [NumPartitions-1:0]                      trace_issue_valid;
-  trace_issue_t  [NumPartitions-1:0]                      trace_issue;
-  logic          [NumPartitions-1:0]                      trace_stall_valid;
-  stall_reason_e [NumPartitions-1:0]                      trace_stall;
-  logic          [NumPartitions-1:0]                      trace_retire_valid;
-  trace_retire_t [NumPartitions-1:0]                      trace_retire;
-  logic                                                   irq;
+  logic          [ NumPartitions-1:0]                    trace_issue_valid;
+  trace_issue_t  [ NumPartitions-1:0]                    trace_issue;
+  logic          [ NumPartitions-1:0]                    trace_stall_valid;
+  stall_reason_e [ NumPartitions-1:0]                    trace_stall;
+  logic          [ NumPartitions-1:0]                    trace_retire_valid;
+  trace_retire_t [ NumPartitions-1:0]                    trace_retire;
+  logic                                                  irq;
 
   orw_top u_top (
       .clk                 (clk),
@@ -198,13 +198,15 @@ module orw_gate_reset_tb;
   bit reported[string];
 
   // an output is reported once in reset and once after, at the first cycle it fails
-  function automatic void expect_value(string name, logic [63:0] value, int width, bit in_reset, int cycle);
+  function automatic void expect_value(string name, logic [63:0] value, int width, bit in_reset,
+                                       int cycle);
     logic [63:0] used = value & ((64'd1 << width) - 64'd1);
     string bits = "";
     string key = {in_reset ? "reset " : "", name};
     if (reported.exists(key)) return;
     if (in_reset ? used !== '0 : $isunknown(used)) begin
-      for (int bit_index = width - 1; bit_index >= 0; bit_index--) bits = {bits, $sformatf("%b", value[bit_index])};
+      for (int bit_index = width - 1; bit_index >= 0; bit_index--)
+      bits = {bits, $sformatf("%b", value[bit_index])};
       reported[key] = 1'b1;
       errors++;
       $error("%s cycle %0d: %s is %s", in_reset ? "reset" : "after reset", cycle, name, bits);
@@ -262,8 +264,9 @@ module orw_gate_reset_tb;
     end
 
     if (errors != 0) $fatal(1, "%0d outputs failed", errors);
-    $display("PASS: every valid and ready low in %0d reset cycles, every control output known in %0d cycles after",
-             ResetCycles, RunCycles);
+    $display(
+        "PASS: every valid and ready low in %0d reset cycles, every control output known in %0d cycles after",
+        ResetCycles, RunCycles);
     $finish;
   end
 
