@@ -178,14 +178,13 @@ two such rows.
        out. ``orw_collect``, ``orw_rf``, ``orw_rfc``, ``orw_wb``, ``orw_sched``,
        ``orw_scoreboard``, ``orw_partition`` and ``orw_top`` have not been laid out, so the
        register-file bank paths of the timing item above have not been through layout.
-   * - Gate-level runs not done
-     - The joined netlist of the top from ``make synth-0`` (2,457,254 cells) passes
-       ``gl-reset-x`` from unknown values, but ``gl-top-trap_illegal`` has not been run on it. The
-       simulator's build of the harness took 7.6 GB for the top's netlist with partition 0
-       (1,262,097 cells), so the whole netlist needs about 15 GB, which the shared machine did not
-       have free. The test, whose one warp runs in partition 0, passes with partition 0 from its
-       netlist and partition 1 from the RTL (``GL_PARTITIONS=first``), and with both partitions
-       from the RTL. The half-rate netlist of ``make synth-1`` has not been run.
+   * - Gate-level runs limited
+     - The joined netlists of the top from ``make synth-0`` (2,457,252 cells) and
+       ``make synth-1`` (2,421,888 cells) pass ``gl-reset-x`` from unknown values and
+       ``gl-top-trap_illegal``, which are the only tests run on a netlist. The cells switch with
+       no delay, because the timing of the cell models is turned off, and the harness runs
+       two-state, so unknown values are followed only through reset and idle cycles. The
+       harness build on a joined netlist needs about 16 GB.
        The routed netlists of ``orw_trap``, ``orw_warpctl``,
        ``orw_decode``, ``orw_simt`` and ``orw_port_arb`` were proved equal to their RTL from reset
        (``pnr-eqcheck-UNIT``). The proof of ``orw_fetch`` ended with no answer after 2,819 s of

@@ -2,10 +2,10 @@ GL_VARIANT ?= 0
 GL_SEED := 5
 GL_SYNTH := $(BUILD)/synth/halfrate$(GL_VARIANT)
 
-# The joined netlist of make synth is the default. The whole netlist needs more memory in the simulator's
-# build than a shared machine has, so the partitions, which the top's own netlist leaves as black boxes, can
-# come from the RTL instead (GL_PARTITIONS=rtl), or partition 0, where the harness places warp 0, from its
-# own netlist and partition 1 from the RTL (GL_PARTITIONS=first).
+# The joined netlist of make synth is the default. Its harness build needs about 16 GB, so the partitions,
+# which the top's own netlist leaves as black boxes, can come from the RTL instead (GL_PARTITIONS=rtl), or
+# partition 0, where the harness places warp 0, from its own netlist and partition 1 from the RTL
+# (GL_PARTITIONS=first).
 GL_PARTITIONS ?= netlist
 ifeq ($(filter $(GL_PARTITIONS),netlist rtl first),)
 $(error GL_PARTITIONS must be netlist, rtl or first)
