@@ -227,9 +227,14 @@ two such rows.
        out. ``orw_collect``, ``orw_rf``, ``orw_rfc``, ``orw_wb``, ``orw_sched``,
        ``orw_scoreboard``, ``orw_partition`` and ``orw_top`` have not been laid out, so the
        register-file bank paths of the timing item above have not been through layout.
-   * - Gate-level runs not done
-     - The synthesized netlist of the top has not been run in the simulator, and no netlist has
-       been started from unknown values. The routed netlists of ``orw_trap``, ``orw_warpctl``,
+   * - Gate-level runs limited
+     - The joined netlists of the top from ``make synth-0`` (2,457,252 cells) and
+       ``make synth-1`` (2,421,888 cells) pass ``gl-reset-x`` from unknown values and
+       ``gl-top-trap_illegal``, which are the only tests run on a netlist. The cells switch with
+       no delay, because the timing of the cell models is turned off, and the harness runs
+       two-state, so unknown values are followed only through reset and idle cycles. The
+       harness build on a joined netlist needs about 16 GB.
+       The routed netlists of ``orw_trap``, ``orw_warpctl``,
        ``orw_decode``, ``orw_simt`` and ``orw_port_arb`` were proved equal to their RTL from reset
        (``pnr-eqcheck-UNIT``). The proof of ``orw_fetch`` ended with no answer after 2,819 s of
        search, because its synthesis stages, which pair the registers, could not be read with
