@@ -4,7 +4,7 @@ Known issues
 Each failing test, missed target, unbuilt feature and known weakness of the design or its checks is
 listed here with its reason. A failing test is named by its make target in double back quotes
 (for example ``test-name``), and ``make test`` reports it without failing the run. A mutant
-named the same way by its id (for example ``m10``) is waived by ``make mutants``, which allows
+named the same way by its id in the mutant table is waived by ``make mutants``, which allows
 two such rows.
 
 .. list-table::
@@ -127,28 +127,6 @@ two such rows.
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
-   * - ``m10``
-     - Waived mutant. It resets the scheduler's greedy warp number to all ones instead of zero.
-       The number is read only while the greedy flag is set, the flag resets low, and the number
-       is written in the cycle that sets the flag, so the reset value is never used. This is
-       reasoned from the RTL. eqy on ``orw_sched`` proves about six partitions a minute and was
-       stopped after 7 minutes, undecided.
-   * - ``m12``
-     - Waived mutant. It resets the slot age matrix to all ones. An entry is read only for two
-       slots that both run a warp, and binding a warp to a slot writes that slot's row to zero
-       and its column to one, so every entry that is read was written after reset. This is
-       reasoned from the RTL, and no proof was run.
-   * - Mutant ``m11`` survives
-     - It resets the scheduler's quantum count to all ones. The count is read only while a
-       promotable warp finds every slot busy, which cannot hold in the first cycle after reset
-       because no warp is resident, and in that cycle the count is cleared, so the reset value is
-       never used and no test can kill the row. This is reasoned from the RTL. eqy on
-       ``orw_sched`` did not decide it within 7 minutes. Waiving it would make three waived rows
-       against the limit of two, so ``make mutants`` fails on it.
-   * - Reset-value mutants left out of CI
-     - CI runs ``make mutants MUTANT_SKIP="m10 m11 m12"``, every row but the three reset-value rows
-       of the scheduler (``m10`` and ``m12`` waived, ``m11`` surviving). The full ``make mutants``
-       fails on ``m11`` until one of the three is proved equivalent.
    * - Timing at the slow corner
      - ``make synth`` of the full-rate design at 2.6 ns gives a worst slack of -264 ps and a total of
        -22.4 ns, by ideal clocks and fan-out wire loads before any repair. The failing paths end on

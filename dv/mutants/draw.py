@@ -252,20 +252,22 @@ def simulators(root, test, arguments):
 
 
 def equivalent(build, name, root, log):
-    """A survivor with proofs of its own (ID.eqy, ID-*.eqy) is checked against the original by eqy."""
+    """A survivor with proofs of its own (ID.eqy, ID-*.eqy, ID.sby) is checked against the original."""
     proofs = sorted(TABLE.parent.glob(f"{name}.eqy")) + sorted(TABLE.parent.glob(f"{name}-*.eqy"))
+    proofs += sorted(TABLE.parent.glob(f"{name}.sby"))
     if not proofs:
         return "survived"
-    work = build / f"{name}-eqy"
+    work = build / f"{name}-proof"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir()
     (work / "gold").symlink_to(REPO)
     (work / "gate").symlink_to(root)
     for proof in proofs:
-        code = execute(["eqy", "-f", "-d", proof.stem, str(proof)], log, cwd=work)
+        tool = proof.suffix[1:]
+        code = execute([tool, "-f", "-d", proof.stem, str(proof)], log, cwd=work)
         if code != 0:
             return f"survived, {proof.name} {'timed out' if code is None else 'failed'}"
-    return "survived, proved equivalent by eqy"
+    return "survived, proved equivalent by " + " and ".join(sorted({proof.suffix[1:] for proof in proofs}))
 
 
 def trial(build, name, row, arguments):
@@ -337,12 +339,12 @@ def run(build, jobs, selected):
     report = []
     for identifier, outcome in results.items():
         row = rows[identifier]
-        if not outcome.startswith("killed") and not outcome.endswith("proved equivalent by eqy"):
+        if not outcome.startswith("killed") and "proved equivalent" not in outcome:
             outcome += ", waived" if identifier in waived else ""
             failing += [] if identifier in waived else [identifier]
         report.append(f"{identifier} {row['file']}:{row['line']} {' '.join(row['tests'])}: {outcome}")
     killed = sum(outcome.startswith("killed") for outcome in results.values())
-    proved = sum(outcome.endswith("by eqy") for outcome in results.values())
+    proved = sum("proved equivalent" in outcome for outcome in results.values())
     report.append(f"mutants: {killed} of {len(rows)} killed, {proved} proved equivalent, {len(waived)} waived")
     if failing:
         report.append("mutants: FAIL, not killed and not waived: " + " ".join(failing))

@@ -1,8 +1,7 @@
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
-# a list of row ids here runs those rows only, and MUTANT_SKIP leaves rows out
-MUTANT_SKIP ?=
-MUTANT_ROWS ?= $(if $(MUTANT_SKIP),$(filter-out $(MUTANT_SKIP),$(shell sed -n 's/^   \* - \(m[0-9]*\)$$/\1/p' dv/mutants/mutants.rst)))
+# a list of row ids here runs those rows only
+MUTANT_ROWS ?=
 
 # Each row builds its tests in a copy of the repository with the simulator of record, which counts
 # no coverage. A test that fails there on the unmodified RTL is built with the fallback instead,

@@ -1,0 +1,31 @@
+# The quantum count is read only while no slot is free, which never holds in the first cycle
+# after reset, and that cycle clears the count.
+[options]
+mode prove
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched
+rename orw_sched gold
+read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched
+rename orw_sched gate
+proc
+# a read past the end of an array gives zero in both copies, not two free values
+setundef -zero
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+async2sync
+# both copies start from their own reset values
+sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 1 -w miter
+
+[files]
+gold/orw_pkg.sv gold/rtl/orw_pkg.sv
+gold/orw_rfcwb_pkg.sv gold/rtl/orw_rfcwb_pkg.sv
+gold/orw_sched_pkg.sv gold/rtl/orw_sched_pkg.sv
+gold/orw_sched.sv gold/rtl/orw_sched.sv
+gate/orw_pkg.sv gate/rtl/orw_pkg.sv
+gate/orw_rfcwb_pkg.sv gate/rtl/orw_rfcwb_pkg.sv
+gate/orw_sched_pkg.sv gate/rtl/orw_sched_pkg.sv
+gate/orw_sched.sv gate/rtl/orw_sched.sv

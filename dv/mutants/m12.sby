@@ -1,0 +1,38 @@
+# An entry of the slot age matrix is read only when both of its slots run a warp, and binding
+# a warp to a slot writes that slot's row and column.
+[options]
+mode prove
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched
+rename orw_sched gold
+read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched
+rename orw_sched gate
+proc
+# a read past the end of an array gives zero in both copies, not two free values
+setundef -zero
+miter -equiv -flatten gold gate miter
+expose miter/w:gold.slot_state_q miter/w:gold.slot_older_q miter/w:gate.slot_older_q
+hierarchy -top miter
+async2sync
+# both copies start from their own reset values
+sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 1 -w miter
+# the inputs of both copies are left free
+read_slang gold/orw_pkg.sv gold/orw_sched_pkg.sv orw_sched_age_check.sv --top orw_sched_age_check -Wno-unconnected-input-port
+hierarchy -top orw_sched_age_check
+flatten
+setundef -undriven -anyseq
+
+[files]
+gold/orw_pkg.sv gold/rtl/orw_pkg.sv
+gold/orw_rfcwb_pkg.sv gold/rtl/orw_rfcwb_pkg.sv
+gold/orw_sched_pkg.sv gold/rtl/orw_sched_pkg.sv
+gold/orw_sched.sv gold/rtl/orw_sched.sv
+gate/orw_pkg.sv gate/rtl/orw_pkg.sv
+gate/orw_rfcwb_pkg.sv gate/rtl/orw_rfcwb_pkg.sv
+gate/orw_sched_pkg.sv gate/rtl/orw_sched_pkg.sv
+gate/orw_sched.sv gate/rtl/orw_sched.sv
+orw_sched_age_check.sv gold/dv/mutants/orw_sched_age_check.sv
