@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Mutant table of dv/mutants/mutants.rst.
 
-  draw.py draw COUNT        append drawn rows until COUNT rows apply, half of them control logic
+  draw.py draw COUNT               append drawn rows until COUNT rows apply, half of them control logic
   draw.py run BUILD JOBS [ID...]   run every row, or the rows named, against its tests in copies under BUILD
 """
 
@@ -30,21 +30,10 @@ FALLBACK_ARGS = shlex.split(os.environ.get("MUTANT_FALLBACK_ARGS", ""))
 # the tests that exercise each unit, by file name prefix; trap and warp control exist only at the top
 TRAP_TESTS = "test-trap dv-top-regs dv-top-trap_timing dv-top-trap_illegal dv-top-trap_barrier dv-top-containment"
 WARPCTL_TESTS = "test-warpctl dv-top-barrier dv-top-launch_error dv-top-trap_barrier dv-top-trap_timing dv-top-first-launch dv-top-mix"
-OWNERS = [
-    ("orw_port_arb", "test-port_arb"),
-    ("orw_collect", "test-collect"),
-    ("orw_rfc", "test-rfc"),
-    ("orw_rf", "test-collect"),
-    ("orw_wb", "test-rfc"),
-    ("orw_skid", "test-rfc"),
-    ("orw_fetch", "test-fetch"),
-    ("orw_decode", "test-fetch"),
-    ("orw_scoreboard", "test-sched"),
-    ("orw_sched", "test-sched"),
-    ("orw_simt", "test-simt"),
-    ("orw_trap", TRAP_TESTS),
-    ("orw_warpctl", WARPCTL_TESTS),
-]
+OWNERS = [("orw_port_arb", "test-port_arb"), ("orw_collect", "test-collect"), ("orw_rfc", "test-rfc"),
+          ("orw_rf", "test-collect"), ("orw_wb", "test-rfc"), ("orw_skid", "test-rfc"), ("orw_fetch", "test-fetch"),
+          ("orw_decode", "test-fetch"), ("orw_scoreboard", "test-sched"), ("orw_sched", "test-sched"),
+          ("orw_simt", "test-simt"), ("orw_trap", TRAP_TESTS), ("orw_warpctl", WARPCTL_TESTS)]
 
 DECLARATION = re.compile(
     r"^\s*(logic|input|output|inout|localparam|parameter|typedef|module|endmodule|import|"
@@ -69,9 +58,7 @@ def closing(text, start):
 def invert_condition(code, line):
     match = CONDITION.match(code)
     end = closing(code, match.end() - 1) if match else -1
-    if end < 0:
-        return None
-    return code[: match.end()] + "!(" + code[match.end() : end] + ")" + code[end:]
+    return code[: match.end()] + "!(" + code[match.end() : end] + ")" + code[end:] if end >= 0 else None
 
 
 def swap_equality(code, line):
@@ -83,22 +70,15 @@ def swap_equality(code, line):
 
 
 def swap_pair(pairs):
-    def operator(code, line):
-        for old, new in pairs:
-            if old in code:
-                return code.replace(old, new, 1)
-        return None
-
-    return operator
+    return lambda code, line: next((code.replace(old, new, 1) for old, new in pairs if old in code), None)
 
 
 def plus_to_minus(code, line):
     # a sum that sizes a cast, such as (Width + 1)'(x), is left alone
     for match in re.finditer(r" \+ ", code):
         end = code.find(")", match.end())
-        if end >= 0 and "(" not in code[match.end() : end] and code[end + 1 : end + 2] == "'":
-            continue
-        return code[: match.start()] + " - " + code[match.end() :]
+        if not (end >= 0 and "(" not in code[match.end() : end] and code[end + 1 : end + 2] == "'"):
+            return code[: match.start()] + " - " + code[match.end() :]
     return None
 
 
@@ -179,8 +159,9 @@ def table_rows():
         fields = [] if text.startswith("   * -") else fields
         fields.append(match.group(1))
         if len(fields) == 7 and fields[0] != "Id":
-            rows[fields[0]] = dict(zip(("file", "line", "kind", "old", "new", "tests"), fields[1:]))
-            rows[fields[0]].update(line=int(fields[2]), old=fields[4][2:-2], new=fields[5][2:-2], tests=fields[6].split())
+            file, line, kind, old, new, tests = fields[1:]
+            rows[fields[0]] = {"file": file, "line": int(line), "kind": kind, "old": old[2:-2], "new": new[2:-2],
+                               "tests": tests.split()}
     return rows
 
 
@@ -240,13 +221,12 @@ def execute(command, log, cwd=None):
             return None
 
 
-def make(root, goals, log, arguments):
-    return execute(["make", "--no-print-directory", "-C", str(root), "BUILD=build"] + arguments + goals, log)
+def make(root, goals, arguments):
+    return ["make", "--no-print-directory", "-C", str(root), "BUILD=build"] + arguments + goals
 
 
 def simulators(root, test, arguments):
-    listing = subprocess.run(["make", "--no-print-directory", "-C", str(root), "BUILD=build", "-pq"] + arguments + [test],
-                             capture_output=True, text=True).stdout
+    listing = subprocess.run(make(root, ["-pq", test], arguments), capture_output=True, text=True).stdout
     rule = re.search(rf"^{re.escape(test)}:(?!=)(.*)$", listing, re.MULTILINE)
     return [name for name in rule.group(1).split() if name.startswith("build/")] if rule else None
 
@@ -263,8 +243,7 @@ def equivalent(build, name, root, log):
     (work / "gold").symlink_to(REPO)
     (work / "gate").symlink_to(root)
     for proof in proofs:
-        tool = proof.suffix[1:]
-        code = execute([tool, "-f", "-d", proof.stem, str(proof)], log, cwd=work)
+        code = execute([proof.suffix[1:], "-f", "-d", proof.stem, str(proof)], log, cwd=work)
         if code != 0:
             return f"survived, {proof.name} {'timed out' if code is None else 'failed'}"
     return "survived, proved equivalent by " + " and ".join(sorted({proof.suffix[1:] for proof in proofs}))
@@ -290,16 +269,12 @@ def trial(build, name, row, arguments):
             binaries = simulators(root, test, arguments[test])
             if binaries is None:
                 return f"no test {test}"
-            code = make(root, binaries, log, arguments[test]) if binaries else 0
-            if code is None:
-                return f"time-out building {test}, no kill"
-            if code:
-                return f"build error in {test}, no kill"
-            code = make(root, [test], log, arguments[test])
-            if code is None:
-                return f"time-out in {test}, no kill"
-            if code:
-                return f"killed by {test}"
+            code = execute(make(root, binaries, arguments[test]), log) if binaries else 0
+            if code is None or code:
+                return f"{'time-out building' if code is None else 'build error in'} {test}, no kill"
+            code = execute(make(root, [test], arguments[test]), log)
+            if code is None or code:
+                return f"time-out in {test}, no kill" if code is None else f"killed by {test}"
         return equivalent(build, name, root, log) if row else "survived"
     finally:
         shutil.rmtree(root, ignore_errors=True)
@@ -311,6 +286,7 @@ def run(build, jobs, selected):
     rows = {identifier: row for identifier, row in table_rows().items() if identifier in selected or not selected}
     waived = set(re.findall(r"^ *\* - ``(m\d+)`` *$", KNOWN_ISSUES.read_text(), re.MULTILINE)) & set(rows)
     tests = sorted({test for row in rows.values() for test in row["tests"]})
+    arguments = {test: MAKE_ARGS for test in tests}
 
     # a test that fails unmodified under the first simulator gets the fallback build
     def baseline(test):
@@ -327,18 +303,15 @@ def run(build, jobs, selected):
         print(f"{identifier}: {outcome}", flush=True)
         return outcome
 
-    arguments = {test: MAKE_ARGS for test in tests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         passing = dict(zip(tests, pool.map(baseline, tests)))
-        runnable = [identifier for identifier, row in rows.items()
-                    if all(passing[test] == "survived" for test in row["tests"])]
+        runnable = [identifier for identifier, row in rows.items() if all(passing[test] == "survived" for test in row["tests"])]
         results = dict(zip(runnable, pool.map(mutant, runnable)))
-    results = {identifier: results.get(identifier, "not run, a test fails unmodified") for identifier in rows}
 
-    failing = []
-    report = []
-    for identifier, outcome in results.items():
-        row = rows[identifier]
+    failing, report = [], []
+    for identifier, row in rows.items():
+        outcome = results.get(identifier, "not run, a test fails unmodified")
+        results[identifier] = outcome
         if not outcome.startswith("killed") and "proved equivalent" not in outcome:
             outcome += ", waived" if identifier in waived else ""
             failing += [] if identifier in waived else [identifier]
