@@ -113,8 +113,17 @@ two such rows.
        lie beyond the 20 proved cycles, so the stack properties are not proved across a spill or
        a fill, and the rule that a bounded proof reaches each of its covers is not met.
        ``test-simt`` and ``formal-sim-simt-0`` check the properties there in simulation.
-       k-induction fails on ``simt_no_lost_entry_a`` from unreachable states, and the invariants
-       of the spill unit that it needs have not been written.
+       The covers cannot come sooner at these sizes, because the warp issues its next control
+       instruction only after the previous one has left the stack pipeline. A bound of 50 cycles
+       does not fit the run time. With the depth raised to 50 on a shared machine, the SMT check
+       of ``formal-orw_simt-prove`` took 47 seconds for step 19 and 68 seconds for step 20, and
+       each step of the bit-level BMC engine took 1.5 to 2 times as long as the one before from
+       step 17 on (38 seconds for step 20). PDR proved one assertion in 17 minutes and did not
+       decide ``simt_no_lost_entry_a`` alone in 15 minutes. k-induction fails on
+       ``simt_no_lost_entry_a`` from unreachable states. The invariants it needs relate the
+       height of the followed stack to the warp's on-chip count, its spilled blocks and the spill
+       or fill in flight, through the request register, the RAM sequencer and the fill queue of
+       the spill unit, and they have not been written.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
