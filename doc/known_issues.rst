@@ -98,9 +98,13 @@ two such rows.
        it, so 2 bits tell the last write from any older one. Within those 8 cycles the cover task
        reaches a read of every lane from the cache, the replacement of a dirty entry, an eviction
        of the followed register and a flush that drops its entries. A flush copy in the cycle of
-       a stage-2 write into the same entry (F2) takes 9 cycles and is not reached, and the
-       half-rate variant is not proved. At 4 slots of 6 entries with 32-bit lanes a run had not
-       finished step 8 after 6 minutes. Assumptions stand for the scheduler and
+       a stage-2 write into the same entry (F2) takes 9 cycles and lies beyond that bound. With
+       the bound raised to 10 cycles the bmc task passed in 14 minutes on a shared machine (8
+       minutes of processor time), which is too long for CI. The half-rate variant (the proof
+       wrapper's ``HalfRate`` set to 1) passed the bmc task at 8 cycles in 2.3 minutes, but its
+       cover task does not reach a read of every lane from the cache within 8 or 10 cycles, so
+       that variant is not part of ``make formal``. At 4 slots of 6 entries with 32-bit lanes a
+       run had not finished step 8 after 6 minutes. Assumptions stand for the scheduler and
        the scoreboard: a slot is bound when free and clean, to a warp that holds no other slot, a
        warp has at most one pending write of a register and reads none while it is pending, and
        the slot of an exited warp is not read.

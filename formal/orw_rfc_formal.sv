@@ -2,6 +2,7 @@ module orw_rfc_formal
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
 #(
+    parameter  bit HalfRate = 1'b0,
     parameter  int Lanes    = 4,
     parameter  int Warps    = 4,
     parameter  int Slots    = 2,
@@ -238,7 +239,7 @@ module orw_rfc_formal
   );
 
   orw_wb #(
-      .HalfRate(1'b0),
+      .HalfRate(HalfRate),
       .Lanes   (Lanes),
       .Warps   (Warps),
       .Slots   (Slots),
