@@ -243,7 +243,9 @@ def equivalent(build, name, root, log):
     (work / "gold").symlink_to(REPO)
     (work / "gate").symlink_to(root)
     for proof in proofs:
-        code = execute([proof.suffix[1:], "-f", "-d", proof.stem, str(proof)], log, cwd=work)
+        # every task of an sby proof runs, one after another
+        place = ["--sequential", "--prefix"] if proof.suffix == ".sby" else ["-d"]
+        code = execute([proof.suffix[1:], "-f"] + place + [proof.stem, str(proof)], log, cwd=work)
         if code != 0:
             return f"survived, {proof.name} {'timed out' if code is None else 'failed'}"
     return "survived, proved equivalent by " + " and ".join(sorted({proof.suffix[1:] for proof in proofs}))

@@ -1,5 +1,11 @@
 # The quantum count is read only while no slot is free, which never holds in the first cycle
 # after reset, and that cycle clears the count.
+
+# full rate in partition 0, half rate in partition 1
+[tasks]
+full
+half
+
 [options]
 mode prove
 
@@ -7,9 +13,11 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched
+full: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched
+half: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
 rename orw_sched gold
-read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched
+full: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched
+half: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
 rename orw_sched gate
 proc
 # a read past the end of an array gives zero in both copies, not two free values
