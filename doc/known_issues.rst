@@ -4,7 +4,7 @@ Known issues
 Each failing test, missed target, unbuilt feature and known weakness of the design or its checks is
 listed here with its reason. A failing test is named by its make target in double back quotes
 (for example ``test-name``), and ``make test`` reports it without failing the run. A mutant
-named the same way by its id (for example ``m10``) is waived by ``make mutants``, which allows
+named the same way by its id in the mutant table is waived by ``make mutants``, which allows
 two such rows.
 
 .. list-table::
@@ -86,9 +86,13 @@ two such rows.
        it, so 2 bits tell the last write from any older one. Within those 8 cycles the cover task
        reaches a read of every lane from the cache, the replacement of a dirty entry, an eviction
        of the followed register and a flush that drops its entries. A flush copy in the cycle of
-       a stage-2 write into the same entry (F2) takes 9 cycles and is not reached, and the
-       half-rate variant is not proved. At 4 slots of 6 entries with 32-bit lanes a run had not
-       finished step 8 after 6 minutes. Assumptions stand for the scheduler and
+       a stage-2 write into the same entry (F2) takes 9 cycles and lies beyond that bound. With
+       the bound raised to 10 cycles the bmc task passed in 14 minutes on a shared machine (8
+       minutes of processor time), which is too long for CI. The half-rate variant (the proof
+       wrapper's ``HalfRate`` set to 1) passed the bmc task at 8 cycles in 2.3 minutes, but its
+       cover task does not reach a read of every lane from the cache within 8 or 10 cycles, so
+       that variant is not part of ``make formal``. At 4 slots of 6 entries with 32-bit lanes a
+       run had not finished step 8 after 6 minutes. Assumptions stand for the scheduler and
        the scoreboard: a slot is bound when free and clean, to a warp that holds no other slot, a
        warp has at most one pending write of a register and reads none while it is pending, and
        the slot of an exited warp is not read.
@@ -101,8 +105,17 @@ two such rows.
        lie beyond the 20 proved cycles, so the stack properties are not proved across a spill or
        a fill, and the rule that a bounded proof reaches each of its covers is not met.
        ``test-simt`` and ``formal-sim-simt-0`` check the properties there in simulation.
-       k-induction fails on ``simt_no_lost_entry_a`` from unreachable states, and the invariants
-       of the spill unit that it needs have not been written.
+       The covers cannot come sooner at these sizes, because the warp issues its next control
+       instruction only after the previous one has left the stack pipeline. A bound of 50 cycles
+       does not fit the run time. With the depth raised to 50 on a shared machine, the SMT check
+       of ``formal-orw_simt-prove`` took 47 seconds for step 19 and 68 seconds for step 20, and
+       each step of the bit-level BMC engine took 1.5 to 2 times as long as the one before from
+       step 17 on (38 seconds for step 20). PDR proved one assertion in 17 minutes and did not
+       decide ``simt_no_lost_entry_a`` alone in 15 minutes. k-induction fails on
+       ``simt_no_lost_entry_a`` from unreachable states. The invariants it needs relate the
+       height of the followed stack to the warp's on-chip count, its spilled blocks and the spill
+       or fill in flight, through the request register, the RAM sequencer and the fill queue of
+       the spill unit, and they have not been written.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
@@ -115,28 +128,6 @@ two such rows.
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
-   * - ``m10``
-     - Waived mutant. It resets the scheduler's greedy warp number to all ones instead of zero.
-       The number is read only while the greedy flag is set, the flag resets low, and the number
-       is written in the cycle that sets the flag, so the reset value is never used. This is
-       reasoned from the RTL. eqy on ``orw_sched`` proves about six partitions a minute and was
-       stopped after 7 minutes, undecided.
-   * - ``m12``
-     - Waived mutant. It resets the slot age matrix to all ones. An entry is read only for two
-       slots that both run a warp, and binding a warp to a slot writes that slot's row to zero
-       and its column to one, so every entry that is read was written after reset. This is
-       reasoned from the RTL, and no proof was run.
-   * - Mutant ``m11`` survives
-     - It resets the scheduler's quantum count to all ones. The count is read only while a
-       promotable warp finds every slot busy, which cannot hold in the first cycle after reset
-       because no warp is resident, and in that cycle the count is cleared, so the reset value is
-       never used and no test can kill the row. This is reasoned from the RTL. eqy on
-       ``orw_sched`` did not decide it within 7 minutes. Waiving it would make three waived rows
-       against the limit of two, so ``make mutants`` fails on it.
-   * - Reset-value mutants left out of CI
-     - CI runs ``make mutants MUTANT_SKIP="m10 m11 m12"``, every row but the three reset-value rows
-       of the scheduler (``m10`` and ``m12`` waived, ``m11`` surviving). The full ``make mutants``
-       fails on ``m11`` until one of the three is proved equivalent.
    * - Timing at the slow corner
      - ``make synth`` misses 2.6 ns at the slow corner. Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
