@@ -39,6 +39,28 @@ done
 ${SYNTH_REF:-gatesyn ref} "${ref_args[@]}" -o "$check/in/ref.v" --findings "$check/in/ref.found" -f "$file_list" \
   $models
 
+# The stages name the macros but do not declare them, and eqcheck leaves out every stage that it
+# cannot read, so the box declarations of the reference are added to the stages that use them.
+boxes="$check/in/ref.v.boxes"
+box_names=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$boxes")
+if [ -n "$box_names" ]; then
+  for stage in "$check/in/stages"/*.v "$check/in/stages"/*.v.gz; do
+    [ -e "$stage" ] || continue
+    if [[ $stage == *.gz ]]; then
+      plain=${stage%.gz}
+      gzip -dc "$stage" > "$plain"
+    else
+      plain=$stage
+    fi
+    if grep -q -w -F "$box_names" "$plain"; then
+      grep -v '^/\*' "$boxes" >> "$plain"
+    fi
+    if [[ $stage == *.gz ]]; then
+      gzip -f "$plain"
+    fi
+  done
+fi
+
 # an x, undriven net or case pragma of the reference may take any value in the netlist
 golden_x=free
 if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$check/in/ref.found"; then
