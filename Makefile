@@ -28,13 +28,18 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/orw_top.sdc
 
 # layout, one unit at a time from syn/config.mk
-PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb
-PNR_HALF_RATE_UNITS := orw_trap orw_port_arb
+PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb orw_sched orw_scoreboard \
+  orw_rf orw_rfc orw_wb orw_collect
+PNR_HALF_RATE_UNITS := orw_trap orw_port_arb orw_sched orw_wb orw_collect
 PNR_UNIT ?= orw_trap
 
 # The stack unit is 81,000 cells at 24 warps, past what one layout takes, so it is laid out at
 # 8 warps of 32 entries, which keeps its 256-word stack macro.
 PNR_PARAMS_orw_simt := Warps=8 Depth=32
+
+# The RFC is 402,776 cells with its 32 lanes, so it is laid out with 4 lanes of data and every
+# slot and way.
+PNR_PARAMS_orw_rfc := Lanes=4
 
 PNR_HALF_RATE ?= 0
 PNR_SDC := syn/orw_unit.sdc
@@ -110,6 +115,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)
 	mkdir -p $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth
+	date +%s > $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/started
 	$(SYNTH) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
 	  $(RTL_F) $(PNR_SDC) \
@@ -118,7 +124,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)) NUM_CORES=2 \
 	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/synth/$*.v)
 	$(PNR_REPORT) $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/reports/asap7/$*_halfrate$(PNR_HALF_RATE)/base \
-	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/logs/asap7/$*_halfrate$(PNR_HALF_RATE)/base
+	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/logs/asap7/$*_halfrate$(PNR_HALF_RATE)/base \
+	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE)/started
 
 clean:
 	rm -rf $(BUILD)

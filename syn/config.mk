@@ -7,7 +7,7 @@ export DESIGN_NAME = $(ORW_UNIT)
 export DESIGN_NICKNAME = $(ORW_UNIT)_halfrate$(HALF_RATE)
 
 # sources, and the parameters of the units that have HalfRate
-ORW_HALF_RATE_UNITS = orw_top orw_trap orw_port_arb
+ORW_HALF_RATE_UNITS = orw_top orw_trap orw_port_arb orw_sched orw_wb orw_collect
 export VERILOG_FILES = $(addprefix $(ORW_ROOT)/,$(shell grep -v '^//' $(ORW_ROOT)/rtl/orw.f))
 export VERILOG_TOP_PARAMS = $(if $(filter $(ORW_UNIT),$(ORW_HALF_RATE_UNITS)),HalfRate $(HALF_RATE))
 export SYNTH_HDL_FRONTEND = slang
@@ -32,11 +32,16 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The arbiter has 34,974 ports for about 13,000 cells, so its die is set by the pins. It takes no
-# fill cells, which on so empty a die would outnumber its logic many times over.
-ifeq ($(ORW_UNIT),orw_port_arb)
-export DIE_AREA = 0 0 320 320
-export CORE_AREA = 2 2 318 318
+# A unit with more ports than a die at 40% utilization has pin positions for gets a square die
+# sized by its pins (side in um). Such a die takes no fill cells, which would outnumber the logic
+# many times over. The arbiter has 34,974 ports for about 13,000 cells, the scheduler 14,562.
+ORW_DIE_orw_port_arb = 320
+ORW_DIE_orw_sched = 240
+ORW_DIE_orw_wb = 220
+ORW_DIE = $(ORW_DIE_$(ORW_UNIT))
+ifneq ($(ORW_DIE),)
+export DIE_AREA = 0 0 $(ORW_DIE) $(ORW_DIE)
+export CORE_AREA = 2 2 $(shell expr $(ORW_DIE) - 2) $(shell expr $(ORW_DIE) - 2)
 export FILL_CELLS =
 else
 export CORE_UTILIZATION = 40

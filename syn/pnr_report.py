@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Print the sign-off figures of one layout run and fail unless every one is met.
 
-The arguments are the flow's reports and logs folders of the run. A missing report, section or
-figure is a failure, never a pass.
+The arguments are the flow's reports and logs folders of the run and the file that holds the
+start time of the run in seconds. The run time ends at the final report. A missing report,
+section or figure is a failure, never a pass.
 """
 
 import json
@@ -47,10 +48,15 @@ def figure(lines, pattern, path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: pnr_report.py REPORTS_DIR LOGS_DIR")
+    if len(sys.argv) != 4:
+        fail("usage: pnr_report.py REPORTS_DIR LOGS_DIR START_FILE")
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    start_path = Path(sys.argv[3])
+    try:
+        started = int(read(start_path).strip())
+    except ValueError:
+        fail(f"unparsed start time in {start_path}")
 
     signoff_path = reports / "6_signoff.rpt"
     signoff = read(signoff_path)
@@ -77,6 +83,9 @@ def main():
     macros = final.get("finish__design__instance__count__macros")
     if not isinstance(cells, int) or not isinstance(macros, int):
         fail(f"no cell count in {final_path}")
+    area = final.get("finish__design__instance__area")
+    if not isinstance(area, (int, float)):
+        fail(f"no area in {final_path}")
 
     slacks = section(signoff, "worst slack", signoff_path)
     worst = {}
@@ -85,11 +94,13 @@ def main():
         worst[corner] = (float(match[1]), float(match[2]))
 
     print(f"cells: {cells} standard cells, {macros} macros")
+    print(f"area: {area:.0f} um2 of cells and macros")
     print(f"nets routed: {nets - unrouted} of {nets}")
     print(f"router DRC violations: {drc}")
     for corner in CORNERS:
         setup, hold = worst[corner]
         print(f"corner {corner}: worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps")
+    print(f"run time: {(final_path.stat().st_mtime - started) / 60:.1f} min")
 
     missed = []
     if unrouted:
