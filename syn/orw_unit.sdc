@@ -10,15 +10,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 
-# The register file's inputs go straight to macro pins and come from write-back and collector
-# flops on the same clock tree as its macros. They are timed from the clock at a macro's clock pin,
-# because against the ideal clock the 25 ps minimum misses hold by the whole tree insertion delay.
-set bank_clocks [get_pins -quiet g_bank*u_macro/clk]
-if {[llength $bank_clocks] > 0} {
-  set bank_clock [lindex $bank_clocks 0]
-  set_input_delay -max $io_max -clock clk -reference_pin $bank_clock [all_inputs -no_clocks]
-  set_input_delay -min $io_min -clock clk -reference_pin $bank_clock [all_inputs -no_clocks]
+# The inputs of the register file and write-back come from flops and macros on the same clock
+# tree as their own registers, so they are timed from the clock at one of these (a bank macro in
+# the register file). Against the ideal clock each input would need the whole insertion delay of
+# the tree in hold buffers, more than the flow inserts.
+set reference_units {orw_rf orw_wb}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_units} {
+  set references [concat [get_pins -quiet g_bank*u_macro/clk] [all_registers -clock_pins]]
+  set reference [lindex $references 0]
+  set_input_delay -max $io_max -clock clk -reference_pin $reference [all_inputs -no_clocks]
+  set_input_delay -min $io_min -clock clk -reference_pin $reference [all_inputs -no_clocks]
 }
+
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
