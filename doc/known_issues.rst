@@ -170,18 +170,23 @@ two such rows.
        the last write of that register. The other lanes are checked only through the results that
        the top-level harness compares with the reference model.
    * - Layout of part of the design only
-     - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``. ``orw_trap``,
-       ``orw_warpctl``, ``orw_decode``, ``orw_fetch``, ``orw_simt`` and ``orw_port_arb`` route every
-       net with no DRC violation and no negative setup or hold slack at either corner, and the
-       README gives their figures. ``orw_simt`` was laid out at 8 warps of 32 stack entries, not
-       at 24 warps, and only the full-rate variant of ``orw_trap`` and ``orw_port_arb`` was laid
-       out. ``orw_collect``, ``orw_rf``, ``orw_rfc``, ``orw_wb``, ``orw_sched``,
-       ``orw_scoreboard``, ``orw_partition`` and ``orw_top`` have not been laid out, so the
-       register-file bank paths of the timing item above have not been through layout.
+     - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
+       the figures of every unit that routes every net with no DRC violation and no negative setup
+       or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
+       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. ``orw_collect`` (297,452 cells
+       after synthesis, with no size parameter) was run once at full size (``pnr-orw_collect``), and
+       the run was stopped after global routing. After the clock tree 42,513 endpoints missed hold,
+       the worst of them the operand data flops of the collector units, which load from the
+       register-file and RFC ports. Hold repair stopped at the flow's limit of 74,676 buffers and
+       left a worst hold slack of about -400 ps at WC. Timing its inputs from the clock at one of
+       its registers, as for ``orw_rf`` and ``orw_wb``, has not been tried, and its half-rate
+       variant has not been laid out. ``orw_partition`` and ``orw_top`` have no size parameter and
+       have not been laid out, so the paths between units, among them the register-file bank paths
+       of the timing item above, have not been through layout.
    * - Gate-level runs not done
      - The synthesized netlist of the top has not been run in the simulator, and no netlist has
-       been started from unknown values. The routed netlists of ``orw_trap``, ``orw_warpctl``,
-       ``orw_decode``, ``orw_simt`` and ``orw_port_arb`` were proved equal to their RTL from reset
-       (``pnr-eqcheck-UNIT``). The proof of ``orw_fetch`` ended with no answer after 2,819 s of
-       search, because its synthesis stages, which pair the registers, could not be read with
-       the I-cache macro undefined in them, so that netlist is unproved.
+       been started from unknown values. The routed netlist of every unit laid out was proved
+       equal to its RTL of the same size and variant from reset (``pnr-eqcheck-UNIT``), with the
+       macros compared at their pins, except ``orw_wb``. Its proofs at full and half rate had
+       found no difference but had not ended when they were stopped, so those netlists are
+       unproved.
