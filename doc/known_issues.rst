@@ -28,6 +28,12 @@ two such rows.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
+   * - Run time on two cores
+     - The whole test command passed in 103 minutes held to two cores by ``taskset``, on a machine
+       whose other cores were busy, against the limit of 120 minutes for a two-core CI machine.
+       That run was made before the aimed trap tests, the completion and operand checkers and the
+       miters of ``m10``, ``m11`` and ``m12`` (about 3 minutes each) were added, and has not been
+       repeated since, so the margin left on two cores is not known.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
