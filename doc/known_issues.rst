@@ -187,6 +187,6 @@ two such rows.
      - The synthesized netlist of the top has not been run in the simulator, and no netlist has
        been started from unknown values. The routed netlist of every unit laid out was proved
        equal to its RTL of the same size and variant from reset (``pnr-eqcheck-UNIT``), with the
-       macros compared at their pins, except ``orw_wb``. Its proofs at full and half rate had
-       found no difference but had not ended when they were stopped, so those netlists are
+       macros compared at their pins, except ``orw_wb``. Its proofs at full and half rate were
+       stopped with no answer after about 1,600 s and 540 s of search, so those netlists are
        unproved.
