@@ -238,8 +238,8 @@ two such rows.
        harness build on a joined netlist needs about 16 GB.
        The routed netlist of every unit laid out was proved equal to its RTL of the same size and
        variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins, except
-       ``orw_wb``. Its proofs at full and half rate had found no difference but had not ended when
-       they were stopped, so those netlists are unproved. The layouts were made from the RTL
+       ``orw_wb``. Its proofs at full and half rate were stopped with no answer after about 1,600 s
+       and 540 s of search, so those netlists are unproved. The layouts were made from the RTL
        before the last changes to the stack unit, the scheduler's starvation count, and the
        write-back, RFC and register-file timing (see Timing at the slow corner), so ``orw_simt``,
        ``orw_sched``, ``orw_wb``, ``orw_rfc`` and ``orw_rf`` have not been laid out as they now
