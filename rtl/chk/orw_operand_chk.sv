@@ -56,7 +56,6 @@ module orw_operand_chk
   // lane 0 of the last program-order write of every register
   logic       [            W-1:0][ Registers-1:0]                shadow_valid_q;
   logic       [            W-1:0][ Registers-1:0][DataWidth-1:0] shadow_q;
-  logic       [NumCollectors-1:0][NumSources-1:0]                lane_bank_q;
   logic       [   NumSources-1:0]                                capture_stale;
   logic       [     NumBanks-1:0]                                check_valid_q;
   logic       [     NumBanks-1:0][ DataWidth-1:0]                check_value_q;
@@ -164,17 +163,6 @@ module orw_operand_chk
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int collector = 0; collector < NumCollectors; collector++) begin
-      if (alloc[collector]) begin
-        for (int source = 0; source < NumSources; source++) begin
-          lane_bank_q[collector][source] <= !(collect_rfc_lookup_valid[source] &&
-                                              rfc_collect_hit_mask[source][0]);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= '0;
@@ -182,7 +170,7 @@ module orw_operand_chk
       check_valid_q <= '0;
       for (int collector = 0; collector < NumCollectors; collector++) begin
         for (int source = 0; source < NumSources; source++) begin
-          if (unit_read_now[collector][source] && lane_bank_q[collector][source] &&
+          if (unit_read_now[collector][source] && bank_lanes_q[collector][source][0] &&
               shadow_valid_q[unit_info[collector].warp][unit_src[collector][source]]) begin
             check_valid_q[unit_read_bank[collector][source]] <= 1'b1;
             check_value_q[unit_read_bank[collector][source]] <=
