@@ -437,7 +437,10 @@ commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
 is not picked, and the choice is held until it commits, so the warp chosen is
 never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
-first. When a promotable warp exists
+first. A warp has ended when its active mask is empty and the stack unit holds no operation,
+spill or fill of it (``simt_sched_wait`` low). An EXIT that empties a reconvergence entry leaves
+the mask empty for the cycles in which the stack pops further, and the warp's RFC entries must
+not be dropped then. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
 and fetch at once, starts the RFC flush (``sched_rfc_flush_*``) and puts the

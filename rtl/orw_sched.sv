@@ -99,7 +99,9 @@ module orw_sched
     for (int w = 0; w < W; w++) begin
       launch_hit[w] = launch_valid && warp_in_partition(launch.warp, PartitionId) &&
           local_warp(launch.warp, PartitionId) == warp_id_t'(w);
-      ended[w] = seen_live_q[w] && simt_sched_active[w] == '0;
+      // an EXIT that empties the top entry leaves the mask empty while the stack pops further,
+      // so the warp has ended only once the stack unit holds nothing of it
+      ended[w] = seen_live_q[w] && simt_sched_active[w] == '0 && !simt_sched_wait[w];
     end
   end
 
