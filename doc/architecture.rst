@@ -477,7 +477,9 @@ barrier, which the scheduler treats as a long wait.
      - Registers at its end
    * - Capture (I)
      - The issued control instruction (or a launch) is stored as the warp's
-       pending operation with its step, target, lane mask and entry.
+       pending operation with its step, lane mask and entry. Its branch target
+       is added from the registered PC and immediate and written one cycle
+       later, before the operation can reach the Read stage.
      - ``slot_q``
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
@@ -541,6 +543,12 @@ sequencer writes three entries into the RAM and the fourth into the top, which
 sets the count to four. A fill takes the request register ahead of a spill, and
 a fill write takes the RAM ahead of a spill read. The sequencer holds the RAM
 against the control pipeline while it runs.
+
+The spill and fill picks are registered round robins with one-hot grants. Each
+makes its next pick for both outcomes of the current start, and the start only
+chooses between them. The request register and the sequencer registers load the
+candidate of the picks in every cycle in which they are free, so a start drives
+no wide enable.
 
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~

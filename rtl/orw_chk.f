@@ -5,6 +5,7 @@ rtl/chk/orw_scoreboard_chk.sv
 rtl/chk/orw_complete_chk.sv
 rtl/chk/orw_sched_chk.sv
 rtl/chk/orw_simt_chk.sv
+rtl/chk/orw_simt_spill_chk.sv
 rtl/chk/orw_collect_chk.sv
 rtl/chk/orw_rf_chk.sv
 rtl/chk/orw_rfc_chk.sv

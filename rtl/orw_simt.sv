@@ -117,7 +117,11 @@ module orw_simt
   warp_id_t                          launch_warp;
   logic                              issue_control;
   step_e                             issue_step;
-  pc_t                               issue_target;
+  logic                              target_valid_q;
+  warp_id_t                          target_warp_q;
+  pc_t                               target_pc_q;
+  logic         [      ImmWidth-1:0] target_imm_q;
+  pc_t                               target_sum;
 
   // branch targets from the collectors
   logic                              brx_resolve_valid;
@@ -130,9 +134,11 @@ module orw_simt
   logic         [         Warps-1:0] pickable;
   logic                              pick_valid;
   logic         [WarpIndexWidth-1:0] pick_index;
+  logic         [         Warps-1:0] pick_grant;
 
   // read stage
   logic                              r_valid_q;
+  logic         [         Warps-1:0] r_grant_q;
   warp_id_t                          r_warp_q;
   simt_op_t                          r_op;
   count_t                            r_count;
@@ -143,6 +149,7 @@ module orw_simt
 
   // execute stage
   logic                              x_valid_q;
+  logic         [         Warps-1:0] x_grant_q;
   warp_id_t                          x_warp_q;
   simt_op_t                          x_op_q;
   pc_t                               x_pc_next_q;
@@ -205,6 +212,7 @@ module orw_simt
   // spill and fill engine
   logic                              spill_ram_claim;
   logic                              spill_ram_use;
+  logic                              spill_ram_wdata_use;
   logic                              spill_ram_we;
   logic         [  RamAddrWidth-1:0] spill_ram_addr;
   logic         [      RamWidth-1:0] spill_ram_wdata;
@@ -258,10 +266,28 @@ module orw_simt
       OpExit:  issue_step = StepExit;
       default: issue_step = StepNop;
     endcase
-    issue_target = sched_issue.inst.pc + 32'd8 +
-                   {{(PcWidth - ImmWidth - 3) {sched_issue.inst.imm[ImmWidth-1]}},
-                    sched_issue.inst.imm, 3'b000};
   end
+
+  // The branch target is added in the cycle after capture, off the issue path. The operation
+  // reaches the read stage no earlier than the cycle after that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_valid_q <= 1'b0;
+    end else begin
+      target_valid_q <= issue_control;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_control) begin
+      target_warp_q <= sched_issue.warp;
+      target_pc_q   <= sched_issue.inst.pc;
+      target_imm_q  <= sched_issue.inst.imm;
+    end
+  end
+
+  assign target_sum = target_pc_q + 32'd8 +
+                      {{(PcWidth - ImmWidth - 3) {target_imm_q[ImmWidth-1]}}, target_imm_q, 3'b000};
 
   orw_simt_brx #(
       .Lanes(Lanes)
@@ -299,7 +325,6 @@ module orw_simt
           slot_q[w].wait_targets <= issue_step == StepBrxFirst;
           slot_q[w].entry        <= sched_issue.entry;
           slot_q[w].pc           <= sched_issue.inst.pc;
-          slot_q[w].target       <= issue_target;
           slot_q[w].mask         <= sched_issue.mask & LaneMask;
         end else if (x_valid_q && x_warp_q == warp_id_t'(w)) begin
           if (x_done) begin
@@ -326,6 +351,9 @@ module orw_simt
             slot_q[w].step         <= StepBarTimeout;
           end
         end
+        if (target_valid_q && target_warp_q == warp_id_t'(w)) begin
+          slot_q[w].target <= target_sum;
+        end
       end
     end
   end
@@ -334,14 +362,14 @@ module orw_simt
   // without effect, as for a killed warp.
   assign warp_halted = warp_kill | sb_simt_stopped;
 
-  // a halted warp is picked even while it waits for targets or a barrier, so
-  // that its instruction still completes
+  // A halted warp is picked even while it waits for targets or a barrier, so that its
+  // instruction still completes. The warps in the read and execute stages are kept out by
+  // one-hot copies of their stage registers, away from the wide read muxes.
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
       pickable[w] = slot_valid_q[w] && !spill_busy[w] && !fill_busy[w] &&
                     (!slot_q[w].wait_targets && !slot_q[w].wait_barrier || warp_halted[w]) &&
-                    !(r_valid_q && r_warp_q == warp_id_t'(w)) &&
-                    !(x_valid_q && x_warp_q == warp_id_t'(w)) && !spill_ram_claim;
+                    !r_grant_q[w] && !x_grant_q[w] && !spill_ram_claim;
     end
   end
 
@@ -353,15 +381,20 @@ module orw_simt
       .arb_request(pickable),
       .arb_advance(pick_valid),
       .arb_valid  (pick_valid),
-      .arb_index  (pick_index)
+      .arb_index  (pick_index),
+      .arb_grant  (pick_grant)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
       r_warp_q  <= '0;
+      r_grant_q <= '0;
+      x_grant_q <= '0;
     end else begin
       r_valid_q <= pick_valid;
+      r_grant_q <= pick_grant;
+      x_grant_q <= r_grant_q;
       if (pick_valid) begin
         r_warp_q <= warp_id_t'(pick_index);
       end
@@ -381,18 +414,18 @@ module orw_simt
         level_add(bottom_q[r_warp_q], r_count - count_t'(2));
   end
 
+  // the write data has a select of its own, a copy of the sequencer's use
   always_comb begin
     if (spill_ram_use) begin
-      ram_ce    = 1'b1;
-      ram_we    = spill_ram_we;
-      ram_addr  = spill_ram_addr;
-      ram_wdata = spill_ram_wdata;
+      ram_ce   = 1'b1;
+      ram_we   = spill_ram_we;
+      ram_addr = spill_ram_addr;
     end else begin
-      ram_ce    = r_ram_ce;
-      ram_we    = r_push;
-      ram_addr  = ram_address(r_warp_q, r_level);
-      ram_wdata = RamWidth'(top_q[r_warp_q]);
+      ram_ce   = r_ram_ce;
+      ram_we   = r_push;
+      ram_addr = ram_address(r_warp_q, r_level);
     end
+    ram_wdata = spill_ram_wdata_use ? spill_ram_wdata : RamWidth'(top_q[r_warp_q]);
   end
 
   orw_ram_sp #(
@@ -711,40 +744,41 @@ module orw_simt
       .FillSlots    (FillSlots),
       .StoresPerWarp(StoresPerWarp)
   ) u_spill (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .warp_kill         (warp_kill),
-      .stack_spill_valid (x_spill_request),
-      .stack_spill_warp  (x_warp_q),
-      .stack_fill_valid  (x_fill_request),
-      .stack_fill_warp   (x_warp_q),
-      .stack_bottom      (bottom_q),
-      .stack_spill_addr  (spill_addr_q),
-      .spill_ram_claim   (spill_ram_claim),
-      .spill_ram_use     (spill_ram_use),
-      .spill_ram_we      (spill_ram_we),
-      .spill_ram_addr    (spill_ram_addr),
-      .spill_ram_wdata   (spill_ram_wdata),
-      .ram_rdata         (ram_rdata),
-      .spill_done_valid  (spill_done_valid),
-      .spill_done_warp   (spill_done_warp),
-      .spill_done_bottom (spill_done_bottom),
-      .spill_done_addr   (spill_done_addr),
-      .fill_done_valid   (fill_done_valid),
-      .fill_done_warp    (fill_done_warp),
-      .fill_done_top     (fill_done_top),
-      .fill_done_addr    (fill_done_addr),
-      .spill_poison      (spill_poison),
-      .spill_busy        (spill_busy),
-      .fill_busy         (fill_busy),
-      .spill_idle        (spill_idle),
-      .simt_arb_req_valid(simt_arb_req_valid),
-      .simt_arb_req      (simt_arb_req),
-      .arb_simt_grant    (arb_simt_grant),
-      .wb_simt_fill_valid(wb_simt_fill_valid),
-      .wb_simt_fill      (wb_simt_fill),
-      .simt_event_spill  (simt_event_spill),
-      .simt_event_fill   (simt_event_fill)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .warp_kill          (warp_kill),
+      .stack_spill_valid  (x_spill_request),
+      .stack_spill_warp   (x_warp_q),
+      .stack_fill_valid   (x_fill_request),
+      .stack_fill_warp    (x_warp_q),
+      .stack_bottom       (bottom_q),
+      .stack_spill_addr   (spill_addr_q),
+      .spill_ram_claim    (spill_ram_claim),
+      .spill_ram_use      (spill_ram_use),
+      .spill_ram_wdata_use(spill_ram_wdata_use),
+      .spill_ram_we       (spill_ram_we),
+      .spill_ram_addr     (spill_ram_addr),
+      .spill_ram_wdata    (spill_ram_wdata),
+      .ram_rdata          (ram_rdata),
+      .spill_done_valid   (spill_done_valid),
+      .spill_done_warp    (spill_done_warp),
+      .spill_done_bottom  (spill_done_bottom),
+      .spill_done_addr    (spill_done_addr),
+      .fill_done_valid    (fill_done_valid),
+      .fill_done_warp     (fill_done_warp),
+      .fill_done_top      (fill_done_top),
+      .fill_done_addr     (fill_done_addr),
+      .spill_poison       (spill_poison),
+      .spill_busy         (spill_busy),
+      .fill_busy          (fill_busy),
+      .spill_idle         (spill_idle),
+      .simt_arb_req_valid (simt_arb_req_valid),
+      .simt_arb_req       (simt_arb_req),
+      .arb_simt_grant     (arb_simt_grant),
+      .wb_simt_fill_valid (wb_simt_fill_valid),
+      .wb_simt_fill       (wb_simt_fill),
+      .simt_event_spill   (simt_event_spill),
+      .simt_event_fill    (simt_event_fill)
   );
 
   orw_simt_pred #(

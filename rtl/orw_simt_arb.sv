@@ -8,67 +8,111 @@ module orw_simt_arb #(
     input  logic [     Count-1:0] arb_request,
     input  logic                  arb_advance,
     output logic                  arb_valid,
-    output logic [IndexWidth-1:0] arb_index
+    output logic [IndexWidth-1:0] arb_index,
+    output logic [     Count-1:0] arb_grant
 );
 
-  logic [     Count-1:0] above_q;
-  logic [     Count-1:0] above_d;
-  logic [     Count-1:0] above;
-  logic [     Count-1:0] request_above;
-  logic                  found_above;
-  logic                  pick_valid;
-  logic [IndexWidth-1:0] pick_index;
+  typedef logic [Count-1:0] vector_t;
 
-  always_comb begin
+  localparam vector_t AboveFirst = ~vector_t'(1);
+
+  // lowest request above the mask, else lowest request, as one-hot
+  function automatic vector_t first_above(vector_t request, vector_t above);
+    vector_t request_above;
+    vector_t candidates;
+    vector_t lower;
+    request_above = request & above;
+    candidates = request_above != '0 ? request_above : request;
+    lower = candidates << 1;
+    for (int step = 1; step < Count; step = step * 2) begin
+      lower = lower | (lower << step);
+    end
+    return candidates & ~lower;
+  endfunction
+
+  // every position above the one-hot grant
+  function automatic vector_t mask_above(vector_t grant);
+    vector_t above;
+    above = grant << 1;
+    for (int step = 1; step < Count; step = step * 2) begin
+      above = above | (above << step);
+    end
+    return above;
+  endfunction
+
+  function automatic logic [IndexWidth-1:0] encode(vector_t grant);
+    logic [IndexWidth-1:0] index;
+    index = '0;
     for (int i = 0; i < Count; i++) begin
-      above_d[i] = i > int'(arb_index);
+      index = index | (grant[i] ? IndexWidth'(i) : '0);
     end
-  end
+    return index;
+  endfunction
 
-  // lowest request above the last grant, else lowest request
-  always_comb begin
-    request_above = arb_request & above;
-    found_above   = request_above != '0;
-    pick_valid    = arb_request != '0;
-    pick_index    = '0;
-    for (int i = Count - 1; i >= 0; i--) begin
-      if (found_above ? request_above[i] : arb_request[i]) begin
-        pick_index = IndexWidth'(i);
-      end
-    end
-  end
+  logic [Count-1:0] above_q;
+  logic             pick_valid;
+  logic [Count-1:0] pick_grant;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      above_q <= '0;
-    end else if (arb_advance && arb_valid) begin
-      above_q <= above_d;
-    end
-  end
+  assign pick_valid = arb_request != '0;
 
-  // a registered pick is one cycle old, so the user checks that it still requests
+  // A registered pick is one cycle old, so the user checks that it still requests. The picks
+  // for the old and for the advanced pointer are both made ahead, and the advance only
+  // chooses between them, to keep it off the priority logic.
   if (Registered) begin : g_registered
     logic                  valid_q;
     logic [IndexWidth-1:0] index_q;
+    logic [     Count-1:0] grant_q;
+    logic [     Count-1:0] grant_above_q;
+    logic [     Count-1:0] pick_stay;
+    logic [     Count-1:0] pick_moved;
+    logic                  moved;
 
-    assign above = arb_advance && arb_valid ? above_d : above_q;
+    assign pick_stay  = first_above(arb_request, above_q);
+    assign pick_moved = first_above(arb_request, grant_above_q);
+    assign moved      = arb_advance && valid_q;
+    assign pick_grant = moved ? pick_moved : pick_stay;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_q <= 1'b0;
-        index_q <= '0;
+        above_q       <= '0;
+        valid_q       <= 1'b0;
+        index_q       <= '0;
+        grant_q       <= '0;
+        grant_above_q <= AboveFirst;
       end else begin
+        if (moved) begin
+          above_q <= grant_above_q;
+        end
         valid_q <= pick_valid;
-        index_q <= pick_index;
+        index_q <= moved ? encode(pick_moved) : encode(pick_stay);
+        grant_q <= pick_grant;
+        if (!pick_valid) begin
+          grant_above_q <= AboveFirst;
+        end else if (moved) begin
+          grant_above_q <= mask_above(pick_moved);
+        end else begin
+          grant_above_q <= mask_above(pick_stay);
+        end
       end
     end
 
     assign arb_valid = valid_q;
     assign arb_index = index_q;
+    assign arb_grant = grant_q;
   end else begin : g_direct
-    assign above     = above_q;
+    assign pick_grant = first_above(arb_request, above_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        above_q <= '0;
+      end else if (arb_advance && pick_valid) begin
+        above_q <= mask_above(pick_grant);
+      end
+    end
+
     assign arb_valid = pick_valid;
-    assign arb_index = pick_index;
+    assign arb_index = encode(pick_grant);
+    assign arb_grant = pick_grant;
   end
 
 endmodule

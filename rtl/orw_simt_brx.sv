@@ -24,7 +24,20 @@ module orw_simt_brx
   entry_id_t                       entry_q;
   lane_mask_t                      mask_q;
   logic       [NumLanes-1:0][31:0] target_q;
-  lane_mask_t                      lowest;
+  lane_mask_t                      lowest_q;
+  lane_mask_t                      capture_mask;
+  lane_mask_t                      capture_below;
+  lane_mask_t                      capture_lowest;
+
+  // The lowest lane is found at capture, so that the resolve cycle starts from a one-hot select.
+  always_comb begin
+    capture_mask  = collect_simt_brx_mask & LaneMask;
+    capture_below = capture_mask << 1;
+    for (int step = 1; step < NumLanes; step = step * 2) begin
+      capture_below = capture_below | (capture_below << step);
+    end
+    capture_lowest = capture_mask & ~capture_below;
+  end
 
   // capture
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,17 +52,17 @@ module orw_simt_brx
     if (collect_simt_brx_valid) begin
       warp_q   <= collect_simt_brx_warp;
       entry_q  <= collect_simt_brx_entry;
-      mask_q   <= collect_simt_brx_mask & LaneMask;
+      mask_q   <= capture_mask;
+      lowest_q <= capture_lowest;
       target_q <= collect_simt_brx_target;
     end
   end
 
   // target of the lowest lane, and the lanes that share it
   always_comb begin
-    lowest = mask_q & (~mask_q + lane_mask_t'(1));
     brx_resolve_target = '0;
     for (int l = 0; l < NumLanes; l++) begin
-      brx_resolve_target |= target_q[l] & {32{lowest[l]}};
+      brx_resolve_target |= target_q[l] & {32{lowest_q[l]}};
     end
     for (int l = 0; l < NumLanes; l++) begin
       brx_resolve_same[l] = mask_q[l] && target_q[l] == brx_resolve_target;

@@ -27,6 +27,7 @@ module orw_simt_spill
     // stack ram port, claimed one cycle ahead
     output logic                    spill_ram_claim,
     output logic                    spill_ram_use,
+    output logic                    spill_ram_wdata_use,
     output logic                    spill_ram_we,
     output logic [RamAddrWidth-1:0] spill_ram_addr,
     output logic [    RamWidth-1:0] spill_ram_wdata,
@@ -108,6 +109,11 @@ module orw_simt_spill
   logic [BlockWords-1:0][31:0] req_lane_addr_q;
   logic [BlockWords-1:0][31:0] req_word_q;
   logic req_free;
+  logic req_free_d;
+  logic req_free_copy_head_q;
+  logic req_free_copy_addr_q;
+  logic [BlockWords-1:0] req_free_copy_lane_q;
+  logic [BlockWords-1:0] req_fill_copy_word_q;
 
   // ram sequencer
   seq_e seq_mode_q;
@@ -117,6 +123,7 @@ module orw_simt_spill
   logic [UseWidth-1:0] seq_claims_q;
   logic [UseWidth-1:0] seq_length;
   logic use_valid_q;
+  logic use_valid_copy_wdata_q;
   logic [UseWidth-1:0] use_index_q;
   logic use_last;
   logic capture_valid_q;
@@ -127,10 +134,15 @@ module orw_simt_spill
   // fill blocks waiting for their ram writes
   fill_block_t [FillSlots-1:0] fill_fifo_q;
   logic [FillIndexWidth-1:0] fill_head_q;
+  logic [BlockEntries-1:0][FillIndexWidth-1:0] fill_head_copy_entry_q;
+  logic [FillIndexWidth-1:0] fill_head_copy_top_q;
+  stack_entry_t [BlockEntries-1:0] fill_head_entry;
   logic [FillIndexWidth-1:0] fill_tail_q;
   logic [FillCountWidth-1:0] fill_held_q;
   logic [FillCountWidth-1:0] fill_credit_q;
-  fill_block_t fill_head;
+  warp_id_t fill_head_warp;
+  logic fill_head_poison;
+  logic [FillIndexWidth-1:0] fill_head_next;
   fill_block_t fill_incoming;
 
   // arbitration
@@ -141,10 +153,16 @@ module orw_simt_spill
   logic fill_pick_live;
   logic spill_pick_valid;
   logic [WarpIndexWidth-1:0] spill_pick_index;
+  logic [Warps-1:0] spill_pick_grant;
   logic fill_pick_valid;
   logic [WarpIndexWidth-1:0] fill_pick_index;
+  logic [Warps-1:0] fill_pick_grant;
   warp_id_t spill_pick_warp;
   warp_id_t fill_pick_warp;
+  logic [AddrWidth-1:0] spill_pick_addr;
+  logic [LevelWidth-1:0] spill_pick_bottom;
+  logic [AddrWidth-1:0] fill_pick_addr;
+  logic fill_select;
   logic start_fill_request;
   logic start_fill_write;
   logic start_spill;
@@ -182,7 +200,8 @@ module orw_simt_spill
       .arb_request(spill_ready),
       .arb_advance(start_spill),
       .arb_valid  (spill_pick_valid),
-      .arb_index  (spill_pick_index)
+      .arb_index  (spill_pick_index),
+      .arb_grant  (spill_pick_grant)
   );
 
   orw_simt_arb #(
@@ -194,18 +213,32 @@ module orw_simt_spill
       .arb_request(fill_ready),
       .arb_advance(start_fill_request),
       .arb_valid  (fill_pick_valid),
-      .arb_index  (fill_pick_index)
+      .arb_index  (fill_pick_index),
+      .arb_grant  (fill_pick_grant)
   );
 
   assign spill_pick_warp = warp_id_t'(spill_pick_index);
   assign fill_pick_warp  = warp_id_t'(fill_pick_index);
-  assign spill_pick_live = spill_pick_valid && spill_ready[spill_pick_index];
-  assign fill_pick_live  = fill_pick_valid && fill_ready[fill_pick_index];
+  assign spill_pick_live = |(spill_ready & spill_pick_grant);
+  assign fill_pick_live  = |(fill_ready & fill_pick_grant);
+
+  // warp state of each pick, selected by its one-hot grant
+  always_comb begin
+    spill_pick_addr   = '0;
+    spill_pick_bottom = '0;
+    fill_pick_addr    = '0;
+    for (int w = 0; w < Warps; w++) begin
+      spill_pick_addr   = spill_pick_addr | (spill_pick_grant[w] ? stack_spill_addr[w] : '0);
+      spill_pick_bottom = spill_pick_bottom | (spill_pick_grant[w] ? stack_bottom[w] : '0);
+      fill_pick_addr    = fill_pick_addr | (fill_pick_grant[w] ? stack_spill_addr[w] : '0);
+    end
+  end
 
   // starts: a fill load takes the request register ahead of a spill,
   // and a fill write takes the ram ahead of a spill read
   always_comb begin
-    start_fill_request = fill_pick_live && req_free && int'(fill_credit_q) < FillSlots;
+    fill_select = fill_pick_live && int'(fill_credit_q) < FillSlots;
+    start_fill_request = fill_select && req_free;
     start_fill_write = seq_mode_q == SeqIdle && fill_held_q != '0;
     start_spill        = seq_mode_q == SeqIdle && !start_fill_write && spill_pick_live &&
                          req_free && !start_fill_request;
@@ -216,17 +249,27 @@ module orw_simt_spill
   assign spill_ram_claim = seq_mode_q != SeqIdle && seq_claims_q < seq_length;
   assign use_last = use_valid_q && use_index_q == seq_length - UseWidth'(1);
   assign capture_last = capture_valid_q && capture_index_q == UseWidth'(BlockEntries - 1);
-  assign fill_head = fill_fifo_q[fill_head_q];
   assign fill_done = seq_mode_q == SeqFill && use_last;
+  assign fill_head_warp = fill_fifo_q[fill_head_q].warp;
+  assign fill_head_poison = fill_fifo_q[fill_head_q].poison;
+
+  // each entry of the head block is read through its own copy of the head pointer, and the top
+  // entry once more for the state update
+  always_comb begin
+    for (int i = 0; i < BlockEntries; i++) begin
+      fill_head_entry[i] = fill_fifo_q[fill_head_copy_entry_q[i]].entry[i];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_mode_q      <= SeqIdle;
-      seq_claims_q    <= '0;
-      use_valid_q     <= 1'b0;
-      use_index_q     <= '0;
-      capture_valid_q <= 1'b0;
-      capture_index_q <= '0;
+      seq_mode_q             <= SeqIdle;
+      seq_claims_q           <= '0;
+      use_valid_q            <= 1'b0;
+      use_valid_copy_wdata_q <= 1'b0;
+      use_index_q            <= '0;
+      capture_valid_q        <= 1'b0;
+      capture_index_q        <= '0;
     end else begin
       if (start_fill_write) begin
         seq_mode_q <= SeqFill;
@@ -243,6 +286,7 @@ module orw_simt_spill
       end
 
       use_valid_q <= spill_ram_claim;
+      use_valid_copy_wdata_q <= spill_ram_claim;
       if (spill_ram_claim) begin
         use_index_q <= seq_claims_q;
       end
@@ -254,40 +298,69 @@ module orw_simt_spill
     end
   end
 
+  // The sequencer registers follow the candidate on every idle cycle, so that the start itself
+  // drives no enable. They are read only while the sequencer runs.
   always_ff @(posedge clk) begin
-    if (start_fill_write) begin
-      seq_warp_q   <= fill_head.warp;
-      seq_bottom_q <= '0;
-      seq_addr_q   <= stack_spill_addr[fill_head.warp] - AddrWidth'(BlockBytes);
-    end else if (start_spill) begin
-      seq_warp_q   <= spill_pick_warp;
-      seq_bottom_q <= stack_bottom[spill_pick_index];
-      seq_addr_q   <= stack_spill_addr[spill_pick_index];
+    if (seq_mode_q == SeqIdle) begin
+      if (fill_held_q != '0) begin
+        seq_warp_q   <= fill_head_warp;
+        seq_bottom_q <= '0;
+        seq_addr_q   <= stack_spill_addr[fill_head_warp] - AddrWidth'(BlockBytes);
+      end else begin
+        seq_warp_q   <= spill_pick_warp;
+        seq_bottom_q <= spill_pick_bottom;
+        seq_addr_q   <= spill_pick_addr;
+      end
     end
   end
 
   // ram access: spill reads from the bottom, fill writes levels below the top
   always_comb begin
     spill_ram_use = use_valid_q;
+    spill_ram_wdata_use = use_valid_copy_wdata_q;
     spill_ram_we = seq_mode_q == SeqFill;
     spill_ram_addr =
         ram_address(seq_warp_q, level_add(seq_bottom_q, (LevelWidth + 1)'(use_index_q)));
-    spill_ram_wdata = RamWidth'(fill_head.entry[use_index_q]);
+    spill_ram_wdata = RamWidth'(fill_head_entry[use_index_q]);
   end
 
   // request register
+  always_comb begin
+    req_free_d = req_free;
+    if (start_fill_request || start_spill || capture_last) begin
+      req_free_d = 1'b0;
+    end else if (arb_simt_grant && req_valid_q) begin
+      req_free_d = !req_reserved_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q    <= 1'b0;
-      req_reserved_q <= 1'b0;
-      req_fill_q     <= 1'b0;
+      req_free_copy_head_q <= 1'b1;
+      req_free_copy_addr_q <= 1'b1;
+      req_free_copy_lane_q <= '1;
+    end else begin
+      req_free_copy_head_q <= req_free_d;
+      req_free_copy_addr_q <= req_free_d;
+      req_free_copy_lane_q <= {BlockWords{req_free_d}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q          <= 1'b0;
+      req_reserved_q       <= 1'b0;
+      req_fill_q           <= 1'b0;
+      req_fill_copy_word_q <= '0;
     end else begin
       if (start_fill_request) begin
-        req_valid_q <= 1'b1;
-        req_fill_q  <= 1'b1;
+        req_valid_q          <= 1'b1;
+        req_fill_q           <= 1'b1;
+        req_fill_copy_word_q <= '1;
       end else if (start_spill) begin
-        req_reserved_q <= 1'b1;
-        req_fill_q     <= 1'b0;
+        req_reserved_q       <= 1'b1;
+        req_fill_q           <= 1'b0;
+        req_fill_copy_word_q <= '0;
       end else if (capture_last) begin
         req_reserved_q <= 1'b0;
         req_valid_q    <= 1'b1;
@@ -297,18 +370,20 @@ module orw_simt_spill
     end
   end
 
+  // The request fields follow the candidate while the register is free, for the same reason.
+  // A fill is the candidate whenever it could start, since it goes first.
   always_ff @(posedge clk) begin
-    if (start_fill_request) begin
-      req_warp_q <= fill_pick_warp;
-      for (int j = 0; j < BlockWords; j++) begin
-        req_lane_addr_q[j] <= stack_spill_addr[fill_pick_index] + 32'(4 * j - BlockBytes);
-      end
-    end else if (start_spill) begin
-      req_warp_q   <= spill_pick_warp;
-      req_addr_q   <= stack_spill_addr[spill_pick_index];
-      req_bottom_q <= level_add(stack_bottom[spill_pick_index], (LevelWidth + 1)'(BlockEntries));
-      for (int j = 0; j < BlockWords; j++) begin
-        req_lane_addr_q[j] <= stack_spill_addr[spill_pick_index] + 32'(4 * j);
+    if (req_free_copy_head_q) begin
+      req_warp_q   <= fill_select ? fill_pick_warp : spill_pick_warp;
+      req_bottom_q <= level_add(spill_pick_bottom, (LevelWidth + 1)'(BlockEntries));
+    end
+    if (req_free_copy_addr_q) begin
+      req_addr_q <= spill_pick_addr;
+    end
+    for (int j = 0; j < BlockWords; j++) begin
+      if (req_free_copy_lane_q[j]) begin
+        req_lane_addr_q[j] <= fill_select ? fill_pick_addr + 32'(4 * j - BlockBytes) :
+            spill_pick_addr + 32'(4 * j);
       end
     end
     if (capture_valid_q) begin
@@ -326,7 +401,7 @@ module orw_simt_spill
     simt_arb_req.mask          = BlockLanes;
     for (int j = 0; j < BlockWords; j++) begin
       simt_arb_req.operand[0][32*j+:32] = req_lane_addr_q[j];
-      simt_arb_req.operand[1][32*j+:32] = req_fill_q ? 32'd0 : req_word_q[j];
+      simt_arb_req.operand[1][32*j+:32] = req_fill_copy_word_q[j] ? 32'd0 : req_word_q[j];
     end
   end
 
@@ -362,11 +437,16 @@ module orw_simt_spill
                                 wb_simt_fill.data};
 
   // fill queue
+  assign fill_head_next = FillIndexWidth'(int'(fill_head_q) + 1 == FillSlots ? 0 :
+                                          int'(fill_head_q) + 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_head_q   <= '0;
-      fill_tail_q   <= '0;
-      fill_held_q   <= '0;
+      fill_head_q <= '0;
+      fill_head_copy_entry_q <= '0;
+      fill_head_copy_top_q <= '0;
+      fill_tail_q <= '0;
+      fill_held_q <= '0;
       fill_credit_q <= '0;
     end else begin
       if (load_response) begin
@@ -374,8 +454,9 @@ module orw_simt_spill
                                        int'(fill_tail_q) + 1);
       end
       if (fill_done) begin
-        fill_head_q <= FillIndexWidth'(int'(fill_head_q) + 1 == FillSlots ? 0 :
-                                       int'(fill_head_q) + 1);
+        fill_head_q            <= fill_head_next;
+        fill_head_copy_entry_q <= {BlockEntries{fill_head_next}};
+        fill_head_copy_top_q   <= fill_head_next;
       end
       fill_held_q <= fill_held_q + FillCountWidth'(load_response) - FillCountWidth'(fill_done);
       fill_credit_q <= fill_credit_q + FillCountWidth'(start_fill_request) -
@@ -403,19 +484,19 @@ module orw_simt_spill
         end else if (capture_last && !req_fill_q && req_warp_q == warp_id_t'(w)) begin
           spill_want_q[w] <= 1'b0;
         end else if (warp_kill[w] && !(req_reserved_q && req_warp_q == warp_id_t'(w)) &&
-                     !(start_spill && spill_pick_warp == warp_id_t'(w))) begin
+                     !(start_spill && spill_pick_grant[w])) begin
           spill_want_q[w] <= 1'b0;
         end
 
         if (stack_fill_valid && stack_fill_warp == warp_id_t'(w)) begin
           fill_want_q[w] <= 1'b1;
-        end else if (start_fill_request && fill_pick_warp == warp_id_t'(w)) begin
+        end else if (start_fill_request && fill_pick_grant[w]) begin
           fill_want_q[w] <= 1'b0;
         end else if (warp_kill[w]) begin
           fill_want_q[w] <= 1'b0;
         end
 
-        if (start_fill_request && fill_pick_warp == warp_id_t'(w)) begin
+        if (start_fill_request && fill_pick_grant[w]) begin
           fill_out_q[w] <= 1'b1;
         end else if (fill_done && seq_warp_q == warp_id_t'(w)) begin
           fill_out_q[w] <= 1'b0;
@@ -436,11 +517,11 @@ module orw_simt_spill
     spill_done_addr   = req_addr_q + AddrWidth'(BlockBytes);
     fill_done_valid   = fill_done;
     fill_done_warp    = seq_warp_q;
-    fill_done_top     = fill_head.entry[BlockEntries-1];
+    fill_done_top     = fill_fifo_q[fill_head_copy_top_q].entry[BlockEntries-1];
     fill_done_addr    = seq_addr_q;
     for (int w = 0; w < Warps; w++) begin
       spill_poison[w] = (store_response && wb_simt_fill.poison && response_warp == warp_id_t'(w)) ||
-                        (fill_done && fill_head.poison && seq_warp_q == warp_id_t'(w));
+                        (fill_done && fill_head_poison && seq_warp_q == warp_id_t'(w));
     end
   end
 

@@ -18,9 +18,11 @@ module orw_simt_chk
     input logic       [         Warps-1:0]                 slot_valid_q,
     input logic                                            r_valid_q,
     input warp_id_t                                        r_warp_q,
+    input logic       [         Warps-1:0]                 r_grant_q,
     input logic                                            r_ram_ce,
     input logic                                            x_valid_q,
     input warp_id_t                                        x_warp_q,
+    input logic       [         Warps-1:0]                 x_grant_q,
     input logic                                            x_kill,
     input logic                                            x_launch,
     input logic                                            x_poisoned_q,
@@ -75,6 +77,13 @@ module orw_simt_chk
   // neighbours keep the one-instruction rule
   control_issue_one_pending_a :
   assert property (issue_control |-> !slot_valid_q[issue_warp]);
+
+  // one-hot copies of the stage registers
+  read_grant_copy_a :
+  assert property (r_grant_q == (r_valid_q ? Warps'(1) << r_warp_q : '0));
+
+  execute_grant_copy_a :
+  assert property (x_grant_q == (x_valid_q ? Warps'(1) << x_warp_q : '0));
 
   // one owner of the stack ram port
   ram_port_one_owner_a :
@@ -239,9 +248,11 @@ bind orw_simt orw_simt_chk #(
     .slot_valid_q             (slot_valid_q),
     .r_valid_q                (r_valid_q),
     .r_warp_q                 (r_warp_q),
+    .r_grant_q                (r_grant_q),
     .r_ram_ce                 (r_ram_ce),
     .x_valid_q                (x_valid_q),
     .x_warp_q                 (x_warp_q),
+    .x_grant_q                (x_grant_q),
     .x_kill                   (x_kill),
     .x_launch                 (x_op_q.step == StepLaunch),
     .x_poisoned_q             (x_poisoned_q),

@@ -1,0 +1,90 @@
+module orw_simt_spill_chk
+  import orw_pkg::*;
+#(
+    parameter  int Warps          = WarpsPerPartition,
+    parameter  int BlockWords     = 8,
+    parameter  int BlockEntries   = 4,
+    parameter  int FillIndexWidth = 1,
+    localparam int WarpIndexWidth = $clog2(Warps)
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          req_free,
+    input logic                                          req_free_copy_head_q,
+    input logic                                          req_free_copy_addr_q,
+    input logic [    BlockWords-1:0]                     req_free_copy_lane_q,
+    input logic                                          req_fill_q,
+    input logic [    BlockWords-1:0]                     req_fill_copy_word_q,
+    input logic [FillIndexWidth-1:0]                     fill_head_q,
+    input logic [  BlockEntries-1:0][FillIndexWidth-1:0] fill_head_copy_entry_q,
+    input logic [FillIndexWidth-1:0]                     fill_head_copy_top_q,
+    input logic                                          use_valid_q,
+    input logic                                          use_valid_copy_wdata_q,
+    input logic                                          spill_pick_valid,
+    input logic [WarpIndexWidth-1:0]                     spill_pick_index,
+    input logic [         Warps-1:0]                     spill_pick_grant,
+    input logic                                          fill_pick_valid,
+    input logic [WarpIndexWidth-1:0]                     fill_pick_index,
+    input logic [         Warps-1:0]                     fill_pick_grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checker samples the reset synchronously to mask its assertions
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // register copies hold the value of their source
+  req_free_copies_a :
+  assert property (req_free_copy_head_q == req_free && req_free_copy_addr_q == req_free &&
+                   req_free_copy_lane_q == {BlockWords{req_free}});
+
+  req_fill_copies_a :
+  assert property (req_fill_copy_word_q == {BlockWords{req_fill_q}});
+
+  fill_head_copies_a :
+  assert property (fill_head_copy_entry_q == {BlockEntries{fill_head_q}} &&
+                   fill_head_copy_top_q == fill_head_q);
+
+  use_valid_copies_a :
+  assert property (use_valid_copy_wdata_q == use_valid_q);
+
+  // one-hot grants against their index
+  spill_grant_a :
+  assert property (spill_pick_valid ? spill_pick_grant == Warps'(1) << spill_pick_index :
+                                      spill_pick_grant == '0);
+
+  fill_grant_a :
+  assert property (fill_pick_valid ? fill_pick_grant == Warps'(1) << fill_pick_index :
+                                     fill_pick_grant == '0);
+
+endmodule
+
+bind orw_simt_spill orw_simt_spill_chk #(
+    .Warps         (Warps),
+    .BlockWords    (BlockWords),
+    .BlockEntries  (BlockEntries),
+    .FillIndexWidth(FillIndexWidth)
+) u_orw_simt_spill_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .req_free              (req_free),
+    .req_free_copy_head_q  (req_free_copy_head_q),
+    .req_free_copy_addr_q  (req_free_copy_addr_q),
+    .req_free_copy_lane_q  (req_free_copy_lane_q),
+    .req_fill_q            (req_fill_q),
+    .req_fill_copy_word_q  (req_fill_copy_word_q),
+    .fill_head_q           (fill_head_q),
+    .fill_head_copy_entry_q(fill_head_copy_entry_q),
+    .fill_head_copy_top_q  (fill_head_copy_top_q),
+    .use_valid_q           (use_valid_q),
+    .use_valid_copy_wdata_q(use_valid_copy_wdata_q),
+    .spill_pick_valid      (spill_pick_valid),
+    .spill_pick_index      (spill_pick_index),
+    .spill_pick_grant      (spill_pick_grant),
+    .fill_pick_valid       (fill_pick_valid),
+    .fill_pick_index       (fill_pick_index),
+    .fill_pick_grant       (fill_pick_grant)
+);
