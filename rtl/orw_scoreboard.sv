@@ -100,6 +100,7 @@ module orw_scoreboard
   entry_id_t  [W-1:0]        tail_q;
   seq_t       [W-1:0]        issue_seq_q;
   seq_t       [W-1:0]        retire_seq_q;
+  logic       [W-1:0]        retire_grant_q;
   logic       [W-1:0]        stopped_q;
   logic       [W-1:0]        trapped_q;
   logic       [W-1:0]        watchdog_q;
@@ -207,10 +208,11 @@ module orw_scoreboard
     end
   end
 
-  // retire and trap requests at the head
+  // Retire and trap requests at the head. A launch finds its warp drained, with no done head, so
+  // the retire request leaves the launch out to keep its decode off the retire order.
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      retire_request[w] = head_done_q[w] & (~head_fault_q[w] | trapped_q[w]) & ~launch_hit[w];
+      retire_request[w] = head_done_q[w] & (~head_fault_q[w] | trapped_q[w]);
       trap_request[w]   = (watchdog_q[w] | (head_fault_q[w] & ~trapped_q[w])) & ~launch_hit[w];
     end
   end
@@ -319,6 +321,7 @@ module orw_scoreboard
       tail_q <= '0;
       issue_seq_q <= '0;
       retire_seq_q <= '0;
+      retire_grant_q <= '0;
       stopped_q <= '0;
       trapped_q <= '0;
       watchdog_q <= '0;
@@ -329,6 +332,7 @@ module orw_scoreboard
           tail_q[w] <= '0;
           issue_seq_q[w] <= '0;
           retire_seq_q[w] <= '0;
+          retire_grant_q[w] <= 1'b0;
           stopped_q[w] <= 1'b0;
           trapped_q[w] <= 1'b0;
           watchdog_q[w] <= 1'b0;
@@ -339,6 +343,11 @@ module orw_scoreboard
           end
           if (retire_grant[w]) begin
             head_q[w] <= head_q[w] + 1'b1;
+          end
+
+          // the count of retires follows one cycle behind the grant
+          retire_grant_q[w] <= retire_grant[w];
+          if (retire_grant_q[w]) begin
             retire_seq_q[w] <= retire_seq_q[w] + 1'b1;
           end
 
@@ -556,6 +565,7 @@ module orw_scoreboard
   logic     [2*W-1:0] retire_ordered_grant;
   logic               retire_any;
   warp_id_t           retire_pick;
+  seq_t     [  W-1:0] retire_seq_now;
   seq_t               retire_seq;
   logic               retire_squashed;
 
@@ -582,9 +592,10 @@ module orw_scoreboard
     retire_seq      = '0;
     retire_squashed = 1'b0;
     for (int w = 0; w < W; w++) begin
-      retire_pick     = retire_pick | (retire_grant[w] ? warp_id_t'(w) : '0);
-      retire_seq      = retire_seq | (retire_grant[w] ? retire_seq_q[w] : '0);
-      retire_squashed = retire_squashed | (retire_grant[w] & (trapped_q[w] | head_fault_q[w]));
+      retire_seq_now[w] = retire_seq_q[w] + seq_t'(retire_grant_q[w]);
+      retire_pick       = retire_pick | (retire_grant[w] ? warp_id_t'(w) : '0);
+      retire_seq        = retire_seq | (retire_grant[w] ? retire_seq_now[w] : '0);
+      retire_squashed   = retire_squashed | (retire_grant[w] & (trapped_q[w] | head_fault_q[w]));
     end
   end
 

@@ -133,6 +133,10 @@ module orw_scoreboard_chk
     retire_done_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       retire_grant[w] |-> valid_q[w][head_q[w]] && done_q[w][head_q[w]]);
+
+    // the retire request does not look at the launch, which only finds a drained warp
+    retire_not_at_launch_a :
+    assert property (@(posedge clk) disable iff (!rst_n) launch_hit[w] |-> !retire_grant[w]);
   end
 
   // allocation at the tail of a table with room
