@@ -208,8 +208,12 @@ two such rows.
        the stack unit's spill arbiter fails by 294.8 ps.
 
        Synthesized alone with the unit constraints, ``orw_sched`` meets with 260.2 ps to spare at
-       full rate and 188.2 ps at half rate (``synth-orw_sched``), and ``orw_scoreboard`` with
-       242.7 ps (``synth-orw_scoreboard``). The full design has not been through layout.
+       full rate and 188.2 ps at half rate (``synth-orw_sched``), ``orw_scoreboard`` with
+       444.6 ps (``synth-orw_scoreboard``), and ``orw_simt``, which is the same at both rates, with
+       417.3 ps (``synth-orw_simt``). The joined figures above were measured before the stack
+       unit's spill arbiter, capture and branch-resolve paths and the scoreboard's retire order
+       were shortened, and ``synth-0`` and ``synth-1`` have not been run since. The full design
+       has not been through layout.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
