@@ -11,6 +11,7 @@ module orw_collect
     // issue
     input logic                                                   sched_issue_valid,
     input issue_t                                                 sched_issue,
+    input issue_t                                                 sched_collect_read_issue,
     input warp_info_t [WarpsPerPartition-1:0]                     warp_info,
     input logic       [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
     input entry_id_t  [WarpsPerPartition-1:0]                     sb_collect_tail,
@@ -248,22 +249,22 @@ module orw_collect
   // place, because they start the path to the bank address flops. The unit is dropped once that
   // read has returned.
   assign issue_lookup = issue_take & ~alloc_marked;
-  assign issue_base   = warp_info[sched_issue.warp].reg_base;
+  assign issue_base   = warp_info[sched_collect_read_issue.warp].reg_base;
 
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
       row_addr_t row;
 
-      collect_rfc_lookup_valid[source] = issue_lookup & sched_issue.slot_valid &
-          sched_issue.inst.src_valid[source];
-      collect_rfc_lookup_slot[source] = sched_issue.slot;
-      collect_rfc_lookup_reg[source] = sched_issue.inst.src[source];
+      collect_rfc_lookup_valid[source] = issue_lookup & sched_collect_read_issue.slot_valid &
+          sched_collect_read_issue.inst.src_valid[source];
+      collect_rfc_lookup_slot[source] = sched_collect_read_issue.slot;
+      collect_rfc_lookup_reg[source] = sched_collect_read_issue.inst.src[source];
       issue_hit_mask[source] = collect_rfc_lookup_valid[source] ? rfc_collect_hit_mask[source] : '0;
-      issue_read[source] = sched_issue.inst.src_valid[source] &
-          |(sched_issue.mask & ~issue_hit_mask[source]);
+      issue_read[source] = sched_collect_read_issue.inst.src_valid[source] &
+          |(sched_collect_read_issue.mask & ~issue_hit_mask[source]);
       issue_rfc_served[source] = collect_rfc_lookup_valid[source] & ~issue_read[source] &
-          |(sched_issue.mask & issue_hit_mask[source]);
-      row = issue_base + RowAddrWidth'(sched_issue.inst.src[source]);
+          |(sched_collect_read_issue.mask & issue_hit_mask[source]);
+      row = issue_base + RowAddrWidth'(sched_collect_read_issue.inst.src[source]);
       issue_bank[source] = row_bank(row);
       issue_row[source] = row_in_bank(row);
     end
@@ -274,8 +275,8 @@ module orw_collect
     issue_follow = '0;
     for (int source = 1; source < NumSources; source++) begin
       for (int first = source - 1; first >= 0; first--) begin
-        if (sched_issue.inst.src_valid[first] &&
-            sched_issue.inst.src[first] == sched_issue.inst.src[source]) begin
+        if (sched_collect_read_issue.inst.src_valid[first] &&
+            sched_collect_read_issue.inst.src[first] == sched_collect_read_issue.inst.src[source]) begin
           issue_follow[source]        = '0;
           issue_follow[source][first] = 1'b1;
         end
@@ -605,12 +606,37 @@ module orw_collect
 
   // issue fields that belong to other units
   logic unused_issue;
-  assign unused_issue = ^{sched_issue.seq, sched_issue.inst.pc, sched_issue.inst.cause,
+  assign unused_issue = ^{sched_issue.seq, sched_issue.slot, sched_issue.slot_valid,
+                          sched_issue.inst.src_valid, sched_issue.inst.pc, sched_issue.inst.cause,
                           sched_issue.inst.guard, sched_issue.inst.guard_negate,
                           sched_issue.inst.dst_valid, sched_issue.inst.dst_predicate,
                           sched_issue.inst.dst, sched_issue.inst.dst_hint,
                           sched_issue.inst.src_hint, sched_issue.inst.pred_src_valid,
                           sched_issue.inst.pred_src, sched_issue.inst.is_load,
                           sched_issue.inst.is_store, sched_issue.inst.is_control};
+
+  logic unused_read_issue;
+  assign unused_read_issue = ^{sched_collect_read_issue.entry, sched_collect_read_issue.seq,
+                               sched_collect_read_issue.pred_value,
+                               sched_collect_read_issue.inst.fault,
+                               sched_collect_read_issue.inst.cause,
+                               sched_collect_read_issue.inst.pc,
+                               sched_collect_read_issue.inst.opcode,
+                               sched_collect_read_issue.inst.port,
+                               sched_collect_read_issue.inst.func,
+                               sched_collect_read_issue.inst.guard,
+                               sched_collect_read_issue.inst.guard_negate,
+                               sched_collect_read_issue.inst.dst_valid,
+                               sched_collect_read_issue.inst.dst_predicate,
+                               sched_collect_read_issue.inst.dst,
+                               sched_collect_read_issue.inst.dst_hint,
+                               sched_collect_read_issue.inst.src_hint,
+                               sched_collect_read_issue.inst.pred_src_valid,
+                               sched_collect_read_issue.inst.pred_src,
+                               sched_collect_read_issue.inst.imm_valid,
+                               sched_collect_read_issue.inst.imm,
+                               sched_collect_read_issue.inst.is_load,
+                               sched_collect_read_issue.inst.is_store,
+                               sched_collect_read_issue.inst.is_control};
 
 endmodule

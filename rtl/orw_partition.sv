@@ -139,6 +139,13 @@ module orw_partition
   logic [W-1:0] sched_fetch_eligible;
   logic sched_issue_valid;
   issue_t sched_issue;
+  logic sched_collect_issue_valid;
+  issue_t sched_collect_issue;
+  issue_t sched_collect_read_issue;
+  logic sched_simt_issue_valid;
+  issue_t sched_simt_issue;
+  logic sched_rfc_issue_valid;
+  issue_t sched_rfc_issue;
   logic [ActiveSlots-1:0] sched_slot_valid;
   warp_id_t [ActiveSlots-1:0] sched_slot_warp;
   logic [W-1:0] sched_warp_active;
@@ -422,6 +429,13 @@ module orw_partition
       .sched_rfc_flush_drop       (sched_rfc_flush_drop),
       .sched_issue_valid          (sched_issue_valid),
       .sched_issue                (sched_issue),
+      .sched_collect_issue_valid  (sched_collect_issue_valid),
+      .sched_collect_issue        (sched_collect_issue),
+      .sched_collect_read_issue   (sched_collect_read_issue),
+      .sched_simt_issue_valid     (sched_simt_issue_valid),
+      .sched_simt_issue           (sched_simt_issue),
+      .sched_rfc_issue_valid      (sched_rfc_issue_valid),
+      .sched_rfc_issue            (sched_rfc_issue),
       .sched_trace_issue_valid    (sched_trace_issue_valid),
       .sched_trace_issue          (sched_trace_issue),
       .sched_trace_stall_valid    (sched_trace_stall_valid),
@@ -439,8 +453,8 @@ module orw_partition
       .warp_info                    (warp_info),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (sb_sched_stopped),
-      .sched_issue_valid            (sched_issue_valid),
-      .sched_issue                  (sched_issue),
+      .sched_issue_valid            (sched_simt_issue_valid),
+      .sched_issue                  (sched_simt_issue),
       .collect_simt_brx_valid       (collect_simt_brx_valid),
       .collect_simt_brx_warp        (collect_simt_brx_warp),
       .collect_simt_brx_entry       (collect_simt_brx_entry),
@@ -485,8 +499,9 @@ module orw_partition
   ) u_collect (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .sched_issue_valid          (sched_issue_valid),
-      .sched_issue                (sched_issue),
+      .sched_issue_valid          (sched_collect_issue_valid),
+      .sched_issue                (sched_collect_issue),
+      .sched_collect_read_issue   (sched_collect_read_issue),
       .warp_info                  (warp_info),
       .sb_squash                  (sb_squash),
       .sb_collect_tail            (sb_sched_entry),
@@ -561,8 +576,8 @@ module orw_partition
       .sched_rfc_flush_drop    (sched_rfc_flush_drop),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_warp         (sched_slot_warp),
-      .sched_issue_valid       (sched_issue_valid),
-      .sched_issue             (sched_issue),
+      .sched_issue_valid       (sched_rfc_issue_valid),
+      .sched_issue             (sched_rfc_issue),
       .rfc_sched_slot_clean    (rfc_sched_slot_clean),
       .rfc_sched_slot_flushing (rfc_sched_slot_flushing),
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),

@@ -30,7 +30,15 @@ module orw_sched_chk
     input warp_id_t                                                demote_warp_q,
     input logic                                                    sched_decode_pop_valid,
     input logic                                                    sched_trace_issue_valid,
-    input logic                                                    sched_trace_stall_valid
+    input logic                                                    sched_trace_stall_valid,
+    input issue_t                                                  sched_issue,
+    input logic                                                    sched_collect_issue_valid,
+    input issue_t                                                  sched_collect_issue,
+    input issue_t                                                  sched_collect_read_issue,
+    input logic                                                    sched_simt_issue_valid,
+    input issue_t                                                  sched_simt_issue,
+    input logic                                                    sched_rfc_issue_valid,
+    input issue_t                                                  sched_rfc_issue
 );
 
   localparam int W = WarpsPerPartition;
@@ -50,6 +58,14 @@ module orw_sched_chk
   issue_mask_active_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     select_ok |-> (select_mask & ~simt_sched_active[pick_warp_q]) == '0);
+
+  // register copies of the issue record
+  issue_copies_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_collect_issue_valid == sched_issue_valid && sched_simt_issue_valid == sched_issue_valid
+    && sched_rfc_issue_valid == sched_issue_valid && sched_collect_issue == sched_issue
+    && sched_collect_read_issue == sched_issue && sched_simt_issue == sched_issue
+    && sched_rfc_issue == sched_issue);
 
   // slots hold distinct warps and a running warp holds a slot
   for (genvar i = 0; i < S; i++) begin : g_slot
@@ -127,33 +143,41 @@ module orw_sched_chk
 endmodule
 
 bind orw_sched orw_sched_chk u_orw_sched_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .sched_issue_valid       (sched_issue_valid),
-    .issue_warp              (sched_issue.warp),
-    .issue_slot_valid        (sched_issue.slot_valid),
-    .warp_run_q              (warp_run_q),
-    .warp_bound_q            (warp_bound_q),
-    .slot_state_q            (slot_state_q),
-    .slot_warp_q             (slot_warp_q),
-    .pick                    (pick),
-    .select_ok               (select_ok),
-    .select_mask             (select_mask),
-    .simt_sched_active       (simt_sched_active),
-    .pick_warp_q             (pick_warp_q),
-    .promote_any             (promote_any),
-    .promote_slot            (promote_slot),
-    .rfc_sched_slot_clean    (rfc_sched_slot_clean),
-    .demote_commit           (demote_commit),
-    .pick_collector_q        (pick_collector_q),
-    .collect_sched_free_count(collect_sched_free_count),
-    .pick_depend_q           (pick_depend_q),
-    .sb_sched_pending        (sb_sched_pending),
-    .sb_sched_fault          (sb_sched_fault),
-    .sb_sched_stopped        (sb_sched_stopped),
-    .warp_flushing           (warp_flushing),
-    .demote_warp_q           (demote_warp_q),
-    .sched_decode_pop_valid  (sched_decode_pop_valid),
-    .sched_trace_issue_valid (sched_trace_issue_valid),
-    .sched_trace_stall_valid (sched_trace_stall_valid)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .sched_issue_valid        (sched_issue_valid),
+    .issue_warp               (sched_issue.warp),
+    .issue_slot_valid         (sched_issue.slot_valid),
+    .warp_run_q               (warp_run_q),
+    .warp_bound_q             (warp_bound_q),
+    .slot_state_q             (slot_state_q),
+    .slot_warp_q              (slot_warp_q),
+    .pick                     (pick),
+    .select_ok                (select_ok),
+    .select_mask              (select_mask),
+    .simt_sched_active        (simt_sched_active),
+    .pick_warp_q              (pick_warp_q),
+    .promote_any              (promote_any),
+    .promote_slot             (promote_slot),
+    .rfc_sched_slot_clean     (rfc_sched_slot_clean),
+    .demote_commit            (demote_commit),
+    .pick_collector_q         (pick_collector_q),
+    .collect_sched_free_count (collect_sched_free_count),
+    .pick_depend_q            (pick_depend_q),
+    .sb_sched_pending         (sb_sched_pending),
+    .sb_sched_fault           (sb_sched_fault),
+    .sb_sched_stopped         (sb_sched_stopped),
+    .warp_flushing            (warp_flushing),
+    .demote_warp_q            (demote_warp_q),
+    .sched_decode_pop_valid   (sched_decode_pop_valid),
+    .sched_trace_issue_valid  (sched_trace_issue_valid),
+    .sched_trace_stall_valid  (sched_trace_stall_valid),
+    .sched_issue              (sched_issue),
+    .sched_collect_issue_valid(sched_collect_issue_valid),
+    .sched_collect_issue      (sched_collect_issue),
+    .sched_collect_read_issue (sched_collect_read_issue),
+    .sched_simt_issue_valid   (sched_simt_issue_valid),
+    .sched_simt_issue         (sched_simt_issue),
+    .sched_rfc_issue_valid    (sched_rfc_issue_valid),
+    .sched_rfc_issue          (sched_rfc_issue)
 );

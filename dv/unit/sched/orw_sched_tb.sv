@@ -86,6 +86,13 @@ module orw_sched_tb;
   trap_event_t                                           sb_trap_event;
   logic                                                  sched_issue_valid;
   issue_t                                                sched_issue;
+  logic                                                  sched_collect_issue_valid;
+  issue_t                                                sched_collect_issue;
+  issue_t                                                sched_collect_read_issue;
+  logic                                                  sched_simt_issue_valid;
+  issue_t                                                sched_simt_issue;
+  logic                                                  sched_rfc_issue_valid;
+  issue_t                                                sched_rfc_issue;
   logic                                                  sched_decode_pop_valid;
   warp_id_t                                              sched_decode_pop_warp;
   logic          [             W-1:0]                    sched_fetch_eligible;
@@ -224,6 +231,13 @@ module orw_sched_tb;
       .sched_rfc_flush_drop       (sched_rfc_flush_drop),
       .sched_issue_valid          (sched_issue_valid),
       .sched_issue                (sched_issue),
+      .sched_collect_issue_valid  (sched_collect_issue_valid),
+      .sched_collect_issue        (sched_collect_issue),
+      .sched_collect_read_issue   (sched_collect_read_issue),
+      .sched_simt_issue_valid     (sched_simt_issue_valid),
+      .sched_simt_issue           (sched_simt_issue),
+      .sched_rfc_issue_valid      (sched_rfc_issue_valid),
+      .sched_rfc_issue            (sched_rfc_issue),
       .sched_trace_issue_valid    (sched_trace_issue_valid),
       .sched_trace_issue          (sched_trace_issue),
       .sched_trace_stall_valid    (sched_trace_stall_valid),
