@@ -347,7 +347,8 @@ active slot, and issues at most one instruction per cycle.
        popped, unless the select is cancelled.
      - ``sched_issue``, ``sched_trace_issue``, ``sched_trace_stall``
    * - Issue (I)
-     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``.
+     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``
+       or their copy of it.
      -
 
 The pick of a cycle uses registered state of the cycle before: the scoreboard
@@ -413,6 +414,14 @@ request per shared port to the arbiter, and the second LSU or media instruction
 waits in its collector until the first is granted. At half rate the SFU credit
 is shared by both partitions and offered to them alternately by the port
 arbiter.
+
+The issue register is held in several copies, so that each of its bits drives
+only one group of readers. The scheduler and the scoreboard read ``sched_issue``.
+The collector units, the collectors' RFC lookup and bank request, the stack unit
+and the RFC each read their own copy (``sched_collect_issue``,
+``sched_collect_read_issue``, ``sched_simt_issue``, ``sched_rfc_issue``). A copy
+holds only the fields that its readers decode and takes the other fields from
+``sched_issue``, so every copy equals ``sched_issue`` in every cycle.
 
 Every cycle in which nothing issues has a stall record (``trace_stall``), whose
 reasons and selection rule are given in the Trace section of the Interface
@@ -597,7 +606,9 @@ fan-out, one copy per group of eight macros, because one gate of the arbiter
 cannot drive the 32 macros of a bank within the clock. The arbitration moves
 into the issue cycle to pay for that register, so the issuing instruction's
 request comes from the RFC lookup of the same cycle and its grant only
-requires that no older unit requests the same bank. A void read is not counted
+requires that no older unit requests the same bank. The lookup and the request
+start from the copy of the issue register that is kept for them, which has no
+other reader in the collectors. A void read is not counted
 in BANK_READS.
 
 Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
