@@ -569,7 +569,7 @@ module orw_collect
     if (!rst_n) begin
       free_count_q <= (CollectorWidth + 1)'(NumCollectors);
     end else begin
-      free_count_q <= (CollectorWidth + 1)'(NumCollectors - $countones(valid_next));
+      free_count_q <= (CollectorWidth + 1)'($countones(~valid_next));
     end
   end
 
