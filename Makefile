@@ -150,6 +150,14 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	  "$(if $(filter $*,$(SYNTH_HALF_RATE_UNITS)),HalfRate=$(SYNTH_HALF_RATE))" \
 	  $(RTL_F) $(PNR_SDC) "$(SYN_DONT_USE)" "" $(SYN_LIBS)
 
+# loads of the issue register bits in a unit netlist left by synth-<unit>, at the ends of their buffer trees
+FANOUT_PATTERN ?= ^(sched_issue|sched_collect_read_issue|sched_trace_issue|issue_copy_)
+FANOUT_ROWS ?= 10
+
+.PHONY: $(addprefix fanout-,$(SYNTH_UNITS))
+$(addprefix fanout-,$(SYNTH_UNITS)): fanout-%:
+	python3 syn/fanout.py $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE)/$*.v '$(FANOUT_PATTERN)' $(FANOUT_ROWS)
+
 pnr: pnr-$(PNR_UNIT)
 
 # synthesis of the unit, the stock flow on its netlist, then the figures of the flow's reports
