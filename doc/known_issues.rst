@@ -207,9 +207,18 @@ two such rows.
        partition 0 alone. At half rate the worst joined path ends at the RFC victim register, and
        the stack unit's spill arbiter fails by 294.8 ps.
 
-       Synthesized alone with the unit constraints, ``orw_sched`` meets with 260.2 ps to spare at
-       full rate and 188.2 ps at half rate (``synth-orw_sched``), and ``orw_scoreboard`` with
-       242.7 ps (``synth-orw_scoreboard``). The full design has not been through layout.
+       Synthesized alone with the unit constraints, ``orw_sched`` meets with 238.2 ps to spare at
+       full rate and 112.5 ps at half rate (``synth-orw_sched``), ``orw_collect`` with 251.8 ps
+       and 181.0 ps (``synth-orw_collect``), and ``orw_scoreboard`` with 242.7 ps
+       (``synth-orw_scoreboard``). The full design has not been through layout.
+   * - Issue register fan-out in the scoreboard
+     - The collectors, the stack unit and the RFC read their own copies of the issue register,
+       but the scoreboard reads ``sched_issue`` through its single port, so each bit it decodes
+       reaches every entry of the scoreboard. In the unit netlist of ``synth-orw_scoreboard``,
+       ``make fanout-orw_scoreboard`` counts up to 777 loads on a destination-register bit, 312 on
+       the fault bit, 292 on the predicate-destination bit and about 193 on each bit of the port,
+       lane mask, PC and cause. The figures of Timing at the slow corner were measured before the
+       issue register was split, and the joined timing has not been run since.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
