@@ -158,6 +158,12 @@ FANOUT_ROWS ?= 10
 $(addprefix fanout-,$(SYNTH_UNITS)): fanout-%:
 	python3 syn/fanout.py $(BUILD)/synth/$*_halfrate$(SYNTH_HALF_RATE)/$*.v '$(FANOUT_PATTERN)' $(FANOUT_ROWS)
 
+# the same for the scheduler's issue registers in a partition netlist left by synth-<variant>
+.PHONY: $(addprefix fanout-partition,$(SYN_PARTITION_IDS))
+$(addprefix fanout-partition,$(SYN_PARTITION_IDS)): fanout-partition%:
+	python3 syn/fanout.py $(BUILD)/synth/halfrate$(SYNTH_HALF_RATE)/partition$*/$(SYN_PARTITION).v \
+	  '^u_sched\.(sched_issue|sched_trace_issue|issue_copy_)' $(FANOUT_ROWS)
+
 pnr: pnr-$(PNR_UNIT)
 
 # synthesis of the unit, the stock flow on its netlist, then the figures of the flow's reports

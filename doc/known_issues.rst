@@ -211,14 +211,20 @@ two such rows.
        full rate and 112.5 ps at half rate (``synth-orw_sched``), ``orw_collect`` with 251.8 ps
        and 181.0 ps (``synth-orw_collect``), and ``orw_scoreboard`` with 242.7 ps
        (``synth-orw_scoreboard``). The full design has not been through layout.
-   * - Issue register fan-out in the scoreboard
-     - The collectors, the stack unit and the RFC read their own copies of the issue register,
-       but the scoreboard reads ``sched_issue`` through its single port, so each bit it decodes
-       reaches every entry of the scoreboard. In the unit netlist of ``synth-orw_scoreboard``,
-       ``make fanout-orw_scoreboard`` counts up to 777 loads on a destination-register bit, 312 on
-       the fault bit, 292 on the predicate-destination bit and about 193 on each bit of the port,
-       lane mask, PC and cause. The figures of Timing at the slow corner were measured before the
-       issue register was split, and the joined timing has not been run since.
+   * - Issue register fan-out in the RFC and the scoreboard
+     - The issue register is split into copies for the collectors, the stack unit and the RFC,
+       but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
+       partition 0 netlist of ``synth-0``, ``make fanout-partition0`` counts about 2,490 loads on
+       each source-register bit of the copy that the collectors pass to the RFC lookup, about 200
+       on its slot bits and up to 146 on the source bits of the RFC's own copy. On
+       ``sched_issue``, which the scoreboard reads, a destination-register bit has up to 789
+       loads, the fault bit 379, each PC bit 243 and each lane-mask bit 225. Synthesis buffers
+       these nets, and in that partition every endpoint of the scheduler, the collectors, the
+       register file and the scoreboard has at least 222.6 ps of slack. The partition as a whole
+       reports -281.0 ps worst and -177.3 ns total negative slack, at endpoints of the RFC,
+       write-back, decode, fetch and the stack unit. Only partition 0 at full rate was synthesized
+       after the split. The joined timing has not been run since, and the figures of Timing at the
+       slow corner were measured before the split.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
