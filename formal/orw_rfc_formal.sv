@@ -56,12 +56,11 @@ module orw_rfc_formal
     input logic [Ports-1:0][   Lanes-1:0][DataBits-1:0] result_data,
 
     // scoreboard answers
-    input logic  [      Warps-1:0][Tags-1:0]              next_dst_valid,
-    input logic  [      Warps-1:0][Tags-1:0]              next_dst_predicate,
-    input logic  [      Warps-1:0][Tags-1:0][RegBits-1:0] next_dst,
-    input hint_t [ResultBuses-1:0]                        lookup_hint,
-    input logic  [ResultBuses-1:0]                        lookup_squashed,
-    input logic  [      Warps-1:0][Tags-1:0]              squash
+    input logic  [Warps-1:0][Tags-1:0]              next_dst_valid,
+    input logic  [Warps-1:0][Tags-1:0]              next_dst_predicate,
+    input logic  [Warps-1:0][Tags-1:0][RegBits-1:0] next_dst,
+    input hint_t [Ports-1:0]                        lookup_hint,
+    input logic  [Warps-1:0][Tags-1:0]              squash
 );
 
   // unit ports
@@ -96,10 +95,10 @@ module orw_rfc_formal
   logic             [            2:0]                                  rfc_event_evictions;
   logic             [      Ports-1:0]                                  result_ready;
   result_t          [      Ports-1:0]                                  result;
-  tag_t             [ResultBuses-1:0]                                  wb_sb_lookup_tag;
-  logic             [ResultBuses-1:0]                                  sb_wb_lookup_dst_valid;
-  logic             [ResultBuses-1:0]                                  sb_wb_lookup_dst_predicate;
-  reg_idx_t         [ResultBuses-1:0]                                  sb_wb_lookup_dst;
+  tag_t             [      Ports-1:0]                                  wb_sb_lookup_tag;
+  logic             [      Ports-1:0]                                  sb_wb_lookup_dst_valid;
+  logic             [      Ports-1:0]                                  sb_wb_lookup_dst_predicate;
+  reg_idx_t         [      Ports-1:0]                                  sb_wb_lookup_dst;
   logic             [      Warps-1:0][PendingEntries-1:0]              sb_squash;
   logic             [ResultBuses-1:0]                                  wb_sb_release_valid;
   tag_t             [ResultBuses-1:0]                                  wb_sb_release_tag;
@@ -183,14 +182,14 @@ module orw_rfc_formal
       end
     end
 
-    for (int bus = 0; bus < ResultBuses; bus++) begin
+    for (int port = 0; port < Ports; port++) begin
       logic [WarpBits-1:0] warp;
       logic [ TagBits-1:0] tag;
-      warp                            = wb_sb_lookup_tag[bus].warp[WarpBits-1:0];
-      tag                             = wb_sb_lookup_tag[bus].entry[TagBits-1:0];
-      sb_wb_lookup_dst_valid[bus]     = dst_valid_q[warp][tag];
-      sb_wb_lookup_dst_predicate[bus] = dst_predicate_q[warp][tag];
-      sb_wb_lookup_dst[bus]           = reg_idx_t'(dst_q[warp][tag]);
+      warp                             = wb_sb_lookup_tag[port].warp[WarpBits-1:0];
+      tag                              = wb_sb_lookup_tag[port].entry[TagBits-1:0];
+      sb_wb_lookup_dst_valid[port]     = dst_valid_q[warp][tag];
+      sb_wb_lookup_dst_predicate[port] = dst_predicate_q[warp][tag];
+      sb_wb_lookup_dst[port]           = reg_idx_t'(dst_q[warp][tag]);
     end
   end
 
@@ -267,7 +266,6 @@ module orw_rfc_formal
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
       .sb_wb_lookup_dst          (sb_wb_lookup_dst),
       .sb_wb_lookup_hint         (lookup_hint),
-      .sb_wb_lookup_squashed     (lookup_squashed),
       .sb_squash                 (sb_squash),
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
@@ -322,7 +320,7 @@ module orw_rfc_formal
       .wb_go_s1                (u_wb.go_s1),
       .wb_action_s1            (u_wb.action_s1),
       .wb_head_s1              (u_wb.head_s1),
-      .wb_dst_s1               (sb_wb_lookup_dst),
+      .wb_dst_s1               (u_wb.dst_s1),
       .wb_mask_s1              (u_wb.mask_s1),
       .wb_data_s1              (u_wb.data_s1),
       .collect_rfc_lookup_valid(collect_rfc_lookup_valid),

@@ -126,11 +126,10 @@ module orw_partition
   logic [W-1:0] sb_part_drained;
   logic sb_trace_retire_valid;
   trace_retire_t sb_trace_retire;
-  logic [ResultBuses-1:0] sb_wb_lookup_dst_valid;
-  logic [ResultBuses-1:0] sb_wb_lookup_dst_predicate;
-  reg_idx_t [ResultBuses-1:0] sb_wb_lookup_dst;
-  hint_t [ResultBuses-1:0] sb_wb_lookup_hint;
-  logic [ResultBuses-1:0] sb_wb_lookup_squashed;
+  logic [ResultPorts-1:0] sb_wb_lookup_dst_valid;
+  logic [ResultPorts-1:0] sb_wb_lookup_dst_predicate;
+  reg_idx_t [ResultPorts-1:0] sb_wb_lookup_dst;
+  hint_t [ResultPorts-1:0] sb_wb_lookup_hint;
 
   // scheduler
   logic [NumSharedPorts-1:0] arb_sched_last_grant;
@@ -209,7 +208,7 @@ module orw_partition
   logic [2:0] rfc_event_evictions;
 
   // write-back
-  tag_t [ResultBuses-1:0] wb_sb_lookup_tag;
+  tag_t [ResultPorts-1:0] wb_sb_lookup_tag;
   logic [ResultBuses-1:0] wb_sb_release_valid;
   tag_t [ResultBuses-1:0] wb_sb_release_tag;
   logic [ResultBuses-1:0] wb_sb_release_poison;
@@ -333,7 +332,6 @@ module orw_partition
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
       .sb_wb_lookup_dst          (sb_wb_lookup_dst),
       .sb_wb_lookup_hint         (sb_wb_lookup_hint),
-      .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
@@ -609,7 +607,6 @@ module orw_partition
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
       .sb_wb_lookup_dst          (sb_wb_lookup_dst),
       .sb_wb_lookup_hint         (sb_wb_lookup_hint),
-      .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
       .sb_squash                 (sb_squash),
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),

@@ -20,6 +20,7 @@ package orw_pkg;
   localparam int NumBarriers = 16;
   localparam int ErrorQueueDepth = 32;
   localparam int ResultBuses = 4;
+  localparam int ResultPorts = 5;
   localparam int NumSources = 3;
 
   // widths

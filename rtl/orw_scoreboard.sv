@@ -37,12 +37,11 @@ module orw_scoreboard
     input entry_id_t                                     collect_sb_drop_entry,
 
     // write-back
-    input  tag_t     [ResultBuses-1:0] wb_sb_lookup_tag,
-    output logic     [ResultBuses-1:0] sb_wb_lookup_dst_valid,
-    output logic     [ResultBuses-1:0] sb_wb_lookup_dst_predicate,
-    output reg_idx_t [ResultBuses-1:0] sb_wb_lookup_dst,
-    output hint_t    [ResultBuses-1:0] sb_wb_lookup_hint,
-    output logic     [ResultBuses-1:0] sb_wb_lookup_squashed,
+    input  tag_t     [ResultPorts-1:0] wb_sb_lookup_tag,
+    output logic     [ResultPorts-1:0] sb_wb_lookup_dst_valid,
+    output logic     [ResultPorts-1:0] sb_wb_lookup_dst_predicate,
+    output reg_idx_t [ResultPorts-1:0] sb_wb_lookup_dst,
+    output hint_t    [ResultPorts-1:0] sb_wb_lookup_hint,
     input  logic     [ResultBuses-1:0] wb_sb_release_valid,
     input  tag_t     [ResultBuses-1:0] wb_sb_release_tag,
     input  logic     [ResultBuses-1:0] wb_sb_release_poison,
@@ -537,7 +536,7 @@ module orw_scoreboard
 
   // write-back lookups
   always_comb begin
-    for (int b = 0; b < ResultBuses; b++) begin
+    for (int b = 0; b < ResultPorts; b++) begin
       warp_id_t  warp;
       entry_id_t entry;
       warp = wb_sb_lookup_tag[b].warp;
@@ -546,7 +545,6 @@ module orw_scoreboard
       sb_wb_lookup_dst_predicate[b] = entry_q[warp][entry].dst_predicate;
       sb_wb_lookup_dst[b] = entry_q[warp][entry].dst;
       sb_wb_lookup_hint[b] = entry_q[warp][entry].hint;
-      sb_wb_lookup_squashed[b] = squash_q[warp][entry];
     end
   end
 

@@ -19,8 +19,7 @@ module orw_skid #(
   logic     main_valid_q;
   logic     skid_valid_q;
   logic     ready_q;
-  payload_t main_q;
-  payload_t skid_q;
+  payload_t payload_q       [2];
   data_t    data_q          [2];
   logic     data_write_q;
   logic     data_read_q;
@@ -68,24 +67,8 @@ module orw_skid #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (main_load_skid) begin
-      main_q <= skid_q;
-    end else if (main_load_input) begin
-      main_q <= in_payload;
-    end
-  end
-
-  // The skid register takes every accepted input, which never overwrites a held entry because
-  // nothing is accepted while it is valid. This keeps the late out_ready off its load.
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      skid_q <= in_payload;
-    end
-  end
-
-  // The wide data is held in two entries in arrival order and read through a registered pointer,
-  // so a late out_ready steers the pointer only and never the load of the data flops.
+  // Payload and data are held in two entries in arrival order and read through a registered
+  // pointer, so a late out_ready steers the pointer only and never the load of the entries.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_write_q <= 1'b0;
@@ -102,13 +85,14 @@ module orw_skid #(
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      data_q[data_write_q] <= in_data;
+      payload_q[data_write_q] <= in_payload;
+      data_q[data_write_q]    <= in_data;
     end
   end
 
   assign in_ready    = ready_q;
   assign out_valid   = main_valid_q;
-  assign out_payload = main_q;
+  assign out_payload = payload_q[data_read_q];
   assign out_data    = data_q[data_read_q];
 
 endmodule

@@ -29,12 +29,11 @@ module orw_wb
     input  result_t lsu_result,
 
     // scoreboard
-    output tag_t     [ResultBuses-1:0]                     wb_sb_lookup_tag,
-    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_dst_valid,
-    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_dst_predicate,
-    input  reg_idx_t [ResultBuses-1:0]                     sb_wb_lookup_dst,
-    input  hint_t    [ResultBuses-1:0]                     sb_wb_lookup_hint,
-    input  logic     [ResultBuses-1:0]                     sb_wb_lookup_squashed,
+    output tag_t     [ResultPorts-1:0]                     wb_sb_lookup_tag,
+    input  logic     [ResultPorts-1:0]                     sb_wb_lookup_dst_valid,
+    input  logic     [ResultPorts-1:0]                     sb_wb_lookup_dst_predicate,
+    input  reg_idx_t [ResultPorts-1:0]                     sb_wb_lookup_dst,
+    input  hint_t    [ResultPorts-1:0]                     sb_wb_lookup_hint,
     input  logic     [      Warps-1:0][PendingEntries-1:0] sb_squash,
     output logic     [ResultBuses-1:0]                     wb_sb_release_valid,
     output tag_t     [ResultBuses-1:0]                     wb_sb_release_tag,
@@ -88,17 +87,28 @@ module orw_wb
   localparam int HalfLanes = Lanes / 2;
   localparam int HalfBits = HalfLanes * DataWidth;
 
-  // control fields of a result, held apart from its data in the skid buffers
+  typedef logic [Ways-1:0] way_mask_t;
+
+  // Control fields of a result, held apart from its data in the skid buffers. The destination
+  // is looked up in the scoreboard as the result is accepted, which is safe because an entry keeps
+  // its destination until its release, so stage 1 starts from registers.
   typedef struct packed {
     tag_t             tag;
     lane_mask_t       mask;
     lane_mask_t       pred_value;
     logic             poison;
     logic [Warps-1:0] warp_onehot;
+    logic             dst_valid;
+    logic             dst_predicate;
+    reg_idx_t         dst;
+    hint_t            hint;
+    row_addr_t        row;
+    logic             writes_register;
+    logic             writes_predicate;
   } result_control_t;
 
   // input queues, the sfu and media queues share one bus
-  localparam int Queues = 5;
+  localparam int Queues = ResultPorts;
   localparam int QueueAlu = 0;
   localparam int QueueFma = 1;
   localparam int QueueSfu = 2;
@@ -114,14 +124,18 @@ module orw_wb
   logic             [     Queues-1:0]                     queue_completes;
   logic             [     Queues-1:0]                     queue_pop;
   result_t          [     Queues-1:0]                     queue_out;
-  logic             [     Queues-1:0][         Warps-1:0] queue_warp;
+  result_control_t  [     Queues-1:0]                     queue_control;
 
   // stage 1
   logic             [ResultBuses-1:0]                     head_valid_s1;
   result_t          [ResultBuses-1:0]                     head_s1;
+  result_control_t  [ResultBuses-1:0]                     control_s1;
   logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
+  logic             [ResultBuses-1:0]                     dst_valid_s1;
+  logic             [ResultBuses-1:0]                     dst_predicate_s1;
+  reg_idx_t         [ResultBuses-1:0]                     dst_s1;
+  hint_t            [ResultBuses-1:0]                     hint_s1;
   logic             [ResultBuses-1:0][PendingEntries-1:0] squash_row_s1;
-  row_addr_t        [ResultBuses-1:0]                     reg_base_s1;
   slot_id_t         [ResultBuses-1:0]                     warp_slot_s1;
   logic             [ResultBuses-1:0]                     warp_active_s1;
   lane_mask_t       [ResultBuses-1:0]                     mask_s1;
@@ -131,10 +145,11 @@ module orw_wb
   logic             [ResultBuses-1:0]                     drop_s1;
   logic             [ResultBuses-1:0]                     predicate_s1;
   logic             [ResultBuses-1:0]                     register_s1;
+  logic             [ResultBuses-1:0]                     candidate_s1;
+  logic             [ResultBuses-1:0]                     writing_s1;
   logic             [ResultBuses-1:0][         Slots-1:0] slot_match_s1;
   logic             [ResultBuses-1:0]                     slot_found_s1;
   slot_id_t         [ResultBuses-1:0]                     slot_s1;
-  rfc_entry_state_t [ResultBuses-1:0][          Ways-1:0] view_s1;
   row_addr_t        [ResultBuses-1:0]                     row_s1;
   logic             [ResultBuses-1:0][          Ways-1:0] hit_way_s1;
   logic             [ResultBuses-1:0]                     hit_s1;
@@ -146,7 +161,6 @@ module orw_wb
   logic             [ResultBuses-1:0]                     alloc_ready_s1;
   logic             [      Slots-1:0][          Ways-1:0] hit_entries_s1;
   rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
-  logic             [      Slots-1:0]                     slot_victim_written_s2;
   logic             [ResultBuses-1:0]                     victim_open_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] same_warp_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] ahead_s1;
@@ -167,6 +181,13 @@ module orw_wb
   logic             [   NumBanks-1:0][FlushWaitWidth-1:0] flush_wait_q;
   logic             [ResultBuses-1:0]                     stall_valid_q;
   tag_t             [ResultBuses-1:0]                     stall_tag_q;
+
+  // terms of each slot, formed before the slot of a result is known
+  way_mask_t        [      Slots-1:0]                     slot_victim_way;
+  way_mask_t        [      Slots-1:0]                     slot_written_s2;
+  way_mask_t        [ResultBuses-1:0][         Slots-1:0] slot_hit_way_s1;
+  logic             [ResultBuses-1:0][         Slots-1:0] slot_hit_s1;
+  logic             [ResultBuses-1:0][         Slots-1:0] slot_alloc_open_s1;
 
   // stage 2
   logic             [ResultBuses-1:0]                     valid_s2_q;
@@ -200,13 +221,37 @@ module orw_wb
     result_control_t                     out_control;
     logic            [PortDataWidth-1:0] out_data;
 
-    assign in_control = '{
-            tag: queue_in[queue].tag,
-            mask: queue_in[queue].mask,
-            pred_value: queue_in[queue].pred_value,
-            poison: queue_in[queue].poison,
-            warp_onehot: Warps'(1) << queue_in[queue].tag.warp
-        };
+    assign wb_sb_lookup_tag[queue] = queue_in[queue].tag;
+
+    // destination class and row of the accepted result
+    always_comb begin
+      logic fill;
+      logic lanes;
+      row_addr_t reg_base;
+      fill = queue == QueueLsu && queue_in[queue].tag.simt;
+      lanes = HalfRate ? |queue_in[queue].mask[HalfLanes-1:0] : |queue_in[queue].mask;
+      in_control.tag = queue_in[queue].tag;
+      in_control.mask = queue_in[queue].mask;
+      in_control.pred_value = queue_in[queue].pred_value;
+      in_control.poison = queue_in[queue].poison;
+      in_control.warp_onehot = Warps'(1) << queue_in[queue].tag.warp;
+      in_control.dst_valid = sb_wb_lookup_dst_valid[queue];
+      in_control.dst_predicate = sb_wb_lookup_dst_predicate[queue];
+      in_control.dst = sb_wb_lookup_dst[queue];
+      in_control.hint = sb_wb_lookup_hint[queue];
+      reg_base = '0;
+      for (int warp = 0; warp < Warps; warp++) begin
+        if (in_control.warp_onehot[warp]) begin
+          reg_base = reg_base | warp_info[warp].reg_base;
+        end
+      end
+      in_control.row = reg_base + RowAddrWidth'(sb_wb_lookup_dst[queue]);
+      in_control.writes_register = !fill && !queue_in[queue].poison &&
+          sb_wb_lookup_dst_valid[queue] && !sb_wb_lookup_dst_predicate[queue] && lanes;
+      in_control.writes_predicate = !fill && !queue_in[queue].poison &&
+          sb_wb_lookup_dst_valid[queue] && sb_wb_lookup_dst_predicate[queue] &&
+          (queue == QueueAlu || queue == QueueFma);
+    end
 
     orw_skid #(
         .payload_t(result_control_t),
@@ -232,7 +277,7 @@ module orw_wb
       queue_out[queue].poison     = out_control.poison;
     end
 
-    assign queue_warp[queue] = out_control.warp_onehot;
+    assign queue_control[queue] = out_control;
   end
 
   assign alu_result_ready   = queue_in_ready[QueueAlu];
@@ -245,17 +290,17 @@ module orw_wb
   always_comb begin
     head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
     head_s1[BusAlu] = queue_out[QueueAlu];
-    warp_s1[BusAlu] = queue_warp[QueueAlu];
+    control_s1[BusAlu] = queue_control[QueueAlu];
     head_valid_s1[BusFma] = queue_out_valid[QueueFma];
     head_s1[BusFma] = queue_out[QueueFma];
-    warp_s1[BusFma] = queue_warp[QueueFma];
+    control_s1[BusFma] = queue_control[QueueFma];
     head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
     head_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_out[QueueSfu] : queue_out[QueueMedia];
-    warp_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_warp[QueueSfu] :
-        queue_warp[QueueMedia];
+    control_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_control[QueueSfu] :
+        queue_control[QueueMedia];
     head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
     head_s1[BusLsu] = queue_out[QueueLsu];
-    warp_s1[BusLsu] = queue_warp[QueueLsu];
+    control_s1[BusLsu] = queue_control[QueueLsu];
 
     queue_pop[QueueAlu] = go_s1[BusAlu];
     queue_pop[QueueFma] = go_s1[BusFma];
@@ -264,8 +309,15 @@ module orw_wb
     queue_pop[QueueLsu] = go_s1[BusLsu];
   end
 
-  for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_lookup
-    assign wb_sb_lookup_tag[bus] = head_s1[bus].tag;
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      warp_s1[bus] = control_s1[bus].warp_onehot;
+      dst_valid_s1[bus] = control_s1[bus].dst_valid;
+      dst_predicate_s1[bus] = control_s1[bus].dst_predicate;
+      dst_s1[bus] = control_s1[bus].dst;
+      hint_s1[bus] = control_s1[bus].hint;
+      row_s1[bus] = control_s1[bus].row;
+    end
   end
 
   // early wake-up of a result that is the head of its bus next cycle and completes its entry
@@ -336,13 +388,11 @@ module orw_wb
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       squash_row_s1[bus]  = '0;
-      reg_base_s1[bus]    = '0;
       warp_slot_s1[bus]   = '0;
       warp_active_s1[bus] = 1'b0;
       for (int warp = 0; warp < Warps; warp++) begin
         if (warp_s1[bus][warp]) begin
           squash_row_s1[bus]  = squash_row_s1[bus] | sb_squash[warp];
-          reg_base_s1[bus]    = reg_base_s1[bus] | warp_info[warp].reg_base;
           warp_slot_s1[bus]   = warp_slot_s1[bus] | sched_warp_slot[warp];
           warp_active_s1[bus] = warp_active_s1[bus] | sched_warp_active[warp];
         end
@@ -356,26 +406,80 @@ module orw_wb
       entry_id_t entry;
       entry = head_s1[bus].tag.entry;
       fill_s1[bus] = bus == BusLsu && head_s1[bus].tag.simt;
-      drop_s1[bus] = !fill_s1[bus] && (sb_wb_lookup_squashed[bus] || squash_row_s1[bus][entry]);
-      predicate_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
-          sb_wb_lookup_dst_valid[bus] && sb_wb_lookup_dst_predicate[bus] &&
-          (bus == BusAlu || bus == BusFma);
-      register_s1[bus] = !fill_s1[bus] && !drop_s1[bus] && !head_s1[bus].poison &&
-          sb_wb_lookup_dst_valid[bus] && !sb_wb_lookup_dst_predicate[bus] && |mask_s1[bus];
-      row_s1[bus] = reg_base_s1[bus] + RowAddrWidth'(sb_wb_lookup_dst[bus]);
+      drop_s1[bus] = !fill_s1[bus] && squash_row_s1[bus][entry];
+      predicate_s1[bus] = control_s1[bus].writes_predicate && !drop_s1[bus];
+      register_s1[bus] = control_s1[bus].writes_register && !drop_s1[bus];
+      candidate_s1[bus] = head_valid_s1[bus] && register_s1[bus];
+      writing_s1[bus] = head_valid_s1[bus] && control_s1[bus].writes_register;
     end
   end
 
-  // state of each slot's victim, ready before the slot of a result is known
+  // victim of each slot, and the entries that stage 2 writes
   always_comb begin
+    slot_written_s2 = '0;
     for (int slot = 0; slot < Slots; slot++) begin
       slot_victim_state[slot] = rfc_wb_entry[slot][rfc_wb_victim[slot]];
-      slot_victim_written_s2[slot] = 1'b0;
-      for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc) &&
-            target_s2_q[bus].slot == SlotWidth'(slot) && target_s2_q[bus].way == rfc_wb_victim[slot]) begin
-          slot_victim_written_s2[slot] = 1'b1;
+      for (int way = 0; way < Ways; way++) begin
+        slot_victim_way[slot][way] = rfc_wb_victim[slot] == WayWidth'(way);
+      end
+    end
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc)) begin
+        slot_written_s2[target_s2_q[bus].slot][target_s2_q[bus].way] = 1'b1;
+      end
+    end
+  end
+
+  // Every entry of every slot is compared with each destination before the slot of the result is
+  // known, and the allocation checks are made per slot as well, so the slot match only selects.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          slot_hit_way_s1[bus][slot][way] = rfc_wb_entry[slot][way].valid &&
+              !rfc_wb_entry[slot][way].lock && rfc_wb_entry[slot][way].register_index == dst_s1[bus];
+          for (int other = 0; other < ResultBuses; other++) begin
+            if (valid_s2_q[other] && action_s2_q[other] == ActionAlloc &&
+                target_s2_q[other].slot == SlotWidth'(slot) &&
+                target_s2_q[other].way == WayWidth'(way) && dst_s2_q[other] == dst_s1[bus]) begin
+              slot_hit_way_s1[bus][slot][way] = 1'b1;
+            end
+          end
         end
+        slot_hit_s1[bus][slot] = |slot_hit_way_s1[bus][slot];
+      end
+    end
+  end
+
+  // Each way is checked as a victim and the victim index selects last. A victim must not be
+  // locked, written in stage 2 or hit by a result of the warp on any bus. The hits of the other
+  // buses are taken before the squash check, which keeps the late squash off this wide fan-out
+  // and only refuses a victim that a squashed result would have hit.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic victim_open;
+        victim_open = 1'b0;
+        for (int way = 0; way < Ways; way++) begin
+          logic [HintWidth:0] distance;
+          logic way_open;
+          if (rfc_wb_entry[slot][way].distance == DistanceDead) begin
+            distance = {1'b1, {HintWidth{1'b0}}};
+          end else begin
+            distance = {1'b0, rfc_wb_entry[slot][way].distance};
+          end
+          way_open = !rfc_wb_entry[slot][way].lock && !slot_written_s2[slot][way] &&
+              (!rfc_wb_entry[slot][way].valid || {1'b0, hint_s1[bus]} <= distance);
+          for (int other = 0; other < ResultBuses; other++) begin
+            if (same_warp_s1[bus][other] && writing_s1[other] &&
+                slot_hit_way_s1[other][slot][way]) begin
+              way_open = 1'b0;
+            end
+          end
+          victim_open = victim_open | (slot_victim_way[slot][way] && way_open);
+        end
+        slot_alloc_open_s1[bus][slot] = rfc_wb_slot_alloc_ok[slot] &&
+            warp_slot_s1[bus] == SlotWidth'(slot) && !slot_hit_s1[bus][slot] && victim_open;
       end
     end
   end
@@ -387,7 +491,6 @@ module orw_wb
       warp = head_s1[bus].tag.warp;
       slot_found_s1[bus] = 1'b0;
       slot_s1[bus] = '0;
-      view_s1[bus] = '0;
       victim_s1[bus] = '0;
       victim_state_s1[bus] = '0;
       victim_open_s1[bus] = 1'b0;
@@ -396,12 +499,23 @@ module orw_wb
         if (slot_match_s1[bus][slot]) begin
           slot_found_s1[bus] = 1'b1;
           slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
-          view_s1[bus] = view_s1[bus] | rfc_wb_entry[slot];
           victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
           victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
-          victim_open_s1[bus] = victim_open_s1[bus] |
-              (rfc_wb_slot_alloc_ok[slot] && warp_slot_s1[bus] == SlotWidth'(slot) &&
-               !slot_victim_state[slot].lock && !slot_victim_written_s2[slot]);
+          victim_open_s1[bus] = victim_open_s1[bus] | slot_alloc_open_s1[bus][slot];
+        end
+      end
+    end
+  end
+
+  // hits, including an allocation of the same register still in stage 2
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      hit_s1[bus] = candidate_s1[bus] && slot_found_s1[bus] && slot_hit_s1[bus][slot_s1[bus]];
+      hit_way_s1[bus] = slot_hit_way_s1[bus][slot_s1[bus]] & {Ways{hit_s1[bus]}};
+      hit_index_s1[bus] = '0;
+      for (int way = 0; way < Ways; way++) begin
+        if (hit_way_s1[bus][way]) begin
+          hit_index_s1[bus] = hit_index_s1[bus] | WayWidth'(way);
         end
       end
     end
@@ -416,38 +530,12 @@ module orw_wb
     end
   end
 
-  // hits, including an allocation of the same register still in stage 2
-  always_comb begin
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int way = 0; way < Ways; way++) begin
-        hit_way_s1[bus][way] = view_s1[bus][way].valid && !view_s1[bus][way].lock &&
-            view_s1[bus][way].register_index == sb_wb_lookup_dst[bus];
-        for (int other = 0; other < ResultBuses; other++) begin
-          if (valid_s2_q[other] && action_s2_q[other] == ActionAlloc &&
-              target_s2_q[other].slot == slot_s1[bus] && target_s2_q[other].way == WayWidth'(way) &&
-              dst_s2_q[other] == sb_wb_lookup_dst[bus]) begin
-            hit_way_s1[bus][way] = 1'b1;
-          end
-        end
-        hit_way_s1[bus][way] = hit_way_s1[bus][way] && head_valid_s1[bus] && register_s1[bus] &&
-            slot_found_s1[bus];
-      end
-      hit_s1[bus] = |hit_way_s1[bus];
-      hit_index_s1[bus] = '0;
-      for (int way = 0; way < Ways; way++) begin
-        if (hit_way_s1[bus][way]) begin
-          hit_index_s1[bus] = hit_index_s1[bus] | WayWidth'(way);
-        end
-      end
-    end
-  end
-
   always_comb begin
     hit_entries_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (slot_match_s1[bus][slot]) begin
-          hit_entries_s1[slot] = hit_entries_s1[slot] | hit_way_s1[bus];
+        if (candidate_s1[bus] && slot_match_s1[bus][slot]) begin
+          hit_entries_s1[slot] = hit_entries_s1[slot] | slot_hit_way_s1[bus][slot];
         end
       end
     end
@@ -458,23 +546,10 @@ module orw_wb
   // victim from the background order, refused if hit, written or locked this cycle
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      logic [HintWidth:0] victim_distance;
-      logic victim_hit;
-      victim_hit = 1'b0;
-      for (int other = 0; other < ResultBuses; other++) begin
-        victim_hit = victim_hit | (same_warp_s1[bus][other] && hit_way_s1[other][victim_s1[bus]]);
-      end
       victim_dirty_s1[bus] = victim_state_s1[bus].valid && victim_state_s1[bus].dirty;
-      victim_bank_s1[bus]  = row_bank(victim_state_s1[bus].row);
-      if (victim_state_s1[bus].distance == DistanceDead) begin
-        victim_distance = {1'b1, {HintWidth{1'b0}}};
-      end else begin
-        victim_distance = {1'b0, victim_state_s1[bus].distance};
-      end
-      alloc_ready_s1[bus] = head_valid_s1[bus] && register_s1[bus] && !hit_s1[bus] &&
-          victim_open_s1[bus] && warp_active_s1[bus] && sb_wb_lookup_hint[bus] != HintDead &&
-          !victim_hit &&
-          (!victim_state_s1[bus].valid || {1'b0, sb_wb_lookup_hint[bus]} <= victim_distance);
+      victim_bank_s1[bus] = row_bank(victim_state_s1[bus].row);
+      alloc_ready_s1[bus] = candidate_s1[bus] && victim_open_s1[bus] && warp_active_s1[bus] &&
+          hint_s1[bus] != HintDead;
     end
   end
 
@@ -617,11 +692,14 @@ module orw_wb
     end
   end
 
+  // the lock of an allocation, decoded from the slot match and the victim of each slot
   always_comb begin
     wb_rfc_lock_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (go_s1[bus] && action_s1[bus] == ActionAlloc) begin
-        wb_rfc_lock_s1[target_s1[bus].slot][target_s1[bus].way] = 1'b1;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (go_s1[bus] && action_s1[bus] == ActionAlloc && slot_match_s1[bus][slot]) begin
+          wb_rfc_lock_s1[slot][rfc_wb_victim[slot]] = 1'b1;
+        end
       end
     end
   end
@@ -707,9 +785,9 @@ module orw_wb
           poison_s2_q[bus]  <= poison_s1[bus];
           tag_s2_q[bus]     <= head_s1[bus].tag;
           target_s2_q[bus]  <= target_s1[bus];
-          dst_s2_q[bus]     <= sb_wb_lookup_dst[bus];
+          dst_s2_q[bus]     <= dst_s1[bus];
           row_s2_q[bus]     <= row_s1[bus];
-          hint_s2_q[bus]    <= sb_wb_lookup_hint[bus];
+          hint_s2_q[bus]    <= hint_s1[bus];
           mask_s2_q[bus]    <= mask_s1[bus];
           pred_s2_q[bus]    <= pred_s1[bus];
         end

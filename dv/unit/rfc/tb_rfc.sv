@@ -79,12 +79,11 @@ module tb_rfc;
   logic [W-1:0] sched_warp_active;
   slot_id_t [W-1:0] sched_warp_slot;
   warp_info_t [W-1:0] warp_info;
-  tag_t [ResultBuses-1:0] wb_sb_lookup_tag;
-  logic [ResultBuses-1:0] sb_wb_lookup_dst_valid;
-  logic [ResultBuses-1:0] sb_wb_lookup_dst_predicate;
-  reg_idx_t [ResultBuses-1:0] sb_wb_lookup_dst;
-  hint_t [ResultBuses-1:0] sb_wb_lookup_hint;
-  logic [ResultBuses-1:0] sb_wb_lookup_squashed;
+  tag_t [ResultPorts-1:0] wb_sb_lookup_tag;
+  logic [ResultPorts-1:0] sb_wb_lookup_dst_valid;
+  logic [ResultPorts-1:0] sb_wb_lookup_dst_predicate;
+  reg_idx_t [ResultPorts-1:0] sb_wb_lookup_dst;
+  hint_t [ResultPorts-1:0] sb_wb_lookup_hint;
   logic [W-1:0][PendingEntries-1:0] sb_squash;
   logic [ResultBuses-1:0] wb_sb_release_valid;
   tag_t [ResultBuses-1:0] wb_sb_release_tag;
@@ -197,7 +196,6 @@ module tb_rfc;
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
       .sb_wb_lookup_dst          (sb_wb_lookup_dst),
       .sb_wb_lookup_hint         (sb_wb_lookup_hint),
-      .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
       .sb_squash                 (sb_squash),
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
@@ -414,7 +412,7 @@ module tb_rfc;
     bank_read_row = '0;
   endtask
 
-  // scoreboard answers by tag, from the stage-1 heads
+  // scoreboard answers by tag, from the results offered at the ports
   task automatic answer_lookups();
     sb_squash = '0;
     for (int warp = 0; warp < W; warp++) begin
@@ -422,16 +420,15 @@ module tb_rfc;
         sb_squash[warp][entry] = stub_valid[warp][entry] && stub_squashed[warp][entry];
       end
     end
-    for (int bus = 0; bus < ResultBuses; bus++) begin
+    for (int port = 0; port < Ports; port++) begin
       int warp;
       int entry;
-      warp = int'(wb_sb_lookup_tag[bus].warp);
-      entry = int'(wb_sb_lookup_tag[bus].entry);
-      sb_wb_lookup_dst_valid[bus] = stub_valid[warp][entry];
-      sb_wb_lookup_dst_predicate[bus] = stub_predicate[warp][entry];
-      sb_wb_lookup_dst[bus] = reg_idx_t'(stub_dst[warp][entry]);
-      sb_wb_lookup_hint[bus] = hint_t'(stub_hint[warp][entry]);
-      sb_wb_lookup_squashed[bus] = stub_valid[warp][entry] && stub_squashed[warp][entry];
+      warp = int'(port_payload[port].tag.warp) % W;
+      entry = int'(port_payload[port].tag.entry);
+      sb_wb_lookup_dst_valid[port] = stub_valid[warp][entry];
+      sb_wb_lookup_dst_predicate[port] = stub_predicate[warp][entry];
+      sb_wb_lookup_dst[port] = reg_idx_t'(stub_dst[warp][entry]);
+      sb_wb_lookup_hint[port] = hint_t'(stub_hint[warp][entry]);
     end
   endtask
 
@@ -1244,7 +1241,7 @@ module tb_rfc;
         if (u_wb.head_valid_s1[bus]) begin
           $display(
               "%0d bus %0d warp %0d dst %0d go %0b action %0d slot %0d way %0d victim %0d ready %0b dirty %0b",
-              cycle, bus, u_wb.head_s1[bus].tag.warp, sb_wb_lookup_dst[bus], u_wb.go_s1[bus],
+              cycle, bus, u_wb.head_s1[bus].tag.warp, u_wb.dst_s1[bus], u_wb.go_s1[bus],
               u_wb.action_s1[bus], u_wb.slot_s1[bus], u_wb.target_s1[bus].way, u_wb.victim_s1[bus],
               u_wb.alloc_ready_s1[bus], u_wb.victim_dirty_s1[bus]);
         end

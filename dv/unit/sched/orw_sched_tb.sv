@@ -39,7 +39,7 @@ module orw_sched_tb;
   warp_id_t                                              collect_sb_drop_warp;
   entry_id_t                                             collect_sb_drop_entry;
   logic          [FreeCountWidth-1:0]                    collect_sched_free_count;
-  tag_t          [   ResultBuses-1:0]                    wb_sb_lookup_tag;
+  tag_t          [   ResultPorts-1:0]                    wb_sb_lookup_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_valid;
   tag_t          [   ResultBuses-1:0]                    wb_sb_release_tag;
   logic          [   ResultBuses-1:0]                    wb_sb_release_poison;
@@ -63,11 +63,10 @@ module orw_sched_tb;
   logic          [   ActiveSlots-1:0]                    rfc_sched_slot_clean;
 
   // dut outputs
-  logic          [   ResultBuses-1:0]                    sb_wb_lookup_dst_valid;
-  logic          [   ResultBuses-1:0]                    sb_wb_lookup_dst_predicate;
-  reg_idx_t      [   ResultBuses-1:0]                    sb_wb_lookup_dst;
-  hint_t         [   ResultBuses-1:0]                    sb_wb_lookup_hint;
-  logic          [   ResultBuses-1:0]                    sb_wb_lookup_squashed;
+  logic          [   ResultPorts-1:0]                    sb_wb_lookup_dst_valid;
+  logic          [   ResultPorts-1:0]                    sb_wb_lookup_dst_predicate;
+  reg_idx_t      [   ResultPorts-1:0]                    sb_wb_lookup_dst;
+  hint_t         [   ResultPorts-1:0]                    sb_wb_lookup_hint;
   logic          [             W-1:0]                    sb_sched_ready;
   logic          [             W-1:0]                    sb_sched_next_ready;
   logic          [             W-1:0][            E-1:0] sb_sched_depend;
@@ -135,7 +134,6 @@ module orw_sched_tb;
       .sb_wb_lookup_dst_predicate(sb_wb_lookup_dst_predicate),
       .sb_wb_lookup_dst          (sb_wb_lookup_dst),
       .sb_wb_lookup_hint         (sb_wb_lookup_hint),
-      .sb_wb_lookup_squashed     (sb_wb_lookup_squashed),
       .wb_sb_release_valid       (wb_sb_release_valid),
       .wb_sb_release_tag         (wb_sb_release_tag),
       .wb_sb_release_poison      (wb_sb_release_poison),
@@ -1065,7 +1063,8 @@ module orw_sched_tb;
           release_valid[b] = 1'b1;
           release_seq[b]   = stage_seq[b];
           wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];
-          wb_sb_release_poison[b] <= stage_poison[b] && !sb_wb_lookup_squashed[b];
+          wb_sb_release_poison[b] <= stage_poison[b] &&
+              !sb_squash[wb_sb_lookup_tag[b].warp][wb_sb_lookup_tag[b].entry];
           stage_valid[b] = 1'b0;
         end
         if (accept_valid[b] && !stage_valid[b]) begin
