@@ -737,20 +737,30 @@ install at the end of stage 2.
      - What happens
      - Registers at its end
    * - Skid (R)
-     - The result is accepted, and a wake-up for its tag may go to the
-       scoreboard (``wb_sb_wake_*``) under the rules below.
-     - skid buffer
+     - The result is accepted, its destination, next-use hint and row are
+       looked up in the scoreboard by tag (``wb_sb_lookup_*``), and a wake-up
+       for its tag may go to the scoreboard (``wb_sb_wake_*``) under the rules
+       below.
+     - skid buffer, with the looked-up fields
    * - Stage 1 (R+1)
-     - Scoreboard lookup by tag, drop of a squashed result, slot match of the
-       result warp, RFC hit with forwarding of a stage-2 allocation, victim
-       check, eviction-port and bank claims, and the decision: predicate,
-       release only, hit, allocation, bank write or fill.
+     - Drop of a squashed result, slot match of the result warp, RFC hit with
+       forwarding of a stage-2 allocation, victim check, eviction-port and
+       bank claims, and the decision: predicate, release only, hit,
+       allocation, bank write or fill.
      - stage-2 registers, bank write grant, row and enable copies, RFC lock,
        stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
      -
+
+The scoreboard has one lookup port per result port. An entry keeps its
+destination from issue to release, so the fields looked up at acceptance still
+hold when the result leaves the skid buffer. The squash bit can change in the
+meantime (a trap), so stage 1 reads it from the scoreboard. To keep the slot
+match off the start of the hit and victim checks, stage 1 compares the
+destination with every entry of every slot and makes the allocation checks per
+slot, and the slot of the result warp then selects among them.
 
 A result wakes its entry only when all of the following hold, so that the
 woken result is the one that completes the entry and is the next that stage 1
@@ -773,7 +783,10 @@ A register result that misses allocates only if the warp is bound and active
 in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
 not 0 and the new value's next use is not farther than the victim's. The
 victim must not be locked, hit or written in this cycle, and one allocation per
-slot is made per cycle, chosen among the buses in rotation. Each bus requests
+slot is made per cycle, chosen among the buses in rotation. A result of the
+same warp on another bus that matches the victim refuses it even when that
+result is squashed in this cycle, because the squash arrives too late for this
+check. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
 otherwise. Each bank grants one request per cycle in bus rotation. A flush
 eviction takes the bank only as rule W8 of the Register-file cache protocol

@@ -199,17 +199,28 @@ two such rows.
        nets. No maximum fan-out is set in the constraints, so these nets are not buffered in the
        netlists.
 
-       Write-back stage 1 fails also without those nets. Its paths run from a skid-buffer head
-       through the scoreboard lookup, the RFC hit and allocation checks and the bank grant to the
-       RFC victim and lock registers, the bank-write row copies, the stall report and the skid
-       loads, and at half rate also to the registers of halves seen. They fail by 290 ps to
-       477 ps joined, of which 250 ps to 450 ps lie on wide nets, and by 180 ps in full-rate
-       partition 0 alone. At half rate the worst joined path ends at the RFC victim register, and
-       the stack unit's spill arbiter fails by 294.8 ps.
+       The joined figures above were measured before write-back took the scoreboard fields of a
+       result into its skid buffer and made the RFC hit and victim checks per slot, and
+       ``make synth`` has not been run since. In them, write-back stage 1 failed also without
+       those nets. Its paths ran from a skid-buffer head through the scoreboard lookup, the RFC
+       hit and allocation checks and the bank grant to the RFC victim and lock registers, the
+       bank-write row copies, the stall report and the skid loads, and at half rate also to the
+       registers of halves seen. They failed by 290 ps to 477 ps joined, of which 250 ps to
+       450 ps lay on wide nets, and by 180 ps in full-rate partition 0 alone. At half rate the
+       worst joined path ended at the RFC victim register, and the stack unit's spill arbiter
+       failed by 294.8 ps.
+
+       Synthesized alone with the unit constraints (``synth-orw_wb``), ``orw_wb`` now meets with
+       101.9 ps to spare at full rate and 0.8 ps at half rate, against -131.5 ps and -155.1 ps
+       before the change. At half rate the worst path starts at the valid of the SFU head, which
+       selects between the SFU and media heads for the whole bus and so carries a wide fan-out,
+       and ends at the bank-write row copies. The lock output to the RFC has 229.6 ps to spare at
+       full rate and 140.6 ps at half rate (162.2 ps and 29.2 ps before).
 
        Synthesized alone with the unit constraints, ``orw_sched`` meets with 260.2 ps to spare at
        full rate and 188.2 ps at half rate (``synth-orw_sched``), and ``orw_scoreboard`` with
-       242.7 ps (``synth-orw_scoreboard``). The full design has not been through layout.
+       242.7 ps (``synth-orw_scoreboard``, run before its write-back lookup ports went from four
+       to five). The full design has not been through layout.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other

@@ -46,9 +46,9 @@ Entry and slot state
 Write-back
 ----------
 
-Stage 1 reads the scoreboard entry of the result by tag, matches the
-destination against the slot, chooses a victim on a miss and arbitrates the
-banks for the next cycle. Stage 2 writes the RFC or the bank with the result's
+The destination of a result is read from its scoreboard entry by tag when
+write-back accepts the result. Stage 1 matches the destination against the
+slot, chooses a victim on a miss and arbitrates the banks for the next cycle. Stage 2 writes the RFC or the bank with the result's
 lane mask and releases the scoreboard entry in the cycle of that write. A
 half-rate result passes write-back as two halves, and its entry is released
 with the second one.
