@@ -199,22 +199,32 @@ two such rows.
        nets. No maximum fan-out is set in the constraints, so these nets are not buffered in the
        netlists.
 
-       Write-back stage 1 fails also without those nets. Its paths run from a skid-buffer head
-       through the scoreboard lookup, the RFC hit and allocation checks and the bank grant to the
-       RFC victim and lock registers, the bank-write row copies, the stall report and the skid
-       loads, and at half rate also to the registers of halves seen. They fail by 290 ps to
-       477 ps joined, of which 250 ps to 450 ps lie on wide nets, and by 180 ps in full-rate
-       partition 0 alone. At half rate the worst joined path ends at the RFC victim register, and
-       the stack unit's spill arbiter fails by 294.8 ps.
+       The joined figures above were measured before write-back took the scoreboard fields of a
+       result into its skid buffer and made the RFC hit and victim checks per slot, and
+       ``make synth`` has not been run since. In them, write-back stage 1 failed also without
+       those nets. Its paths ran from a skid-buffer head through the scoreboard lookup, the RFC
+       hit and allocation checks and the bank grant to the RFC victim and lock registers, the
+       bank-write row copies, the stall report and the skid loads, and at half rate also to the
+       registers of halves seen. They failed by 290 ps to 477 ps joined, of which 250 ps to
+       450 ps lay on wide nets, and by 180 ps in full-rate partition 0 alone. At half rate the
+       worst joined path ended at the RFC victim register, and the stack unit's spill arbiter
+       failed by 294.8 ps.
+
+       Synthesized alone with the unit constraints (``synth-orw_wb``), ``orw_wb`` now meets with
+       101.9 ps to spare at full rate and 0.8 ps at half rate, against -131.5 ps and -155.1 ps
+       before the change. At half rate the worst path starts at the valid of the SFU head, which
+       selects between the SFU and media heads for the whole bus and so carries a wide fan-out,
+       and ends at the bank-write row copies. The lock output to the RFC has 229.6 ps to spare at
+       full rate and 140.6 ps at half rate (162.2 ps and 29.2 ps before).
 
        Synthesized alone with the unit constraints, ``orw_sched`` meets with 238.2 ps to spare at
        full rate and 112.5 ps at half rate (``synth-orw_sched``), ``orw_collect`` with 251.8 ps
        and 181.0 ps (``synth-orw_collect``), ``orw_scoreboard`` with 444.6 ps
        (``synth-orw_scoreboard``), and ``orw_simt``, which is the same at both rates, with
        417.3 ps (``synth-orw_simt``). The joined figures above were measured before the stack
-       unit's spill arbiter, capture and branch-resolve paths, the scoreboard's retire order and
-       the issue register were changed, and ``synth-0`` and ``synth-1`` have not been run since.
-       The full design has not been through layout.
+       unit's spill arbiter, capture and branch-resolve paths, the scoreboard's retire order,
+       write-back stage 1 and the issue register were changed, and ``synth-0`` and ``synth-1``
+       have not been run since. The full design has not been through layout.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
        but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
