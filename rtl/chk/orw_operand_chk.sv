@@ -69,6 +69,8 @@ module orw_operand_chk
   logic       [     NumBanks-1:0]                                check_row_valid_q;
   lane_mask_t [     NumBanks-1:0]                                check_row_lanes_q;
   row_data_t  [     NumBanks-1:0]                                check_row_value_q;
+  logic       [  ResultBuses-1:0]                                rfc_write_s2;
+  logic       [  ResultBuses-1:0]                                bank_write_s2;
 
   function automatic logic followed(reg_idx_t register_index, int follow);
     return register_index == FollowRegs[follow];
@@ -81,6 +83,15 @@ module orw_operand_chk
     end
     return differ;
   endfunction
+
+  // stage-2 writes of a result into the rfc or its bank
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      rfc_write_s2[bus] = wb_valid_s2[bus] &&
+          (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc);
+      bank_write_s2[bus] = wb_valid_s2[bus] && wb_action_s2[bus] == ActionBank;
+    end
+  end
 
   // a register with a pending write of an older instruction of the same warp
   function automatic logic write_pending(warp_id_t warp, reg_idx_t register_index, logic own_valid,
@@ -126,9 +137,7 @@ module orw_operand_chk
       shadow_valid_q <= '0;
     end else begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (wb_valid_s2[bus] && wb_mask_s2[bus][0] &&
-            (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc ||
-             wb_action_s2[bus] == ActionBank)) begin
+        if ((rfc_write_s2[bus] || bank_write_s2[bus]) && wb_mask_s2[bus][0]) begin
           shadow_valid_q[wb_tag_s2[bus].warp][wb_dst_s2[bus]] <= 1'b1;
         end
       end
@@ -140,10 +149,10 @@ module orw_operand_chk
 
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (wb_valid_s2[bus] && wb_mask_s2[bus][0]) begin
-        if (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc) begin
+      if (wb_mask_s2[bus][0]) begin
+        if (rfc_write_s2[bus]) begin
           shadow_q[wb_tag_s2[bus].warp][wb_dst_s2[bus]] <= wb_rfc_write_data_s2[bus][DataWidth-1:0];
-        end else if (wb_action_s2[bus] == ActionBank) begin
+        end else if (bank_write_s2[bus]) begin
           shadow_q[wb_tag_s2[bus].warp][wb_dst_s2[bus]] <=
               wb_bank_data[row_bank(wb_row_s2[bus])][DataWidth-1:0];
         end
@@ -201,10 +210,7 @@ module orw_operand_chk
     end else begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
         for (int follow = 0; follow < Follows; follow++) begin
-          if (wb_valid_s2[bus] && followed(
-                  wb_dst_s2[bus], follow
-              ) && (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc ||
-                    wb_action_s2[bus] == ActionBank)) begin
+          if ((rfc_write_s2[bus] || bank_write_s2[bus]) && followed(wb_dst_s2[bus], follow)) begin
             row_known_q[wb_tag_s2[bus].warp][follow] <=
                 row_known_q[wb_tag_s2[bus].warp][follow] | wb_mask_s2[bus];
           end
@@ -219,13 +225,12 @@ module orw_operand_chk
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int follow = 0; follow < Follows; follow++) begin
-        if (wb_valid_s2[bus] && followed(wb_dst_s2[bus], follow)) begin
+        if (followed(wb_dst_s2[bus], follow)) begin
           for (int lane = 0; lane < NumLanes; lane++) begin
-            if (wb_mask_s2[bus][lane] &&
-                (wb_action_s2[bus] == ActionHit || wb_action_s2[bus] == ActionAlloc)) begin
+            if (wb_mask_s2[bus][lane] && rfc_write_s2[bus]) begin
               row_shadow_q[wb_tag_s2[bus].warp][follow][lane*DataWidth+:DataWidth] <=
                   wb_rfc_write_data_s2[bus][lane*DataWidth+:DataWidth];
-            end else if (wb_mask_s2[bus][lane] && wb_action_s2[bus] == ActionBank) begin
+            end else if (wb_mask_s2[bus][lane] && bank_write_s2[bus]) begin
               row_shadow_q[wb_tag_s2[bus].warp][follow][lane*DataWidth+:DataWidth] <=
                   wb_bank_data[row_bank(wb_row_s2[bus])][lane*DataWidth+:DataWidth];
             end
