@@ -276,6 +276,7 @@ class Harness {
   void on_apb_done(const ApbRequestView &request, uint32_t data, bool error);
   bool finished() const;
   void final_checks();
+  void check_memory();
 
   Vorw_top *top_;
   Workload &workload_;
@@ -2037,6 +2038,29 @@ void Harness::final_checks() {
     if (value != expect.value) fail("memory %08x holds %08x, expected %08x", expect.addr, value, expect.value);
   }
   if (check_expectations(workload_, *model_)) fail("the test's own expectations do not hold in the model");
+  if (workload_.check_memory) check_memory();
+}
+
+// stack blocks are compared as they move, so the backing stores are left out here
+void Harness::check_memory() {
+  auto in_stack = [&](uint32_t addr) {
+    for (const auto &launch : workload_.launches)
+      if (addr >= launch.stack_base && addr < launch.stack_limit) return true;
+    return false;
+  };
+  std::set<uint32_t> addresses;
+  for (const auto &word : memory_) addresses.insert(word.first);
+  for (const auto &word : model_->memory) addresses.insert(word.first);
+  uint64_t compared = 0;
+  for (const uint32_t addr : addresses) {
+    if (in_stack(addr)) continue;
+    ++compared;
+    const auto seen = memory_.find(addr);
+    const uint32_t value = seen == memory_.end() ? 0u : seen->second;
+    const uint32_t expected = model_->read_word(addr);
+    if (value != expected) fail("memory %08x holds %08x, the model wrote %08x", addr, value, expected);
+  }
+  std::printf("checks: %llu memory words against the model\n", static_cast<unsigned long long>(compared));
 }
 
 int Harness::run() {

@@ -129,6 +129,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
       if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
       workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
+      workload->check_memory = get(fields, "check_memory", workload->check_memory) != 0;
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
       workload->stack_latency = get(fields, "stack_latency", workload->stack_latency);

@@ -92,6 +92,8 @@ struct Workload {
   uint32_t timing_traps = 0;
   // a shared-port wait bound that the test enforces, or -1
   int port_bound = -1;
+  // at the end, every word outside the backing stores must hold what the model wrote
+  bool check_memory = false;
   // the run must see dirty register-file cache evictions
   bool expect_evictions = false;
   // load-store latency range of the harness, narrowed by tests that time a result against an issue
