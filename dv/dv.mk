@@ -197,3 +197,29 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
+
+# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others
+DV_RAND_SEEDS ?= 1 2 3
+DV_RAND_HALF_SEEDS ?= 4 5 6
+DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py
+
+define dv_rand_rule
+$(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py
+	@mkdir -p $$(DV_BUILD)/rand; status=0; for seed in $(3); do \
+	  name=$$(DV_BUILD)/rand/$(4)_$$$$seed; \
+	  echo "== seed $$$$seed"; \
+	  if $$(DV_RAND_GEN) --seed $$$$seed -o $$$$name.s && $$(DV_ASM) $$$$name.s -o $$$$name.img && \
+	    $(2) --image $$$$name.img --seed $$$$seed $$(DV_COV) > $$$$name.log 2>&1; then \
+	    grep -E '^(harness|checks):' $$$$name.log; \
+	  else \
+	    grep -E 'ERROR|FAIL' $$$$name.log | head -20; status=1; \
+	    echo "seed $$$$seed failed, program $$$$name.s, log $$$$name.log; rerun with make $(1) $(5)=$$$$seed"; \
+	  fi; \
+	done; exit $$$$status
+endef
+
+$(eval $(call dv_rand_rule,dv-top-rand,$(DV_SIM_FULL),$(DV_RAND_SEEDS),full,DV_RAND_SEEDS))
+$(eval $(call dv_rand_rule,dv-top-rand-half,$(DV_SIM_HALF),$(DV_RAND_HALF_SEEDS),half,DV_RAND_HALF_SEEDS))
+
+.PHONY: dv-top-rand dv-top-rand-half
+TESTS += dv-top-rand dv-top-rand-half
