@@ -7,6 +7,7 @@ read.
 """
 
 import argparse
+import random
 import re
 import sys
 
@@ -452,7 +453,7 @@ class Assembler:
             distance += 1
         return HINT_FAR
 
-    def hints(self):
+    def hints(self, scramble=None):
         by_addr = self.index_of()
         for index, inst in enumerate(self.insts):
             inst.hint = {}
@@ -465,6 +466,11 @@ class Assembler:
                     inst.hint[field] = self.next_use(index + 1, reg, by_addr)
             if inst.dst is not None:
                 inst.hint["d"] = self.next_use(index + 1, inst.dst, by_addr)
+            # hints steer only the register-file cache, so any value in a used field is legal
+            if scramble is not None:
+                for field in inst.hint:
+                    if scramble.random() < 0.3:
+                        inst.hint[field] = scramble.randint(0, HINT_FAR)
 
     # encoding
     def encode(self, inst):
@@ -498,9 +504,9 @@ class Assembler:
         word |= inst.hint.get("c", 0) << 53
         return word
 
-    def write(self, out):
+    def write(self, out, scramble=None):
         self.resolve()
-        self.hints()
+        self.hints(scramble)
         addresses = set()
         for inst in self.insts:
             if inst.addr in addresses:
@@ -534,6 +540,8 @@ def main():
     parser.add_argument("source")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("-D", "--define", action="append", default=[], help="NAME=VALUE symbol")
+    parser.add_argument("--scramble-hints", type=int, metavar="SEED",
+                        help="replace some next-use hints with random values drawn from SEED")
     args = parser.parse_args()
     asm = Assembler()
     for item in args.define:
@@ -543,7 +551,7 @@ def main():
         with open(args.source, encoding="utf-8") as source:
             asm.read(source.readlines())
         with open(args.output, "w", encoding="utf-8") as out:
-            asm.write(out)
+            asm.write(out, None if args.scramble_hints is None else random.Random(args.scramble_hints))
     except AsmError as err:
         sys.exit(f"{args.source}: {err}")
 
