@@ -208,7 +208,7 @@ $(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py
 	@mkdir -p $$(DV_BUILD)/rand; status=0; for seed in $(3); do \
 	  name=$$(DV_BUILD)/rand/$(4)_$$$$seed; \
 	  echo "== seed $$$$seed"; \
-	  if $$(DV_RAND_GEN) --seed $$$$seed -o $$$$name.s && $$(DV_ASM) $$$$name.s -o $$$$name.img && \
+	  if $$(DV_RAND_GEN) --seed $$$$seed -o $$$$name.s && $$(DV_ASM) --scramble-hints $$$$seed $$$$name.s -o $$$$name.img && \
 	    $(2) --image $$$$name.img --seed $$$$seed $$(DV_COV) > $$$$name.log 2>&1; then \
 	    grep -E '^(harness|checks):' $$$$name.log; \
 	  else \

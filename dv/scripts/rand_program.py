@@ -83,6 +83,8 @@ class Generator:
         self.data = [FIRST_DATA + index for index in range(self.random.randint(*data_range))]
         self.max_depth = {"register": 4, "control": 10, "memory": 5}[self.profile]
         self.budget = self.random.randint(90, 180)
+        # handshake stalls of the harness, from none to heavy backpressure
+        self.stall = self.random.choice([0, 10, 20, 20, 40])
         self.lines = []
         self.labels = 0
         self.phase = 0
@@ -414,7 +416,7 @@ class Generator:
         self.program()
         order, reg_count = self.launches()
         out.write(f"# random program, seed {self.seed}, {self.profile} profile, {len(self.data)} data registers\n")
-        out.write(".config check_memory=1\n")
+        out.write(f".config check_memory=1 stall={self.stall}\n")
         out.write(".org 0x100\n")
         out.write("\n".join(self.lines) + "\n")
         for warp, cta, member, size, members, mask in order:
