@@ -397,7 +397,7 @@ class Generator:
         registers = max(self.data) + 1
         room = min(PARTITION_ROWS // max(1, most) for most in per_partition)
         spare = max(0, min(room, 256) - registers)
-        reg_count = registers + self.random.randint(0, spare)
+        self.reg_count = registers + self.random.randint(0, spare)
         groups, start = [], 0
         for size in sizes:
             groups.append(warps[start:start + size])
@@ -405,26 +405,44 @@ class Generator:
         order = []
         for cta, members in enumerate(groups):
             for member, warp in enumerate(members):
-                mask = 0xFFFFFFFF
-                if self.random.random() < 0.2:
-                    mask = self.random.getrandbits(32) or 1
-                order.append((warp, cta, member, len(members), members, mask))
+                order.append({"warp": warp, "cta": cta, "id": 0x200 + cta, "member": member, "size": len(members)})
         self.random.shuffle(order)
-        return order, reg_count
+        rows = [0, 0]
+        for launch in order:
+            side = launch["warp"] // WARPS_PER_PARTITION
+            launch["reg_base"] = rows[side]
+            rows[side] += self.reg_count
+
+        # a one-warp CTA is launched again into its own slot, with its own barrier id, once the slot is free
+        single = [launch for launch in order if launch["size"] == 1]
+        again = self.random.sample(single, min(len(single), self.random.randint(0, 4)))
+        for round_index in range(self.random.randint(1, 2) if again else 0):
+            for launch in again:
+                order.append(dict(launch, id=0x300 + 0x10 * round_index + launch["cta"]))
+        for launch in order:
+            launch["mask"] = 0xFFFFFFFF
+            if self.random.random() < 0.2:
+                launch["mask"] = self.random.getrandbits(32) or 1
+        return order
 
     def write(self, out):
         self.program()
-        order, reg_count = self.launches()
+        order = self.launches()
         out.write(f"# random program, seed {self.seed}, {self.profile} profile, {len(self.data)} data registers\n")
         out.write(f".config check_memory=1 stall={self.stall}\n")
         out.write(".org 0x100\n")
         out.write("\n".join(self.lines) + "\n")
-        for warp, cta, member, size, members, mask in order:
+        placed = set()
+        for launch in order:
+            warp = launch["warp"]
+            if warp in placed:
+                continue
+            placed.add(warp)
             window = WINDOW_BASE + warp * WINDOW_BYTES
-            shared = SHARED_BASE + cta * SHARED_BYTES
-            words = [shared + SLOT_BYTES * member]
-            out.write(f".data {window + OWN_SLOT:#x}\n    .word {words[0]:#x}\n")
-            neighbours = [shared + SLOT_BYTES * ((member + 1 + index) % size) for index in range(NEIGHBOURS)]
+            shared = SHARED_BASE + launch["cta"] * SHARED_BYTES
+            out.write(f".data {window + OWN_SLOT:#x}\n    .word {shared + SLOT_BYTES * launch['member']:#x}\n")
+            neighbours = [shared + SLOT_BYTES * ((launch["member"] + 1 + index) % launch["size"])
+                          for index in range(NEIGHBOURS)]
             out.write(f".data {window + NEIGHBOUR_SLOTS:#x}\n    .word {', '.join(f'{value:#x}' for value in neighbours)}\n")
             if self.switches:
                 out.write(f".data {window + JUMP_TABLES:#x}\n")
@@ -434,12 +452,17 @@ class Generator:
             for _ in range(PRIVATE_FILLED):
                 out.write("    .word " + ", ".join(f"{self.random.getrandbits(32):#x}" for _ in range(32)) + "\n")
         out.write(".text\n")
-        for warp, cta, member, size, members, mask in order:
-            out.write(f".launch warp={warp} entry=start regs={reg_count} cta={0x200 + cta:#x} barrier={cta} "
-                      f"cta_warps={size} mask={mask:#x}\n")
+        placed = set()
+        for launch in order:
+            warp = launch["warp"]
+            out.write(f".launch warp={warp} entry=start regs={self.reg_count} reg_base={launch['reg_base']} "
+                      f"cta={launch['id']:#x} barrier={launch['cta']} cta_warps={launch['size']} mask={launch['mask']:#x}\n")
+            if warp in placed:
+                continue
+            placed.add(warp)
             window = WINDOW_BASE + warp * WINDOW_BYTES
             out.write(f".window warp={warp} base={window:#x} limit={window + WINDOW_BYTES:#x}\n")
-            shared = SHARED_BASE + cta * SHARED_BYTES
+            shared = SHARED_BASE + launch["cta"] * SHARED_BYTES
             out.write(f".window warp={warp} base={shared:#x} limit={shared + SHARED_BYTES:#x}\n")
             out.write(f".expect_exit warp={warp}\n")
 
