@@ -253,6 +253,9 @@ class Generator:
         joins = []
         # a forced nest splits on each lane bit once, so every split diverges in a full warp
         bits = self.random.sample(range(5), 5) if forced else []
+        # a load of the warp is often in flight while the pushes spill
+        if self.random.random() < 0.6:
+            self.emit(f"LD {self.reg()}, [r{LANE_BASE} + {SLOT_BYTES * self.random.randrange(PRIVATE_SLOTS)}]")
         for _ in range(levels):
             join = self.new_label("deep")
             joins.append(join)
