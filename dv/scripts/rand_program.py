@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Writes a constrained-random program for the top-level harness.
-
-Every program is valid and ends. One program runs in every launched warp, and
-the warps differ by lane data, launch masks and CTA membership. The seed picks a
-profile (register, control or memory heavy) and jitters its weights.
-"""
+"""Writes a random program for the top-level harness from a seed."""
 
 import argparse
 import random
