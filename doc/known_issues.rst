@@ -25,6 +25,14 @@ two such rows.
        breakdown gives each partition an issue in 58% of the cycles, and a scoreboard wait in 38%,
        an empty buffer in 1.8%, a shared-port credit in 0.8% and no active warp in 1.1% or less.
        The bank-read target of the same test is met (56% fewer reads with the RFC on).
+   * - ``dv-top-exit_discard``
+     - Data corruption. When an EXIT empties the active mask, discards a RECONV entry whose lanes
+       have all exited and resumes the lanes of the DIVERGE entry below it, the resumed lanes read
+       0 from registers whose last write is held in the register-file cache. In this test the OR
+       at 0x170 is sent with 0 in place of r9 in lanes 8 to 15 and 24 to 31, where the model gives
+       0x1374 plus four times the lane, and the final store traps with a poisoned result because
+       its address register r1 also reads 0. The test passes with the RFC disabled and fails the
+       same way at half rate. An EXIT that pops a DIVERGE entry directly is not affected.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
