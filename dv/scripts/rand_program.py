@@ -77,7 +77,7 @@ class Generator:
         data_range = {"register": (3, 5), "control": (6, 12), "memory": (6, 16)}[self.profile]
         self.data = [FIRST_DATA + index for index in range(self.random.randint(*data_range))]
         self.max_depth = {"register": 4, "control": 10, "memory": 5}[self.profile]
-        self.budget = self.random.randint(90, 180)
+        self.budget = self.random.randint(50, 110)
         # handshake stalls of the harness, from none to heavy backpressure
         self.stall = self.random.choice([0, 10, 20, 20, 40])
         self.lines = []
