@@ -32,7 +32,10 @@ two such rows.
        at 0x170 is sent with 0 in place of r9 in lanes 8 to 15 and 24 to 31, where the model gives
        0x1374 plus four times the lane, and the final store traps with a poisoned result because
        its address register r1 also reads 0. The test passes with the RFC disabled and fails the
-       same way at half rate. An EXIT that pops a DIVERGE entry directly is not affected.
+       same way at half rate. An EXIT that pops a DIVERGE entry directly is not affected. Where
+       the bank holds an older write of the register, that older value is read instead (random
+       program seed 526 of ``dv-top-rand``, which passes with the RFC disabled or without the
+       EXIT).
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
