@@ -242,11 +242,11 @@ class Generator:
             self.emit("EXIT")
 
     def deep(self, depth, loops, levels=None):
-        # nested divergence past the eight on-chip entries, so the stack spills and fills
+        # nesting past the eight on-chip entries spills and fills the stack
         forced = levels is not None
         levels = levels or self.random.randint(4, 9)
         joins = []
-        # a forced nest splits on each lane bit once, so every split diverges in a full warp
+        # each lane bit splits a forced nest once, and each such split diverges in a full warp
         bits = self.random.sample(range(5), 5) if forced else []
         # a load of the warp is often in flight while the pushes spill
         if self.random.random() < 0.6:
@@ -321,7 +321,7 @@ class Generator:
             kinds["loop"] = 0
         if len(self.switches) >= MAX_SWITCHES:
             kinds["switch"] = 0
-        # a barrier needs every live lane of every warp, so it stands only outside any branch
+        # barriers only outside any branch, where every live lane of every warp arrives
         if depth > 0:
             kinds["barrier"] = 0
         if depth == 0:
@@ -378,7 +378,7 @@ class Generator:
         if self.phase == 0 or self.random.random() < 0.5:
             self.emit("BAR")
             self.phase += 1
-        # every lane stores its registers, so the final values reach memory too
+        # final registers to memory
         for index, register in enumerate(self.data):
             self.emit(f"ST r{register}, [r{LANE_BASE} + {SLOT_BYTES * (PRIVATE_SLOTS - 1 - index % 8)}]")
         self.emit("EXIT")
