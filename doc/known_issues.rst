@@ -35,7 +35,10 @@ two such rows.
        same way at half rate. An EXIT that pops a DIVERGE entry directly is not affected. Where
        the bank holds an older write of the register, that older value is read instead (random
        program seed 526 of ``dv-top-rand``, which passes with the RFC disabled or without the
-       EXIT).
+       EXIT). In seed 572 the same pattern fails only the operand checker's
+       ``operand_read_value_a`` in partition 0, bank 0, while the harness finds every operand,
+       result and memory word equal to the model, and the run passes with the RFC disabled or
+       without the EXIT.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
