@@ -31,14 +31,14 @@ two such rows.
        0 from registers whose last write is held in the register-file cache. In this test the OR
        at 0x170 is sent with 0 in place of r9 in lanes 8 to 15 and 24 to 31, where the model gives
        0x1374 plus four times the lane, and the final store traps with a poisoned result because
-       its address register r1 also reads 0. The test passes with the RFC disabled and fails the
-       same way at half rate. An EXIT that pops a DIVERGE entry directly is not affected. Where
-       the bank holds an older write of the register, that older value is read instead (random
-       program seed 526 of ``dv-top-rand``, which passes with the RFC disabled or without the
-       EXIT). In seed 572 the same pattern fails only the operand checker's
-       ``operand_read_value_a`` in partition 0, bank 0, while the harness finds every operand,
-       result and memory word equal to the model, and the run passes with the RFC disabled or
-       without the EXIT.
+       its address register r1 also reads 0. The test passes with the RFC disabled, and at half
+       rate it stops on the operand checker's ``operand_read_value_a``. The same program without
+       the inner SSY, so that the EXIT pops the DIVERGE entry directly, passes. Where the bank
+       holds an older write of the register, that older value is read instead (random program
+       seed 526 of ``dv-top-rand``, which passes with the RFC disabled or without the EXIT). In
+       seed 572 the same pattern fails only ``operand_read_value_a`` in partition 0, bank 0, while
+       the harness finds every operand, result and memory word equal to the model, and the run
+       passes with the RFC disabled or without the EXIT.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
