@@ -28,7 +28,7 @@ two such rows.
    * - ``dv-top-exit_discard``
      - Data corruption. When an EXIT empties the active mask, discards a RECONV entry whose lanes
        have all exited and resumes the lanes of the DIVERGE entry below it, the resumed lanes read
-       0 from registers whose last write is held in the register-file cache. In this test the OR
+       0 from their registers (r1, r9 and r12 in this test), with the RFC enabled. The OR
        at 0x170 is sent with 0 in place of r9 in lanes 8 to 15 and 24 to 31, where the model gives
        0x1374 plus four times the lane, and the final store traps with a poisoned result because
        its address register r1 also reads 0. The test passes with the RFC disabled, and at half
