@@ -347,7 +347,8 @@ active slot, and issues at most one instruction per cycle.
        popped, unless the select is cancelled.
      - ``sched_issue``, ``sched_trace_issue``, ``sched_trace_stall``
    * - Issue (I)
-     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``.
+     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``
+       or their copy of it.
      -
 
 The pick of a cycle uses registered state of the cycle before: the scoreboard
@@ -414,6 +415,14 @@ waits in its collector until the first is granted. At half rate the SFU credit
 is shared by both partitions and offered to them alternately by the port
 arbiter.
 
+The issue register is held in several copies, so that each of its bits drives
+only one group of readers. The scheduler and the scoreboard read ``sched_issue``.
+The collector units, the collectors' RFC lookup and bank request, the stack unit
+and the RFC each read their own copy (``sched_collect_issue``,
+``sched_collect_read_issue``, ``sched_simt_issue``, ``sched_rfc_issue``). A copy
+holds only the fields that its readers decode and takes the other fields from
+``sched_issue``, so every copy equals ``sched_issue`` in every cycle.
+
 Every cycle in which nothing issues has a stall record (``trace_stall``), whose
 reasons and selection rule are given in the Trace section of the Interface
 specification. The reason is found at the pick and registered with the pick
@@ -437,7 +446,10 @@ commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
 is not picked, and the choice is held until it commits, so the warp chosen is
 never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
-first. When a promotable warp exists
+first. A warp has ended when its active mask is empty and the stack unit holds no operation,
+spill or fill of it (``simt_sched_wait`` low). An EXIT that empties a reconvergence entry leaves
+the mask empty for the cycles in which the stack pops further, and the warp's RFC entries must
+not be dropped then. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
 and fetch at once, starts the RFC flush (``sched_rfc_flush_*``) and puts the
@@ -477,7 +489,9 @@ barrier, which the scheduler treats as a long wait.
      - Registers at its end
    * - Capture (I)
      - The issued control instruction (or a launch) is stored as the warp's
-       pending operation with its step, target, lane mask and entry.
+       pending operation with its step, lane mask and entry. Its branch target
+       is added from the registered PC and immediate and written one cycle
+       later, before the operation can reach the Read stage.
      - ``slot_q``
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
@@ -542,6 +556,12 @@ sets the count to four. A fill takes the request register ahead of a spill, and
 a fill write takes the RAM ahead of a spill read. The sequencer holds the RAM
 against the control pipeline while it runs.
 
+The spill and fill picks are registered round robins with one-hot grants. Each
+makes its next pick for both outcomes of the current start, and the start only
+chooses between them. The request register and the sequencer registers load the
+candidate of the picks in every cycle in which they are free, so a start drives
+no wide enable.
+
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -597,7 +617,9 @@ fan-out, one copy per group of eight macros, because one gate of the arbiter
 cannot drive the 32 macros of a bank within the clock. The arbitration moves
 into the issue cycle to pay for that register, so the issuing instruction's
 request comes from the RFC lookup of the same cycle and its grant only
-requires that no older unit requests the same bank. A void read is not counted
+requires that no older unit requests the same bank. The lookup and the request
+start from the copy of the issue register that is kept for them, which has no
+other reader in the collectors. A void read is not counted
 in BANK_READS.
 
 Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
@@ -737,20 +759,30 @@ install at the end of stage 2.
      - What happens
      - Registers at its end
    * - Skid (R)
-     - The result is accepted, and a wake-up for its tag may go to the
-       scoreboard (``wb_sb_wake_*``) under the rules below.
-     - skid buffer
+     - The result is accepted, its destination, next-use hint and row are
+       looked up in the scoreboard by tag (``wb_sb_lookup_*``), and a wake-up
+       for its tag may go to the scoreboard (``wb_sb_wake_*``) under the rules
+       below.
+     - skid buffer, with the looked-up fields
    * - Stage 1 (R+1)
-     - Scoreboard lookup by tag, drop of a squashed result, slot match of the
-       result warp, RFC hit with forwarding of a stage-2 allocation, victim
-       check, eviction-port and bank claims, and the decision: predicate,
-       release only, hit, allocation, bank write or fill.
+     - Drop of a squashed result, slot match of the result warp, RFC hit with
+       forwarding of a stage-2 allocation, victim check, eviction-port and
+       bank claims, and the decision: predicate, release only, hit,
+       allocation, bank write or fill.
      - stage-2 registers, bank write grant, row and enable copies, RFC lock,
        stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
      -
+
+The scoreboard has one lookup port per result port. An entry keeps its
+destination from issue to release, so the fields looked up at acceptance still
+hold when the result leaves the skid buffer. The squash bit can change in the
+meantime (a trap), so stage 1 reads it from the scoreboard. To keep the slot
+match off the start of the hit and victim checks, stage 1 compares the
+destination with every entry of every slot and makes the allocation checks per
+slot, and the slot of the result warp then selects among them.
 
 A result wakes its entry only when all of the following hold, so that the
 woken result is the one that completes the entry and is the next that stage 1
@@ -773,7 +805,10 @@ A register result that misses allocates only if the warp is bound and active
 in its slot, the slot is not flushing, RFC_EN is set, the destination hint is
 not 0 and the new value's next use is not farther than the victim's. The
 victim must not be locked, hit or written in this cycle, and one allocation per
-slot is made per cycle, chosen among the buses in rotation. Each bus requests
+slot is made per cycle, chosen among the buses in rotation. A result of the
+same warp on another bus that matches the victim refuses it even when that
+result is squashed in this cycle, because the squash arrives too late for this
+check. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
 otherwise. Each bank grants one request per cycle in bus rotation. A flush
 eviction takes the bank only as rule W8 of the Register-file cache protocol
