@@ -25,20 +25,6 @@ two such rows.
        breakdown gives each partition an issue in 58% of the cycles, and a scoreboard wait in 38%,
        an empty buffer in 1.8%, a shared-port credit in 0.8% and no active warp in 1.1% or less.
        The bank-read target of the same test is met (56% fewer reads with the RFC on).
-   * - ``dv-top-exit_discard``
-     - Data corruption. When an EXIT empties the active mask, discards a RECONV entry whose lanes
-       have all exited and resumes the lanes of the DIVERGE entry below it, the resumed lanes read
-       0 from their registers (r1, r9 and r12 in this test), with the RFC enabled. The OR
-       at 0x170 is sent with 0 in place of r9 in lanes 8 to 15 and 24 to 31, where the model gives
-       0x1374 plus four times the lane, and the final store traps with a poisoned result because
-       its address register r1 also reads 0. The test passes with the RFC disabled, and at half
-       rate it stops on the operand checker's ``operand_read_value_a``. The same program without
-       the inner SSY, so that the EXIT pops the DIVERGE entry directly, passes. Where the bank
-       holds an older write of the register, that older value is read instead (random program
-       seed 526 of ``dv-top-rand``, which passes with the RFC disabled or without the EXIT). In
-       seed 572 the same pattern fails only ``operand_read_value_a`` in partition 0, bank 0, while
-       the harness finds every operand, result and memory word equal to the model, and the run
-       passes with the RFC disabled or without the EXIT.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
