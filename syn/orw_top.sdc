@@ -7,6 +7,12 @@ set io_min 25
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Wide nets are buffered in synthesis as layout buffers them, so that the netlists are timed with
+# their trees. The stock flow sets no fan-out limit, so 10 loads is taken, the customary default of
+# the open flows, and the transition limit is the 320 ps of the ASAP7 libraries that repair holds.
+set_max_fanout 10 [current_design]
+set_max_transition 320 [current_design]
+
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
