@@ -138,7 +138,7 @@ $(addprefix synth-,$(VARIANTS)): synth-%: $(BUILD)/synth/halfrate%/top/$(TOP).v 
 	  $(BUILD)/synth/halfrate$*/partition$(id)/$(SYN_PARTITION).v)" $(SYN_LIBS)
 
 # one unit at the slow corner, timed with the port budgets of the unit constraints
-SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf
+SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf orw_simt
 SYNTH_HALF_RATE_UNITS := orw_sched orw_collect orw_wb
 SYNTH_HALF_RATE ?= 0
 
