@@ -58,4 +58,6 @@ report_wns > $out_dir/results.rpt
 report_tns >> $out_dir/results.rpt
 report_checks -path_count 50 > $out_dir/timing.rpt
 report_checks -path_count 5000 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/failing.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_check_types -max_fanout -max_slew -max_capacitance -violators > $out_dir/limits.rpt
