@@ -138,8 +138,11 @@ two such rows.
      - ``make synth`` misses 2.6 ns at the slow corner. Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
        the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
-       README). The table gives the joined netlist and each part as synthesis reports it, where a
-       very wide net that synthesis leaves to layout counts as buffered.
+       README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
+       synthesis buffers wide nets to these limits as repair in layout would. The joined netlist
+       is timed with these buffer trees. Synthesis leaves clock, reset and constant nets to layout
+       and does not hold the fan-out limit exactly, so the widest logic net left in the joined
+       netlist of ``synth-0`` has 73 loads.
 
        .. list-table::
           :header-rows: 1
@@ -148,68 +151,60 @@ two such rows.
             - Cells
             - Worst slack
             - Total negative slack
+            - Failing endpoints
             - Peak memory, time
           * - ``synth-0``, joined
-            - 2,457,252 (260 macros)
-            - -699.6 ps
-            - -852.4 ns
-            - 3.0 GB, 3 minutes
+            - 2,941,405 (260 macros)
+            - -171.6 ps
+            - -12.3 ns
+            - 300
+            - 3.2 GB, 3 minutes
           * - ``synth-0``, partition 0
-            - 1,191,249
-            - -290.9 ps
-            - -101.2 ns
-            - 7.0 GB, 22 minutes
+            - 1,419,321
+            - -171.6 ps
+            - -10.3 ns
+            - 241
+            - 7.1 GB, 29 minutes
           * - ``synth-0``, partition 1
-            - 1,195,157
-            - -441.0 ps
-            - -271.9 ns
-            - 6.9 GB, 10 minutes
+            - 1,441,866
+            - -90.9 ps
+            - -2.0 ns
+            - 59
+            - 6.8 GB, 19 minutes
           * - ``synth-0``, top
-            - 70,848
-            - +124.0 ps
+            - 80,220
+            - +293.8 ps
             - 0
-            - 0.9 GB, 1 minute
+            - 0
+            - 0.9 GB, 2 minutes
           * - ``synth-1``, joined
             - 2,421,888 (260 macros)
             - -462.9 ps
             - -808.1 ns
+            - not counted
             - 3.0 GB, 2 minutes
-          * - ``synth-1``, partition 0
-            - 1,169,353
-            - -251.2 ps
-            - -80.7 ns
-            - 6.8 GB, 15 minutes
-          * - ``synth-1``, partition 1
-            - 1,181,737
-            - -251.0 ps
-            - -163.7 ns
-            - 6.7 GB, 12 minutes
-          * - ``synth-1``, top
-            - 70,800
-            - +191.0 ps
-            - 0
-            - 0.9 GB, 1 minute
 
-       The worst joined paths pass nets that synthesis left unbuffered for layout and that the
-       joined timing counts as they stand. On the worst one, from ``sched_issue`` through the
-       collectors' bank arbitration to the read-row copies of ``orw_rf``, 1.6 ns of the 3.3 ns
-       arrival are spent on two nets of the issue register with 244 and 913 loads. The same holds
-       for the collector units, the stack unit's spill arbiter and slot registers and the
-       scoreboard's retire order, whose negative slack is smaller than the time spent on such
-       nets. No maximum fan-out is set in the constraints, so these nets are not buffered in the
-       netlists.
+       The ``synth-1`` row is the best figure before the fan-out limit and has not been measured
+       with it. Before the limit the joined ``synth-0`` netlist had -699.6 ps and -852.4 ns. Its
+       worst path then ran from ``sched_issue`` through the collectors' bank arbitration to the
+       read-row copies of ``orw_rf`` and spent 1.6 ns of a 3.3 ns arrival on two nets of 244 and
+       913 loads. With the limit these paths meet, as do those of the collector units, the stack
+       unit's spill arbiter and the scoreboard's retire order in the joined ``synth-0`` netlist.
 
-       Write-back stage 1 fails also without those nets. Its paths run from a skid-buffer head
-       through the scoreboard lookup, the RFC hit and allocation checks and the bank grant to the
-       RFC victim and lock registers, the bank-write row copies, the stall report and the skid
-       loads, and at half rate also to the registers of halves seen. They fail by 290 ps to
-       477 ps joined, of which 250 ps to 450 ps lie on wide nets, and by 180 ps in full-rate
-       partition 0 alone. At half rate the worst joined path ends at the RFC victim register, and
-       the stack unit's spill arbiter fails by 294.8 ps.
+       Every failing endpoint of the joined ``synth-0`` netlist lies in write-back stage 1. The
+       paths run from a skid-buffer head through the scoreboard lookup, the RFC hit and
+       allocation checks and the bank grant to the RFC victim, dirty and lock registers, the
+       bank-write row copies, the stall report and the skid loads. They have 44 to 46 cells, and
+       no net on them has more than 31 loads. The five worst all start at the head of skid
+       buffer 0 of partition 0 and end at the RFC victim register, from -171.6 ps to -140.1 ps.
 
-       Synthesized alone with the unit constraints, ``orw_sched`` meets with 260.2 ps to spare at
-       full rate and 188.2 ps at half rate (``synth-orw_sched``), and ``orw_scoreboard`` with
-       242.7 ps (``synth-orw_scoreboard``). The full design has not been through layout.
+       Synthesized alone with the unit constraints and the limits, ``orw_sched`` meets with
+       172.5 ps to spare at full rate and 95.8 ps at half rate (``synth-orw_sched``),
+       ``orw_collect`` with 73.1 ps and 14.9 ps (``synth-orw_collect``) and ``orw_simt`` with
+       1.9 ps (``synth-orw_simt``), whose worst path is a carry chain from ``sched_issue``.
+       ``orw_wb`` misses by 78.9 ps at full rate and 84.1 ps at half rate (``synth-orw_wb``).
+       ``orw_scoreboard`` met with 242.7 ps before the limit (``synth-orw_scoreboard``) and has
+       not been run with it. The full design has not been through layout.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
