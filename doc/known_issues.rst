@@ -205,6 +205,20 @@ two such rows.
        ``orw_wb`` misses by 78.9 ps at full rate and 84.1 ps at half rate (``synth-orw_wb``).
        ``orw_scoreboard`` met with 242.7 ps before the limit (``synth-orw_scoreboard``) and has
        not been run with it. The full design has not been through layout.
+   * - Issue register fan-out in the RFC and the scoreboard
+     - The issue register is split into copies for the collectors, the stack unit and the RFC,
+       but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
+       partition 0 netlist of ``synth-0``, counted at the ends of its buffer trees, about 2,490 loads lie on
+       each source-register bit of the copy that the collectors pass to the RFC lookup, about 200
+       on its slot bits and up to 146 on the source bits of the RFC's own copy. On
+       ``sched_issue``, which the scoreboard reads, a destination-register bit has up to 789
+       loads, the fault bit 379, each PC bit 243 and each lane-mask bit 225. Synthesis buffers
+       these nets, and in that partition every endpoint of the scheduler, the collectors, the
+       register file and the scoreboard has at least 222.6 ps of slack. The partition as a whole
+       reports -281.0 ps worst and -177.3 ns total negative slack, at endpoints of the RFC,
+       write-back, decode, fetch and the stack unit. Only partition 0 at full rate was synthesized
+       after the split. The joined timing has not been run since, and the figures of Timing at the
+       slow corner were measured before the split.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
