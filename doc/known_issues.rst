@@ -141,70 +141,117 @@ two such rows.
        README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
        synthesis buffers wide nets to these limits as repair in layout would. The joined netlist
        is timed with these buffer trees. Synthesis leaves clock, reset and constant nets to layout
-       and does not hold the fan-out limit exactly, so the widest logic net left in the joined
-       netlist of ``synth-0`` has 73 loads.
+       and does not hold the fan-out limit exactly, so the widest logic net left in a joined
+       netlist has 73 loads.
+
+       The joined figures were measured on the RTL before the last changes to write-back stage 1,
+       the issue register copies and the stack unit's spill arbiter ("before" in the table).
 
        .. list-table::
           :header-rows: 1
 
           * - Target, part
+            - RTL
             - Cells
             - Worst slack
             - Total negative slack
             - Failing endpoints
             - Peak memory, time
           * - ``synth-0``, joined
+            - before
             - 2,941,405 (260 macros)
             - -171.6 ps
             - -12.3 ns
             - 300
             - 3.2 GB, 3 minutes
           * - ``synth-0``, partition 0
+            - before
             - 1,419,321
             - -171.6 ps
             - -10.3 ns
             - 241
             - 7.1 GB, 29 minutes
           * - ``synth-0``, partition 1
+            - before
             - 1,441,866
             - -90.9 ps
             - -2.0 ns
             - 59
             - 6.8 GB, 19 minutes
           * - ``synth-0``, top
+            - before
             - 80,220
             - +293.8 ps
             - 0
             - 0
             - 0.9 GB, 2 minutes
           * - ``synth-1``, joined
-            - 2,421,888 (260 macros)
-            - -462.9 ps
-            - -808.1 ns
-            - not counted
-            - 3.0 GB, 2 minutes
+            - before
+            - 2,845,788 (260 macros)
+            - -96.0 ps
+            - -9.9 ns
+            - 372
+            - 3.2 GB, 3 minutes
+          * - ``synth-1``, partition 0
+            - before
+            - 1,378,521
+            - -96.0 ps
+            - -6.0 ns
+            - 211
+            - 6.3 GB, 18 minutes
+          * - ``synth-1``, partition 1
+            - before
+            - 1,386,984
+            - -128.0 ps
+            - -4.0 ns
+            - 162
+            - 6.2 GB, 18 minutes
+          * - ``synth-1``, top
+            - before
+            - 80,285
+            - +371.0 ps
+            - 0
+            - 0
+            - 0.9 GB, 1 minute
 
-       The ``synth-1`` row is the best figure before the fan-out limit and has not been measured
-       with it. Before the limit the joined ``synth-0`` netlist had -699.6 ps and -852.4 ns. Its
-       worst path then ran from ``sched_issue`` through the collectors' bank arbitration to the
-       read-row copies of ``orw_rf`` and spent 1.6 ns of a 3.3 ns arrival on two nets of 244 and
-       913 loads. With the limit these paths meet, as do those of the collector units, the stack
-       unit's spill arbiter and the scoreboard's retire order in the joined ``synth-0`` netlist.
+       Before the fan-out limit the joined netlists had -699.6 ps and -852.4 ns (``synth-0``) and
+       -462.9 ps and -808.1 ns (``synth-1``). The worst path then ran from ``sched_issue`` through
+       the collectors' bank arbitration to the read-row copies of ``orw_rf`` and spent 1.6 ns of a
+       3.3 ns arrival on two nets of 244 and 913 loads. With the limit, these paths meet in both
+       joined netlists, as do those of the collector units, the stack unit's spill arbiter and
+       the scoreboard's retire order.
 
-       Every failing endpoint of the joined ``synth-0`` netlist lies in write-back stage 1. The
-       paths run from a skid-buffer head through the scoreboard lookup, the RFC hit and
-       allocation checks and the bank grant to the RFC victim, dirty and lock registers, the
-       bank-write row copies, the stall report and the skid loads. They have 44 to 46 cells, and
-       no net on them has more than 31 loads. The five worst all start at the head of skid
-       buffer 0 of partition 0 and end at the RFC victim register, from -171.6 ps to -140.1 ps.
+       Every failing endpoint of both joined netlists lies in write-back stage 1. The paths run
+       from a skid-buffer head through the scoreboard lookup, the RFC hit and allocation checks
+       and the bank grant to the RFC victim, dirty and lock registers, the bank-write row copies,
+       the stall report and the skid loads, and at half rate to the registers of halves seen and
+       poisoned. They have 44 to 46 cells, and no net on them has more than 31 loads. The worst
+       paths are listed below.
 
-       Synthesized alone with the unit constraints and the limits, ``orw_sched`` meets with
-       172.5 ps to spare at full rate and 95.8 ps at half rate (``synth-orw_sched``),
-       ``orw_collect`` with 73.1 ps and 14.9 ps (``synth-orw_collect``) and ``orw_simt`` with
-       1.9 ps (``synth-orw_simt``), whose worst path is a carry chain from ``sched_issue``.
-       ``orw_wb`` misses by 78.9 ps at full rate and 84.1 ps at half rate (``synth-orw_wb``).
-       ``orw_scoreboard`` met with 242.7 ps before the limit (``synth-orw_scoreboard``) and has
-       not been run with it. The full design has not been through layout.
+       .. list-table::
+          :header-rows: 1
+
+          * - Target
+            - Start
+            - End
+            - Slack
+          * - ``synth-0``
+            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
+            - partition 0, ``u_rfc.slot_victim_q[20]``, ``[17]``, ``[18]``, ``[19]``, ``[7]``
+            - -171.6 ps to -140.1 ps
+          * - ``synth-1``
+            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
+            - partition 0, ``u_wb.g_half.half_seen_q[94]``, ``half_poison_q[151]`` and
+              ``u_rfc.slot_victim_q[20]``, ``[21]``, ``[22]``
+            - -96.0 ps to -88.7 ps
+
+       Synthesized alone with the unit constraints and the limits on the current RTL,
+       ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
+       (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``) and
+       ``orw_simt`` with 409.4 ps (``synth-orw_simt``). Before the last RTL changes,
+       ``orw_collect`` met with 73.1 ps at full rate and 14.9 ps at half rate
+       (``synth-orw_collect``). ``orw_scoreboard`` has not been synthesized alone with the limits.
+       The full design has not been through layout.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
        but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
