@@ -146,6 +146,8 @@ two such rows.
 
        The joined figures were measured on the RTL before the last changes to write-back stage 1,
        the issue register copies and the stack unit's spill arbiter ("before" in the table).
+       Partition 1 of ``synth-0`` was synthesized again on the current RTL ("current"). The
+       current partition 0 and the current joined timings have not been measured.
 
        .. list-table::
           :header-rows: 1
@@ -185,6 +187,13 @@ two such rows.
             - 0
             - 0
             - 0.9 GB, 2 minutes
+          * - ``synth-0``, partition 1
+            - current
+            - 1,460,985
+            - -204.5 ps
+            - -11.8 ns
+            - 102
+            - 7.1 GB, 25 minutes
           * - ``synth-1``, joined
             - before
             - 2,845,788 (260 macros)
@@ -244,6 +253,13 @@ two such rows.
             - partition 0, ``u_wb.g_half.half_seen_q[94]``, ``half_poison_q[151]`` and
               ``u_rfc.slot_victim_q[20]``, ``[21]``, ``[22]``
             - -96.0 ps to -88.7 ps
+
+       In the current partition 1, 96 of the failing endpoints are bank-write row copies of
+       write-back (``u_wb.write_copy_row_q``) and 6 are RFC victim registers. The worst path runs
+       for 47 cells from the data-read flag of skid buffer 0
+       (``u_wb.g_queue[0].u_skid.data_read_q``) to ``u_wb.write_copy_row_q[28]`` with -204.5 ps,
+       and no net on it has more than 34 loads. Write-back meets alone, so the path leaves the
+       unit and returns to it within the cycle.
 
        Synthesized alone with the unit constraints and the limits on the current RTL,
        ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
