@@ -146,8 +146,9 @@ two such rows.
 
        The joined figures were measured on the RTL before the last changes to write-back stage 1,
        the issue register copies and the stack unit's spill arbiter ("before" in the table).
-       Partition 1 of ``synth-0`` was synthesized again on the current RTL ("current"). The
-       current partition 0 and the current joined timings have not been measured.
+       Partition 1 and the top of ``synth-0`` were synthesized again on the current RTL
+       ("current"), and the top gave the same netlist figures. The current partition 0 and the
+       current joined timings have not been measured.
 
        .. list-table::
           :header-rows: 1
@@ -181,7 +182,7 @@ two such rows.
             - 59
             - 6.8 GB, 19 minutes
           * - ``synth-0``, top
-            - before
+            - before, current
             - 80,220
             - +293.8 ps
             - 0
