@@ -264,10 +264,10 @@ two such rows.
 
        Synthesized alone with the unit constraints and the limits on the current RTL,
        ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
-       (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``) and
-       ``orw_simt`` with 409.4 ps (``synth-orw_simt``). Before the last RTL changes,
-       ``orw_collect`` met with 73.1 ps at full rate and 14.9 ps at half rate
-       (``synth-orw_collect``). ``orw_scoreboard`` has not been synthesized alone with the limits.
+       (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``),
+       ``orw_collect`` with 175.1 ps and 82.9 ps (``synth-orw_collect``), ``orw_simt`` with
+       409.4 ps (``synth-orw_simt``) and ``orw_scoreboard`` with 652.8 ps
+       (``synth-orw_scoreboard``).
        The full design has not been through layout.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
