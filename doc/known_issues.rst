@@ -138,93 +138,137 @@ two such rows.
      - ``make synth`` misses 2.6 ns at the slow corner. Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
        the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
-       README). The table gives the joined netlist and each part as synthesis reports it, where a
-       very wide net that synthesis leaves to layout counts as buffered.
+       README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
+       synthesis buffers wide nets to these limits as repair in layout would. The joined netlist
+       is timed with these buffer trees. Synthesis leaves clock, reset and constant nets to layout
+       and does not hold the fan-out limit exactly, so the widest logic net left in a joined
+       netlist has 73 loads.
+
+       The joined figures were measured on the RTL before the last changes to write-back stage 1,
+       the issue register copies and the stack unit's spill arbiter ("before" in the table).
+       Partition 1 and the top of ``synth-0`` were synthesized again on the current RTL
+       ("current"), and the top gave the same netlist figures. The current partition 0 and the
+       current joined timings have not been measured.
 
        .. list-table::
           :header-rows: 1
 
           * - Target, part
+            - RTL
             - Cells
             - Worst slack
             - Total negative slack
+            - Failing endpoints
             - Peak memory, time
           * - ``synth-0``, joined
-            - 2,457,252 (260 macros)
-            - -699.6 ps
-            - -852.4 ns
-            - 3.0 GB, 3 minutes
+            - before
+            - 2,941,405 (260 macros)
+            - -171.6 ps
+            - -12.3 ns
+            - 300
+            - 3.2 GB, 3 minutes
           * - ``synth-0``, partition 0
-            - 1,191,249
-            - -290.9 ps
-            - -101.2 ns
-            - 7.0 GB, 22 minutes
+            - before
+            - 1,419,321
+            - -171.6 ps
+            - -10.3 ns
+            - 241
+            - 7.1 GB, 29 minutes
           * - ``synth-0``, partition 1
-            - 1,195,157
-            - -441.0 ps
-            - -271.9 ns
-            - 6.9 GB, 10 minutes
+            - before
+            - 1,441,866
+            - -90.9 ps
+            - -2.0 ns
+            - 59
+            - 6.8 GB, 19 minutes
           * - ``synth-0``, top
-            - 70,848
-            - +124.0 ps
+            - before, current
+            - 80,220
+            - +293.8 ps
             - 0
-            - 0.9 GB, 1 minute
+            - 0
+            - 0.9 GB, 2 minutes
+          * - ``synth-0``, partition 1
+            - current
+            - 1,460,985
+            - -204.5 ps
+            - -11.8 ns
+            - 102
+            - 7.1 GB, 25 minutes
           * - ``synth-1``, joined
-            - 2,421,888 (260 macros)
-            - -462.9 ps
-            - -808.1 ns
-            - 3.0 GB, 2 minutes
+            - before
+            - 2,845,788 (260 macros)
+            - -96.0 ps
+            - -9.9 ns
+            - 372
+            - 3.2 GB, 3 minutes
           * - ``synth-1``, partition 0
-            - 1,169,353
-            - -251.2 ps
-            - -80.7 ns
-            - 6.8 GB, 15 minutes
+            - before
+            - 1,378,521
+            - -96.0 ps
+            - -6.0 ns
+            - 211
+            - 6.3 GB, 18 minutes
           * - ``synth-1``, partition 1
-            - 1,181,737
-            - -251.0 ps
-            - -163.7 ns
-            - 6.7 GB, 12 minutes
+            - before
+            - 1,386,984
+            - -128.0 ps
+            - -4.0 ns
+            - 162
+            - 6.2 GB, 18 minutes
           * - ``synth-1``, top
-            - 70,800
-            - +191.0 ps
+            - before
+            - 80,285
+            - +371.0 ps
+            - 0
             - 0
             - 0.9 GB, 1 minute
 
-       The worst joined paths pass nets that synthesis left unbuffered for layout and that the
-       joined timing counts as they stand. On the worst one, from ``sched_issue`` through the
-       collectors' bank arbitration to the read-row copies of ``orw_rf``, 1.6 ns of the 3.3 ns
-       arrival are spent on two nets of the issue register with 244 and 913 loads. The same holds
-       for the collector units, the stack unit's spill arbiter and slot registers and the
-       scoreboard's retire order, whose negative slack is smaller than the time spent on such
-       nets. No maximum fan-out is set in the constraints, so these nets are not buffered in the
-       netlists.
+       Before the fan-out limit the joined netlists had -699.6 ps and -852.4 ns (``synth-0``) and
+       -462.9 ps and -808.1 ns (``synth-1``). The worst path then ran from ``sched_issue`` through
+       the collectors' bank arbitration to the read-row copies of ``orw_rf`` and spent 1.6 ns of a
+       3.3 ns arrival on two nets of 244 and 913 loads. With the limit, these paths meet in both
+       joined netlists, as do those of the collector units, the stack unit's spill arbiter and
+       the scoreboard's retire order.
 
-       The joined figures above were measured before write-back took the scoreboard fields of a
-       result into its skid buffer and made the RFC hit and victim checks per slot, and
-       ``make synth`` has not been run since. In them, write-back stage 1 failed also without
-       those nets. Its paths ran from a skid-buffer head through the scoreboard lookup, the RFC
-       hit and allocation checks and the bank grant to the RFC victim and lock registers, the
-       bank-write row copies, the stall report and the skid loads, and at half rate also to the
-       registers of halves seen. They failed by 290 ps to 477 ps joined, of which 250 ps to
-       450 ps lay on wide nets, and by 180 ps in full-rate partition 0 alone. At half rate the
-       worst joined path ended at the RFC victim register, and the stack unit's spill arbiter
-       failed by 294.8 ps.
+       Every failing endpoint of both joined netlists lies in write-back stage 1. The paths run
+       from a skid-buffer head through the scoreboard lookup, the RFC hit and allocation checks
+       and the bank grant to the RFC victim, dirty and lock registers, the bank-write row copies,
+       the stall report and the skid loads, and at half rate to the registers of halves seen and
+       poisoned. They have 44 to 46 cells, and no net on them has more than 31 loads. The worst
+       paths are listed below.
 
-       Synthesized alone with the unit constraints (``synth-orw_wb``), ``orw_wb`` now meets with
-       101.9 ps to spare at full rate and 0.8 ps at half rate, against -131.5 ps and -155.1 ps
-       before the change. At half rate the worst path starts at the valid of the SFU head, which
-       selects between the SFU and media heads for the whole bus and so carries a wide fan-out,
-       and ends at the bank-write row copies. The lock output to the RFC has 229.6 ps to spare at
-       full rate and 140.6 ps at half rate (162.2 ps and 29.2 ps before).
+       .. list-table::
+          :header-rows: 1
 
-       Synthesized alone with the unit constraints, ``orw_sched`` meets with 238.2 ps to spare at
-       full rate and 112.5 ps at half rate (``synth-orw_sched``), ``orw_collect`` with 251.8 ps
-       and 181.0 ps (``synth-orw_collect``), ``orw_scoreboard`` with 444.6 ps
-       (``synth-orw_scoreboard``), and ``orw_simt``, which is the same at both rates, with
-       417.3 ps (``synth-orw_simt``). The joined figures above were measured before the stack
-       unit's spill arbiter, capture and branch-resolve paths, the scoreboard's retire order,
-       write-back stage 1 and the issue register were changed, and ``synth-0`` and ``synth-1``
-       have not been run since. The full design has not been through layout.
+          * - Target
+            - Start
+            - End
+            - Slack
+          * - ``synth-0``
+            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
+            - partition 0, ``u_rfc.slot_victim_q[20]``, ``[17]``, ``[18]``, ``[19]``, ``[7]``
+            - -171.6 ps to -140.1 ps
+          * - ``synth-1``
+            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
+            - partition 0, ``u_wb.g_half.half_seen_q[94]``, ``half_poison_q[151]`` and
+              ``u_rfc.slot_victim_q[20]``, ``[21]``, ``[22]``
+            - -96.0 ps to -88.7 ps
+
+       In the current partition 1, 96 of the failing endpoints are bank-write row copies of
+       write-back (``u_wb.write_copy_row_q``) and 6 are RFC victim registers. The worst path runs
+       for 47 cells from the data-read flag of skid buffer 0
+       (``u_wb.g_queue[0].u_skid.data_read_q``) to ``u_wb.write_copy_row_q[28]`` with -204.5 ps,
+       and no net on it has more than 34 loads. Write-back meets alone, so the path leaves the
+       unit and returns to it within the cycle.
+
+       Synthesized alone with the unit constraints and the limits on the current RTL,
+       ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
+       (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``),
+       ``orw_collect`` with 175.1 ps and 82.9 ps (``synth-orw_collect``), ``orw_simt`` with
+       409.4 ps (``synth-orw_simt``) and ``orw_scoreboard`` with 652.8 ps
+       (``synth-orw_scoreboard``).
+       The full design has not been through layout.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
        but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
