@@ -29,6 +29,8 @@ module orw_wb_chk
     input logic       [ResultBuses-1:0]                 fill_s1,
     input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
     input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
+    input logic       [ActiveSlots-1:0]                 rfc_wb_slot_bound,
+    input warp_id_t   [ActiveSlots-1:0]                 rfc_wb_slot_warp,
 
     input logic [ResultBuses-1:0] wb_sb_release_valid,
     input tag_t [ResultBuses-1:0] wb_sb_release_tag,
@@ -56,6 +58,8 @@ module orw_wb_chk
   logic                   release_twice;
   logic [ActiveSlots-1:0] alloc_twice;
   logic [ResultBuses-1:0] misrouted;
+  logic [ActiveSlots-1:0] lock_unclaimed;
+  logic [ActiveSlots-1:0] hit_unclaimed;
 
   assign result_valid = {lsu_result_valid, sfu_result_valid, fma_result_valid, alu_result_valid};
   assign result_ready = {
@@ -160,6 +164,61 @@ module orw_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    wb_sb_release_valid[BusLsu] |-> !wb_sb_release_tag[BusLsu].simt);
 
+  // stack traffic is never dropped and never waits, whatever the squash bits say
+  wb_fill_goes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid_s1[BusLsu] && head_s1[BusLsu].tag.simt |->
+                   go_s1[BusLsu] && action_s1[BusLsu] == ActionFill && !drop_s1[BusLsu]);
+
+  // a dropped result leaves at once, with no bank, lock or cache write
+  for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_drop
+    logic granted;
+
+    always_comb begin
+      granted = 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        granted = granted | bank_grant_s1[bank][bus];
+      end
+    end
+
+    wb_drop_release_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid_s1[bus] && drop_s1[bus] |->
+                     go_s1[bus] && action_s1[bus] == ActionRelease && !granted);
+
+    wb_drop_c :
+    cover property (@(posedge clk) disable iff (!rst_n) head_valid_s1[bus] && drop_s1[bus]);
+  end
+
+  // RFC locks and hits of a slot come only from live results of the warp bound to it
+  always_comb begin
+    lock_unclaimed = '0;
+    hit_unclaimed  = '0;
+    for (int slot = 0; slot < ActiveSlots; slot++) begin
+      logic allocating;
+      logic bound_live;
+      allocating = 1'b0;
+      bound_live = 1'b0;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (go_s1[bus] && action_s1[bus] == ActionAlloc && target_s1[bus].slot == SlotWidth'(slot)) begin
+          allocating = 1'b1;
+        end
+        if (head_valid_s1[bus] && !drop_s1[bus] && !fill_s1[bus] && rfc_wb_slot_bound[slot] &&
+            rfc_wb_slot_warp[slot] == head_s1[bus].tag.warp) begin
+          bound_live = 1'b1;
+        end
+      end
+      lock_unclaimed[slot] = |wb_rfc_lock_s1[slot] && !allocating;
+      hit_unclaimed[slot]  = |wb_rfc_hit_s1[slot] && !bound_live;
+    end
+  end
+
+  wb_lock_claimed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_unclaimed == '0);
+
+  wb_hit_claimed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_unclaimed == '0);
+
   // traffic seen
   wb_four_bank_writes_c :
   cover property (@(posedge clk) disable iff (!rst_n) &wb_collect_bank_busy);
@@ -253,6 +312,8 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .fill_s1               (fill_s1),
     .wb_rfc_hit_s1         (wb_rfc_hit_s1),
     .wb_rfc_lock_s1        (wb_rfc_lock_s1),
+    .rfc_wb_slot_bound     (rfc_wb_slot_bound),
+    .rfc_wb_slot_warp      (rfc_wb_slot_warp),
     .wb_sb_release_valid   (wb_sb_release_valid),
     .wb_sb_release_tag     (wb_sb_release_tag),
     .wb_rf_write_valid     (wb_rf_write_valid),
