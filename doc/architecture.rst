@@ -731,7 +731,8 @@ clears the dirty bit. The entry's data is read through that select in the
 next cycle, which is the cycle of the bank write. The eviction event counter is
 taken from a registered lock-and-dirty vector and lags the eviction by one
 cycle. The flush ends in a cycle in which the slot has no dirty or locked entry,
-no stage-1 hit and no stage-2 write, and the entries are then dropped. A
+no stage-1 hit and no stage-2 write, and the entries are then dropped. Only a
+result of the slot's warp that is not squashed counts as a stage-1 hit. A
 demotion flush also unbinds the slot. ``rfc_sched_slot_clean`` is low while the
 slot flushes or holds a dirty or locked entry.
 
@@ -779,10 +780,18 @@ install at the end of stage 2.
 The scoreboard has one lookup port per result port. An entry keeps its
 destination from issue to release, so the fields looked up at acceptance still
 hold when the result leaves the skid buffer. The squash bit can change in the
-meantime (a trap), so stage 1 reads it from the scoreboard. To keep the slot
-match off the start of the hit and victim checks, stage 1 compares the
-destination with every entry of every slot and makes the allocation checks per
-slot, and the slot of the result warp then selects among them.
+meantime (a trap), so stage 1 reads it from the scoreboard. A squashed result
+leaves stage 1 in that cycle as a release only. It makes no RFC hit, lock or
+allocation, asks for no bank and writes nothing in stage 2. Stack spill and
+fill responses (``tag.simt`` on the LSU bus) are never dropped, whatever the
+squash bits of their warp, and release no scoreboard entry. They always leave
+stage 1 for the stack unit, and the fields looked up for them are not used.
+
+To keep the slot match off the start of the hit and victim checks, stage 1
+compares the destination with every entry of every slot and makes the
+allocation checks per slot, and the slot of the result warp then selects among
+them. The hits reported to the RFC are those of results that are not squashed,
+each selected by the slot bound to its warp.
 
 A result wakes its entry only when all of the following hold, so that the
 woken result is the one that completes the entry and is the next that stage 1

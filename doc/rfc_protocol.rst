@@ -60,7 +60,8 @@ with the second one.
      - statement
    * - W1
      - A result whose scoreboard entry is squashed is dropped in stage 1 and
-       its lanes count as done there.
+       its lanes count as done there. The squash bit is read in that stage-1
+       cycle, and a dropped result hits, locks and writes nothing.
    * - W2
      - Stage 1 matches a result against the tags that will hold after the
        current stage-2 write. An entry that stage 2 installs in this cycle
@@ -152,9 +153,10 @@ while it flushes.
        hits still updates the entry. A miss writes the bank.
    * - F4
      - The flush ends in a cycle in which no entry is dirty, no entry is
-       locked, stage 2 writes no entry of the slot and no stage-1 result hits
-       the slot. The entries are dropped at the end of that cycle. Eviction
-       writes loaded in the cycle before land in the same cycle.
+       locked, stage 2 writes no entry of the slot and no stage-1 result of
+       the slot's warp that is not dropped (W1) hits the slot. The entries
+       are dropped at the end of that cycle. Eviction writes loaded in the
+       cycle before land in the same cycle.
    * - F5
      - The warp does not issue while its slot flushes, so no new collector or
        pending write appears. Only results already issued can hit the slot,
