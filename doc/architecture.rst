@@ -781,11 +781,12 @@ The scoreboard has one lookup port per result port. An entry keeps its
 destination from issue to release, so the fields looked up at acceptance still
 hold when the result leaves the skid buffer. The squash bit can change in the
 meantime (a trap), so stage 1 reads it from the scoreboard. A squashed result
-leaves stage 1 in that cycle as a release only. It makes no RFC hit, lock or
-allocation, asks for no bank and writes nothing in stage 2. Stack spill and
-fill responses (``tag.simt`` on the LSU bus) are never dropped, whatever the
-squash bits of their warp, and release no scoreboard entry. They always leave
-stage 1 for the stack unit, and the fields looked up for them are not used.
+leaves stage 1 in that cycle and its entry is released as usual, but it makes
+no RFC hit, lock or allocation, asks for no bank and writes nothing in stage 2.
+Stack spill and fill responses (``tag.simt`` on the LSU bus) are never dropped,
+whatever the squash bits of their warp, and release no scoreboard entry. They
+always leave stage 1 for the stack unit, and the fields looked up for them are
+not used.
 
 To keep the slot match off the start of the hit and victim checks, stage 1
 compares the destination with every entry of every slot and makes the
