@@ -10,11 +10,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 
-# The inputs of the register file and write-back come from flops and macros on the same clock
-# tree as their own registers, so they are timed from the clock at one of these (a bank macro in
-# the register file). Against the ideal clock each input would need the whole insertion delay of
-# the tree in hold buffers, more than the flow inserts.
-set reference_units {orw_rf orw_wb}
+# The inputs of the register file, the collectors and write-back come from flops and macros on
+# the same clock tree as their own registers (the collectors load bank macro read data, RFC read
+# data and issue records), so they are timed from the clock at one of these (a bank macro in the
+# register file). Against the ideal clock each input would need the whole insertion delay of the
+# tree in hold buffers, more than the flow inserts.
+set reference_units {orw_rf orw_collect orw_wb}
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_units} {
   set references [concat [get_pins -quiet g_bank*u_macro/clk] [all_registers -clock_pins]]
   set reference [lindex $references 0]
