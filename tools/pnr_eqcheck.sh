@@ -83,7 +83,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 threads: 2
-budget_wall_s: 3600
+budget_wall_s: ${PNR_EQ_BUDGET_S:-3600}
 report_json: 'report.json'
 log_file: 'eq.log'
 EOF
