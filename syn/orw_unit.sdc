@@ -26,6 +26,16 @@ if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_units}
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
+# The collectors also pass issue records to the bank read rows within the cycle, and the bank
+# macros and RFC flops that capture their outputs sit on the same tree, so the outputs are timed
+# from the same register. Against the ideal clock these through paths would bear the insertion
+# delay of the tree at launch only.
+set reference_output_units {orw_collect}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_output_units} {
+  set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min $io_min -clock clk -reference_pin $reference [all_outputs]
+}
+
 # rst_n is released by the reset synchronizer outside the block, and its recovery and removal are
 # timed there on the buffered reset tree.
 set_false_path -from [get_ports rst_n]
