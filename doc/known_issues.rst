@@ -248,16 +248,19 @@ two such rows.
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
        the figures of every unit that routes every net with no DRC violation and no negative setup
        or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
-       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. ``orw_collect`` (297,452 cells
-       after synthesis, with no size parameter) was run once at full size (``pnr-orw_collect``), and
-       the run was stopped after global routing. After the clock tree 42,513 endpoints missed hold,
-       the worst of them the operand data flops of the collector units, which load from the
-       register-file and RFC ports. Hold repair stopped at the flow's limit of 74,676 buffers and
-       left a worst hold slack of about -400 ps at WC. Timing its inputs from the clock at one of
-       its registers, as for ``orw_rf`` and ``orw_wb``, has not been tried, and its half-rate
-       variant has not been laid out. ``orw_partition`` and ``orw_top`` have no size parameter and
-       have not been laid out, so the paths between units, among them the register-file bank paths
-       of the timing item above, have not been through layout.
+       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. ``orw_collect`` is laid out
+       at full size, and it met in its third run. The first was stopped after global routing,
+       because 42,513 endpoints missed hold after the clock tree, the worst of them the operand
+       data flops that load from the register-file and RFC ports, and hold repair stopped at the
+       flow's limit of 74,676 buffers with about -400 ps left at WC. In the second its inputs were
+       timed from the clock at one of its registers, which left no hold violation, but the paths
+       from the issue record to the bank read rows missed setup by 52.4 ps at WC after the clock
+       tree, and the run was stopped there. The third timed its outputs from the same register, and
+       the half-rate variant met in its one run with the same constraints.
+       Its dispatch outputs leave the block, whose constraints time them from the ideal clock, and
+       that has not been checked in layout. ``orw_partition`` and ``orw_top`` have no size
+       parameter and have not been laid out, so the paths between units, among them the
+       register-file bank paths of the timing item above, have not been through layout.
    * - Gate-level runs limited
      - The joined netlists of the top from ``make synth-0`` (2,457,252 cells) and
        ``make synth-1`` (2,421,888 cells) pass ``gl-reset-x`` from unknown values and
@@ -269,7 +272,7 @@ two such rows.
        variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins, except
        ``orw_wb``. Its proofs at full and half rate were stopped with no answer after about 1,600 s
        and 540 s of search, so those netlists are unproved. The layouts were made from the RTL
-       before the last changes to the stack unit, the scheduler's starvation count, and the
-       write-back, RFC and register-file timing (see Timing at the slow corner), so ``orw_simt``,
-       ``orw_sched``, ``orw_wb``, ``orw_rfc`` and ``orw_rf`` have not been laid out as they now
-       stand.
+       before the last changes to the stack unit, the scheduler's starvation count, the
+       write-back, RFC and register-file timing (see Timing at the slow corner) and the copies of
+       the collectors' issue registers, so ``orw_simt``, ``orw_sched``, ``orw_wb``, ``orw_rfc``,
+       ``orw_rf`` and ``orw_collect`` have not been laid out as they now stand.
