@@ -16,11 +16,12 @@ set_max_transition 320 [current_design]
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 
-# The inputs of the register file and write-back come from flops and macros on the same clock
-# tree as their own registers, so they are timed from the clock at one of these (a bank macro in
-# the register file). Against the ideal clock each input would need the whole insertion delay of
-# the tree in hold buffers, more than the flow inserts.
-set reference_units {orw_rf orw_wb}
+# The inputs of the register file, the collectors and write-back come from flops and macros on
+# the same clock tree as their own registers (the collectors load bank macro read data, RFC read
+# data and issue records), so they are timed from the clock at one of these (a bank macro in the
+# register file). Against the ideal clock each input would need the whole insertion delay of the
+# tree in hold buffers, more than the flow inserts.
+set reference_units {orw_rf orw_collect orw_wb}
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_units} {
   set references [concat [get_pins -quiet g_bank*u_macro/clk] [all_registers -clock_pins]]
   set reference [lindex $references 0]
@@ -30,6 +31,16 @@ if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_units}
 
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
+
+# The collectors also pass issue records to the bank read rows within the cycle, and the bank
+# macros and RFC flops that capture their outputs sit on the same tree, so the outputs are timed
+# from the same register. Against the ideal clock these through paths would bear the insertion
+# delay of the tree at launch only.
+set reference_output_units {orw_collect}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in $reference_output_units} {
+  set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min $io_min -clock clk -reference_pin $reference [all_outputs]
+}
 
 # rst_n is released by the reset synchronizer outside the block, and its recovery and removal are
 # timed there on the buffered reset tree.
