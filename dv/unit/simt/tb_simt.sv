@@ -435,6 +435,7 @@ module tb_simt;
   bit                   deep_mode;
   int                   stores_out      [Warps];
   int                   stores_out_max;
+  bit                   lsu_hold;
   int unsigned          seed;
 
   // statistics
@@ -446,6 +447,7 @@ module tb_simt;
   int                   kills_in_flight;
   int                   stops_in_flight;
   int                   squash_cases;
+  int                   order_cases;
   int                   launches;
   int                   endings;
   int                   cause_count     [   16];
@@ -866,7 +868,7 @@ module tb_simt;
     int unsigned addr;
     int index;
 
-    if (simt_arb_req_valid && chance(35)) begin
+    if (simt_arb_req_valid && !lsu_hold && chance(35)) begin
       arb_simt_grant = 1'b1;
       w = int'(simt_arb_req.tag.warp);
       addr = simt_arb_req.operand[0][31:0];
@@ -1318,6 +1320,95 @@ module tb_simt;
     drain();
   endtask
 
+  // A warp spills while the load-store port is held off, so that its block store waits in the
+  // request register, and then pops until it asks for the fill of that block. The fill must
+  // wait for the store's response. With a kill offset, the warp is killed that many cycles
+  // after the response, and a fill may start only up to the kill cycle and must be answered
+  // before the warp reads as idle.
+  task automatic run_order_case(int w, int kill_offset, string what);
+    int unsigned lane_target[32];
+    int stop;
+    int kill_cycle;
+    bit load_before;
+    bit load_now;
+
+    launch_fixed(w, 8);
+    wait_issue_ready(w);
+    lsu_hold = 1'b1;
+    for (int k = 0; k <= Depth; k++) begin
+      send_control(w, OpSsy, model[w].active, model[w].pc + 8 * (64 + k), lane_target, 0, 1'b0);
+      wait_issue_ready(w);
+    end
+    if (!simt_arb_req_valid || simt_arb_req.opcode != OpSt) begin
+      fail($sformatf("%s: warp %0d block store not held in the request register", what, w));
+    end
+
+    for (int k = 0; k <= Depth - Block; k++) begin
+      send_control(w, OpSync, model[w].active, model[w].stack[$].pc, lane_target, 0, 1'b0);
+      if (k < Depth - Block) begin
+        wait_issue_ready(w);
+      end
+    end
+    repeat (20) begin
+      directed_cycle();
+    end
+    if (!simt_sched_wait_long[w]) begin
+      fail($sformatf("%s: warp %0d does not wait for its fill", what, w));
+    end
+    lsu_hold = 1'b0;
+
+    if (kill_offset < 0) begin
+      wait_issue_ready(w);
+      check_stack(w, what);
+    end else begin
+      stop = cycle + OpTimeout;
+      while (stores_out[w] != 0 && cycle < stop) begin
+        directed_cycle();
+      end
+      repeat (kill_offset) begin
+        directed_cycle();
+      end
+      state[w]     = WarpDead;
+      warp_kill[w] = 1'b1;
+      kill_cycle   = cycle;
+      load_before  = 1'b0;
+      stop         = cycle + OpTimeout;
+      do begin
+        directed_cycle();
+        load_now = simt_arb_req_valid && simt_arb_req.opcode == OpLd &&
+                   int'(simt_arb_req.tag.warp) == w;
+        if (load_now && !load_before && cycle > kill_cycle + 1) begin
+          fail($sformatf("%s: warp %0d fill started after its kill", what, w));
+        end
+        load_before = load_now;
+        if (simt_part_idle[w] && !load_now) begin
+          foreach (lsu_queue[i]) begin
+            if (lsu_queue[i].warp == w) begin
+              fail($sformatf("%s: warp %0d idle with a stack request unanswered", what, w));
+            end
+          end
+        end
+      end while (!(simt_part_idle[w] && !load_now) && cycle < stop);
+      if (cycle >= stop) begin
+        fail($sformatf("%s: warp %0d did not become idle", what, w));
+      end
+    end
+
+    state[w]     = WarpDead;
+    warp_kill[w] = 1'b1;
+    order_cases++;
+  endtask
+
+  task automatic run_order_cases();
+    apply_reset(1'b0);
+    run_order_case(0, -1, "fill behind a held store");
+    for (int offset = 0; offset < 5; offset++) begin
+      run_order_case(1 + offset, offset, $sformatf(
+                     "kill %0d cycles after the store response", offset));
+    end
+    drain();
+  endtask
+
   task automatic require(string what, int seen, int least);
     if (seen < least) begin
       fail($sformatf("%s seen %0d times, at least %0d needed", what, seen, least));
@@ -1337,6 +1428,7 @@ module tb_simt;
     issuing = 1'b0;
     deep_mode = 1'b0;
     stores_out_max = 0;
+    lsu_hold = 1'b0;
     warp_info = '0;
     for (int w = 0; w < Warps; w++) begin
       model[w] = new();
@@ -1361,6 +1453,9 @@ module tb_simt;
     deep_mode = 1'b0;
     run_squash_cases();
 
+    // fills behind a held block store, and kills around their start
+    run_order_cases();
+
     merges    = 0;
     discards  = 0;
     max_depth = 0;
@@ -1377,7 +1472,8 @@ module tb_simt;
              spills_seen, fills_seen, merges, discards, max_depth);
     $display("simt: %0d multi-target brx, %0d kills in flight, %0d stores of a warp in flight",
              brx_multi, kills_in_flight, stores_out_max);
-    $display("simt: %0d stops in flight, %0d squash cases", stops_in_flight, squash_cases);
+    $display("simt: %0d stops in flight, %0d squash cases, %0d ordering cases", stops_in_flight,
+             squash_cases, order_cases);
     for (int c = 0; c < 16; c++) begin
       cause_e cause;
       cause = cause_e'(c);
@@ -1393,6 +1489,7 @@ module tb_simt;
     require("kill in flight", kills_in_flight, 3);
     require("stop in flight", stops_in_flight, 3);
     require("squash case", squash_cases, 13);
+    require("ordering case", order_cases, 6);
     require("stack underflow", cause_count[CauseStackUnderflow], 1);
     require("mismatched reconvergence", cause_count[CauseReconvMismatch], 1);
     require("spill limit", cause_count[CauseSpillLimit], 1);
