@@ -491,7 +491,9 @@ barrier, which the scheduler treats as a long wait.
      - The issued control instruction (or a launch) is stored as the warp's
        pending operation with its step, lane mask and entry. Its branch target
        is added from the registered PC and immediate and written one cycle
-       later, before the operation can reach the Read stage.
+       later, before the operation can reach the Read stage. The Pick stage
+       registers only the warp, and the Read stage takes the operation from
+       ``slot_q``.
      - ``slot_q``
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
@@ -548,7 +550,9 @@ full stack (eight entries, no merge) asks for a spill and retries when it is
 done. If the next block would pass the backing-store limit, the push traps
 with spill limit instead. The sequencer reads the bottom four levels, the block
 is sent as an ST with ``tag.simt`` set, and the count drops to four. Up to
-three spill stores per warp may be outstanding. A pop that empties the on-chip
+three spill stores per warp may be outstanding. A store counts as outstanding
+from the cycle its block is loaded into the request register until its response
+arrives, including any wait for the port. A pop that empties the on-chip
 stack while blocks are spilled asks for a fill. The fill is requested only when
 the warp has no spill store outstanding, its response is queued, and the
 sequencer writes three entries into the RAM and the fourth into the top, which
@@ -558,9 +562,14 @@ against the control pipeline while it runs.
 
 The spill and fill picks are registered round robins with one-hot grants. Each
 makes its next pick for both outcomes of the current start, and the start only
-chooses between them. The request register and the sequencer registers load the
-candidate of the picks in every cycle in which they are free, so a start drives
-no wide enable.
+chooses between them. A pick is one cycle old, and a start also requires that
+the picked warp still requests in that cycle. A spill request clears when the
+block is loaded into the request register, and a fill request clears when the
+load starts. A kill clears the requests of the warp that have not started. A
+fill that has started is tracked until its block is written, and the warp does
+not read as idle before then. The request register and the sequencer registers
+load the candidate of the picks in every cycle in which they are free, so a
+start drives no wide enable.
 
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~
