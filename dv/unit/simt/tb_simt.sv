@@ -1362,7 +1362,8 @@ module tb_simt;
       check_stack(w, what);
     end else begin
       stop = cycle + OpTimeout;
-      while (stores_out[w] != 0 && cycle < stop) begin
+      while ((simt_arb_req_valid && simt_arb_req.opcode == OpSt || stores_out[w] != 0) &&
+             cycle < stop) begin
         directed_cycle();
       end
       repeat (kill_offset) begin
