@@ -6,7 +6,10 @@ given only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second reading of the plan added the
 cases marked R. The later change of the issue pipeline (back-to-back issue,
 early wake-up, the shorter operand path and the stall trace) was reviewed in the
-same way from the changed manual, and its cases are marked P. The table gives each failing case, its severity, the fix that
+same way from the changed manual, and its cases are marked P. The timing change of
+write-back stage 1, the issue register and the stack unit's arbiters was reviewed the same
+way, and its cases are marked T. None of them was reachable in the RTL, so each fix is a
+statement in the manual and a checker rule that holds the RTL to it. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
@@ -239,3 +242,54 @@ quotes.
      - Running is defined, every reason names its cycle, and the reasons other
        than Cancel and NoWarp are stated to be a performance classification.
      - ``test-sched`` and scheduler checker (one record per cycle)
+   * - T1
+     - A result squashed while it waits in write-back stage 1 sets an RFC lock or claims a
+       bank, and no stage 2 clears the lock, so the slot's flush never ends.
+     - medium
+     - A dropped result is released but hits, locks, allocates and writes nothing.
+     - ``test-rfc`` (``wb_drop_release_a``, ``wb_lock_claimed_a``)
+   * - T2
+     - With per-slot hit compares, a result of another warp on the same register keeps a
+       flushing slot's "stage-1 hit" term high, and the flush of a killed warp never ends.
+     - medium
+     - Only an unsquashed result of the slot's own warp counts as a stage-1 hit.
+     - ``test-rfc`` (``wb_hit_claimed_a``)
+   * - T3
+     - After a kill squashes every entry of a warp, a spill acknowledgement or fill (entry 0 of
+       the stack tag) is dropped, so the spill or fill never completes and entry 0 is released
+       twice.
+     - medium
+     - Stack results are never dropped or released, and their looked-up fields are unused.
+     - ``test-rfc`` (``wb_fill_goes_a``)
+   * - T4
+     - A spill store waits in the request register for the LSU. The fill of the same block is
+       picked a cycle ahead from a state that does not yet count the store, and starts before
+       the store is answered. A repeated pick of a single requester starts a second spill or
+       fill.
+     - high
+     - A store counts as outstanding from the request-register load until its response, a start
+       needs a live request of the picked warp, and each request clears when its operation
+       starts.
+     - ``test-simt`` (ordering cases, ``fill_after_stores_a``, ``fill_start_live_a``)
+   * - T5
+     - A warp is killed while it waits for a spill or fill, and the pick registered before the
+       kill starts the operation anyway, untracked, so its response reaches the next warp
+       launched into the slot.
+     - medium
+     - A start needs a live request, a kill clears requests not yet started, and a started fill
+       is tracked past the kill until its block is written.
+     - ``test-simt`` (kill cases, ``spill_start_live_a``, ``fill_single_a``)
+   * - T6
+     - The branch target is written one cycle after capture, after the Pick stage has copied the
+       operation, so Execute redirects to the previous operation's target.
+     - high
+     - The Pick stage registers only the warp, and the Read stage takes the operation from its
+       slot after the late write.
+     - ``dv-top-ssy_bra``, ``dv-top-brx_targets``
+   * - T7
+     - An EXIT leaves the active mask empty while the stack pops further or waits for a fill,
+       and the warp is taken as ended, so its RFC entries are dropped.
+     - high
+     - A warp has ended only when its mask is empty and the stack unit holds no operation,
+       spill or fill of it, and a launch clears the ended state.
+     - ``dv-top-exit_discard``, ``dv-top-rand``
