@@ -8,8 +8,9 @@ cases marked R. The later change of the issue pipeline (back-to-back issue,
 early wake-up, the shorter operand path and the stall trace) was reviewed in the
 same way from the changed manual, and its cases are marked P. The timing change of
 write-back stage 1, the issue register and the stack unit's arbiters was reviewed the same
-way, and its cases are marked T. None of them was reachable in the RTL, so each fix is a
-statement in the manual and a checker rule that holds the RTL to it. The table gives each failing case, its severity, the fix that
+way, and its cases are marked T. The RTL as reviewed already carried each fix, so the manual
+now states it and a checker rule or test holds the RTL to it. Case T7 had failed in the random
+programs at the top level before the review, and its fix was in the reviewed manual. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
