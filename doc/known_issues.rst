@@ -135,7 +135,10 @@ two such rows.
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
    * - Timing at the slow corner
-     - ``make synth`` misses 2.6 ns at the slow corner. Each partition is synthesized alone with the
+     - ``make synth`` misses 2.6 ns at the slow corner after two attempts at the clock, the
+       second with wide nets buffered and write-back stage 1, the issue register and the stack
+       unit's arbiters cut. The best joined figures are -171.6 ps at full rate (``synth-0``) and
+       -96.0 ps at half rate (``synth-1``), and the current RTL gives -204.5 ps at full rate. Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
        the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
        README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
@@ -144,11 +147,10 @@ two such rows.
        and does not hold the fan-out limit exactly, so the widest logic net left in a joined
        netlist has 73 loads.
 
-       The joined figures were measured on the RTL before the last changes to write-back stage 1,
-       the issue register copies and the stack unit's spill arbiter ("before" in the table).
-       Partition 1 and the top of ``synth-0`` were synthesized again on the current RTL
-       ("current"), and the top gave the same netlist figures. The current partition 0 and the
-       current joined timings have not been measured.
+       The first figures with the limit were measured on the RTL before the last changes to
+       write-back stage 1, the issue register copies and the stack unit's spill arbiter ("before"
+       in the table). ``synth-0`` was run again on the current RTL ("current"), and its top gave
+       the same netlist figures as before. ``synth-1`` has been measured on the earlier RTL only.
 
        .. list-table::
           :header-rows: 1
@@ -188,6 +190,20 @@ two such rows.
             - 0
             - 0
             - 0.9 GB, 2 minutes
+          * - ``synth-0``, joined
+            - current
+            - 2,997,473 (260 macros)
+            - -204.5 ps
+            - -21.8 ns
+            - 210
+            - 3.2 GB, 3 minutes
+          * - ``synth-0``, partition 0
+            - current
+            - 1,456,270
+            - -165.0 ps
+            - -10.3 ns
+            - 130
+            - 7.0 GB, 14 minutes
           * - ``synth-0``, partition 1
             - current
             - 1,460,985
@@ -255,12 +271,14 @@ two such rows.
               ``u_rfc.slot_victim_q[20]``, ``[21]``, ``[22]``
             - -96.0 ps to -88.7 ps
 
-       In the current partition 1, 96 of the failing endpoints are bank-write row copies of
-       write-back (``u_wb.write_copy_row_q``) and 6 are RFC victim registers. The worst path runs
-       for 47 cells from the data-read flag of skid buffer 0
-       (``u_wb.g_queue[0].u_skid.data_read_q``) to ``u_wb.write_copy_row_q[28]`` with -204.5 ps,
-       and no net on it has more than 34 loads. Write-back meets alone, so the path leaves the
-       unit and returns to it within the cycle.
+       In the current joined ``synth-0`` netlist, 196 of the 210 failing endpoints are bank-write
+       row copies of write-back (``u_wb.write_copy_row_q``, ``write_copy_valid_q``) and 14 are RFC
+       victim registers, in both partitions. The worst path runs for 47 cells from the data-read
+       flag of skid buffer 0 (``u_wb.g_queue[0].u_skid.data_read_q``) of partition 1 to
+       ``u_wb.write_copy_row_q[28]`` with -204.5 ps, and no net on it has more than 34 loads.
+       Write-back alone meets with 202.9 ps to spare, so the path is taken to pass through
+       another unit of the partition within the cycle. The partition netlists are flat, and the
+       path has not been traced through them.
 
        Synthesized alone with the unit constraints and the limits on the current RTL,
        ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
