@@ -266,10 +266,11 @@ two such rows.
        two-state, so unknown values are followed only through reset and idle cycles. The
        harness build on a joined netlist needs about 16 GB.
        The routed netlist of every unit laid out was proved equal to its RTL of the same size and
-       variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins, except
-       ``orw_wb``. Its proofs at full and half rate were stopped with no answer after about 1,600 s
-       and 540 s of search, so those netlists are unproved. The layouts were made from the RTL
-       before the last changes to the stack unit, the scheduler's starvation count, and the
-       write-back, RFC and register-file timing (see Timing at the slow corner), so ``orw_simt``,
-       ``orw_sched``, ``orw_wb``, ``orw_rfc`` and ``orw_rf`` have not been laid out as they now
-       stand.
+       variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proof
+       of ``orw_wb`` at full rate took 4.2 minutes and 2.6 GB. Where the RTL reads past the end of
+       an array, the proof has to find the value that synthesis chose there. ``orw_wb`` has one
+       such read left (the victim entry of a slot, of six ways), and an earlier version with eight,
+       most of them warp state read by a warp number past its 24 entries, gave no answer after
+       20 minutes at half rate, so a new read of this kind can stall the proof again.
+       ``orw_sched``, ``orw_simt``, ``orw_rf``, ``orw_rfc`` and ``orw_scoreboard`` changed after
+       their layouts in the README and have not been laid out as they now stand.
