@@ -269,8 +269,10 @@ two such rows.
        variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proof
        of ``orw_wb`` at full rate took 4.2 minutes and 2.6 GB. Where the RTL reads past the end of
        an array, the proof has to find the value that synthesis chose there. ``orw_wb`` has one
-       such read left (the victim entry of a slot, of six ways), and an earlier version with eight,
-       most of them warp state read by a warp number past its 24 entries, gave no answer after
-       20 minutes at half rate, so a new read of this kind can stall the proof again.
+       such read left at full rate (the victim entry of a slot, of six ways) and a second at half
+       rate (the halves seen of a warp, of 24). The proof of the half-rate synthesized netlist of
+       an earlier version with eight, most of them warp state read by a warp number past its 24
+       entries, gave no answer after 20 minutes, so a new read of this kind can stall the proof
+       again.
        ``orw_sched``, ``orw_simt``, ``orw_rf``, ``orw_rfc`` and ``orw_scoreboard`` changed after
        their layouts in the README and have not been laid out as they now stand.
