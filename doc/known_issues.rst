@@ -266,9 +266,10 @@ two such rows.
        two-state, so unknown values are followed only through reset and idle cycles. The
        harness build on a joined netlist needs about 16 GB.
        The routed netlist of every unit laid out was proved equal to its RTL of the same size and
-       variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proof
-       of ``orw_wb`` at full rate took 4.2 minutes and 2.6 GB. Where the RTL reads past the end of
-       an array, the proof has to find the value that synthesis chose there. ``orw_wb`` has one
+       variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proofs
+       of ``orw_wb`` took 4.2 minutes at full rate and 2.8 minutes at half rate, in 2.6 GB. Where
+       the RTL reads past the end of an array, the proof has to find the value that synthesis
+       chose there. ``orw_wb`` has one
        such read left at full rate (the victim entry of a slot, of six ways) and a second at half
        rate (the halves seen of a warp, of 24). The proof of the half-rate synthesized netlist of
        an earlier version with eight, most of them warp state read by a warp number past its 24
