@@ -267,7 +267,7 @@ two such rows.
        harness build on a joined netlist needs about 16 GB.
        The routed netlist of every unit laid out was proved equal to its RTL of the same size and
        variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proofs
-       of ``orw_wb`` took 4.2 minutes at full rate and 2.8 minutes at half rate, in 2.6 GB. Where
+       of ``orw_wb`` took 4.2 minutes at full rate and 3.0 minutes at half rate, in 2.6 GB. Where
        the RTL reads past the end of an array, the proof has to find the value that synthesis
        chose there. ``orw_wb`` has one
        such read left at full rate (the victim entry of a slot, of six ways) and a second at half
