@@ -138,7 +138,7 @@ two such rows.
      - ``make synth`` misses 2.6 ns at the slow corner after two attempts at the clock, the
        second with wide nets buffered and write-back stage 1, the issue register and the stack
        unit's arbiters cut. The best joined figures are -171.6 ps at full rate (``synth-0``) and
-       -96.0 ps at half rate (``synth-1``), and the current RTL gives -204.5 ps at full rate. Each partition is synthesized alone with the
+       -96.0 ps at half rate (``synth-1``), and the current RTL gives -204.5 ps in both. Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
        the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
        README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
@@ -149,8 +149,8 @@ two such rows.
 
        The first figures with the limit were measured on the RTL before the last changes to
        write-back stage 1, the issue register copies and the stack unit's spill arbiter ("before"
-       in the table). ``synth-0`` was run again on the current RTL ("current"), and its top gave
-       the same netlist figures as before. ``synth-1`` has been measured on the earlier RTL only.
+       in the table). ``synth-0`` and ``synth-1`` were run again on the current RTL ("current"),
+       and their tops gave the same netlist figures as before.
 
        .. list-table::
           :header-rows: 1
@@ -233,12 +233,33 @@ two such rows.
             - 162
             - 6.2 GB, 18 minutes
           * - ``synth-1``, top
-            - before
+            - before, current
             - 80,285
             - +371.0 ps
             - 0
             - 0
             - 0.9 GB, 1 minute
+          * - ``synth-1``, joined
+            - current
+            - 2,891,342 (260 macros)
+            - -204.5 ps
+            - -16.3 ns
+            - 247
+            - 3.2 GB, 3 minutes
+          * - ``synth-1``, partition 0
+            - current
+            - 1,405,700
+            - -204.5 ps
+            - -10.8 ns
+            - 175
+            - 7.0 GB, 11 minutes
+          * - ``synth-1``, partition 1
+            - current
+            - 1,405,359
+            - -137.2 ps
+            - -5.5 ns
+            - 76
+            - 7.0 GB, 11 minutes
 
        Before the fan-out limit the joined netlists had -699.6 ps and -852.4 ns (``synth-0``) and
        -462.9 ps and -808.1 ns (``synth-1``). The worst path then ran from ``sched_issue`` through
@@ -273,7 +294,8 @@ two such rows.
 
        In the current joined ``synth-0`` netlist, 196 of the 210 failing endpoints are bank-write
        row copies of write-back (``u_wb.write_copy_row_q``, ``write_copy_valid_q``) and 14 are RFC
-       victim registers, in both partitions. The worst path runs for 47 cells from the data-read
+       victim registers, in both partitions. In the current ``synth-1`` netlist, 171 of 247 are
+       row copies, 65 are registers of halves seen and poisoned and 11 are RFC victim registers. The worst path runs for 47 cells from the data-read
        flag of skid buffer 0 (``u_wb.g_queue[0].u_skid.data_read_q``) of partition 1 to
        ``u_wb.write_copy_row_q[28]`` with -204.5 ps, and no net on it has more than 34 loads.
        Write-back alone meets with 202.9 ps to spare, so the path is taken to pass through
