@@ -347,8 +347,11 @@ two such rows.
        register-file bank paths of the timing item above, have not been through layout.
    * - Gate-level runs limited
      - The joined netlists of the top from ``make synth-0`` (2,457,252 cells) and
-       ``make synth-1`` (2,421,888 cells) pass ``gl-reset-x`` from unknown values and
-       ``gl-top-trap_illegal``, which are the only tests run on a netlist. The cells switch with
+       ``make synth-1`` (2,421,888 cells) made before the fan-out limit pass ``gl-reset-x`` from
+       unknown values and ``gl-top-trap_illegal``, which are the only tests run on a netlist.
+       The netlists of the current RTL with the limit (2,997,473 and 2,891,342 cells) pass
+       ``gl-reset-x``, and ``gl-top-trap_illegal``, whose build needed about 16 GB on the smaller
+       netlists, has not been run on them. The cells switch with
        no delay, because the timing of the cell models is turned off, and the harness runs
        two-state, so unknown values are followed only through reset and idle cycles. The
        harness build on a joined netlist needs about 16 GB.
