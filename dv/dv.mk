@@ -126,11 +126,24 @@ dv-top-reset-eager: $(DV_SIM_FULL) $(DV_IMAGES)
 	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 4 --reset-at 2500 --eager $(DV_COV) --dump $(DV_BUILD)/top_reset_eager.dump
 	$(DV_CHECK) $(DV_BUILD)/top_reset_eager.dump
 
-# issue rate and bank reads against the requirement's targets
+# issue rate and bank reads against the requirement's targets, over the steady-state window of the mix run
+# with every CTA relaunched as it exits, and the rate of one launch of the 48 warps beside it
+DV_TARGET_CTAS := 64
+
 dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
-	@$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 --coverage $(call cov_file,$@.1) > $(DV_BUILD)/targets_rfc_on.log; \
-	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 0 --coverage $(call cov_file,$@.0) > $(DV_BUILD)/targets_rfc_off.log; \
-	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_rfc_on.log $(DV_BUILD)/targets_rfc_off.log
+	@status=0; \
+	$(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc 1 --coverage $(call cov_file,$@.shot) \
+	  --dump $(DV_BUILD)/targets_shot.dump > $(DV_BUILD)/targets_shot.log; \
+	for rfc in 1 0; do \
+	  $(DV_SIM_FULL) --mix $(DV_BUILD) --seed 1 --rfc $$rfc --ctas $(DV_TARGET_CTAS) --rate-window 5000 \
+	    --coverage $(call cov_file,$@.$$rfc) --dump $(DV_BUILD)/targets_rfc_$$rfc.dump > $(DV_BUILD)/targets_rfc_$$rfc.log; \
+	done; \
+	for run in shot rfc_1 rfc_0; do \
+	  $(DV_CHECK) $(DV_BUILD)/targets_$$run.dump || status=1; \
+	done; \
+	$(DV_PYTHON) dv/scripts/targets.py $(DV_BUILD)/targets_shot.log $(DV_BUILD)/targets_rfc_1.log \
+	  $(DV_BUILD)/targets_rfc_0.log || status=1; \
+	exit $$status
 
 TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
 

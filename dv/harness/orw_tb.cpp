@@ -3,15 +3,18 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <fstream>
 #include <map>
 #include <memory>
 #include <random>
 #include <set>
+#include <sstream>
 #include <string>
 #include <type_traits>
 #include <vector>
 
 #include "Vorw_top.h"
+#include "orw_blocking.h"
 #include "orw_exec.h"
 #include "orw_expect.h"
 #include "orw_model.h"
@@ -59,6 +62,8 @@ struct Options {
   int fuzz_bound = -1;
   int port_bound = -1;
   bool eager = false;
+  // kernel CTAs to run in the mix, relaunched into the slots of those that exit, or 0 for one launch each
+  uint32_t ctas = 0;
   ProbeOptions probe;
 };
 
@@ -146,6 +151,17 @@ struct AimPoint {
   uint32_t pc = 0;
   uint64_t lead = 0;
 };
+
+EntrySeen entry_seen(const Inflight &record, uint64_t retire) {
+  EntrySeen seen;
+  seen.inst = record.inst;
+  seen.port = record.port;
+  seen.issue = record.issue_cycle;
+  seen.read = record.present_cycle[0] == kNever ? kNoCycle : record.present_cycle[0];
+  seen.result = record.results == record.transfers ? record.result_cycle : kNoCycle;
+  seen.retire = retire;
+  return seen;
+}
 
 struct WarpTrack {
   bool resident = false;
@@ -259,6 +275,11 @@ class Harness {
   void check_operands(const Inflight &record, int half, const uint32_t *words);
   void check_stack_block(uint32_t warp, bool fill, const uint32_t *words);
   void relaunch_after_exit(uint32_t warp);
+  void refill_after_exit(uint32_t warp);
+  void check_cta(uint32_t group);
+  void sample_window();
+  void snapshot_window(int tag);
+  void report_window();
   void drive_relaunch();
   void measure_fuzz_trap(const Inflight &record, uint64_t previous_retire, uint32_t cause);
   void report_ports();
@@ -407,11 +428,32 @@ class Harness {
   uint64_t worst_issue_distance_ = 0;
   uint32_t worst_warp_ = 0, worst_pc_ = 0;
   std::map<uint32_t, uint64_t> fuzz_causes_;
+
+  // sustained mix: the window runs from the launch that completes the second launch of every slot to the
+  // first exit that leaves its slot empty for good
+  static constexpr uint32_t kCtaWarps = 3;
+  uint32_t ctas_queued_ = 0;
+  uint32_t ctas_checked_ = 0;
+  uint32_t cta_exits_[kWarps / kCtaWarps] = {};
+  uint32_t cta_id_[kWarps / kCtaWarps] = {};
+  uint32_t slot_launches_[kWarps] = {};
+  bool window_open_ = false;
+  bool window_closed_ = false;
+  uint64_t window_start_ = 0;
+  uint64_t window_end_ = 0;
+  uint64_t window_issued_start_ = 0;
+  uint64_t window_issued_end_ = 0;
+  uint64_t window_partition_issued_[kPartitions] = {};
+  uint64_t window_stalls_[kPartitions][kStallReasons] = {};
+  std::map<uint32_t, uint32_t> window_counters_[2];
+  std::ostringstream cta_records_;
+  BlockBreakdown blocking_;
+
   Probes probes_;
 };
 
 constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
-              kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10;
+              kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10, kApbWindowStart = 11, kApbWindowEnd = 12;
 
 void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb_queue_.push_back({write, addr, data, tag}); }
 
@@ -1476,6 +1518,7 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   }
   Inflight record = track.inflight.front();
   track.inflight.pop_front();
+  if (blocking_.counting()) blocking_.retired(warp, entry_seen(record, cycle));
   const uint64_t previous_retire = track.last_retire_cycle;
   track.last_retire_cycle = cycle;
   if (record.seq != seq) fail("warp %u: retire seq %u out of program order (expected %u)", warp, seq, record.seq);
@@ -1574,6 +1617,7 @@ void Harness::sample_launch_exit() {
     ++partition_launches_[partition_of(launch.warp)];
     if (model_->launch(launch, slot_busy_[launch.warp], &error)) {
       slot_busy_[launch.warp] = true;
+      ++slot_launches_[launch.warp];
       WarpTrack &track = warps_[launch.warp];
       track = WarpTrack();
       track.resident = true;
@@ -1584,6 +1628,14 @@ void Harness::sample_launch_exit() {
     ++next_launch_;
     launch_valid_ = false;
     last_progress_ = cycle;
+    if (options.ctas && !window_open_ &&
+        std::all_of(std::begin(slot_launches_), std::end(slot_launches_), [](uint32_t count) { return count >= 2; })) {
+      window_open_ = true;
+      window_start_ = cycle;
+      window_issued_start_ = issued_;
+      blocking_.start();
+      snapshot_window(kApbWindowStart);
+    }
   }
   if (top_->exit_valid && exit_ready_) {
     const uint32_t warp = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kWarp, 6));
@@ -1626,6 +1678,7 @@ void Harness::sample_launch_exit() {
     }
     track.resident = false;
     if (options.run_cycles) relaunch_after_exit(warp);
+    if (options.ctas) refill_after_exit(warp);
 
     // serial launches start from empty L0 caches
     if (workload_.serial && std::none_of(std::begin(slot_busy_), std::end(slot_busy_), [](bool busy) { return busy; })) {
@@ -1711,6 +1764,8 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
       break;
     }
     case kApbCounter: counters_[request.addr] = data; break;
+    case kApbWindowStart: window_counters_[0][request.addr] = data; break;
+    case kApbWindowEnd: window_counters_[1][request.addr] = data; break;
     case kApbInvalidate:
       invalidate_pending_ = false;
       for (auto &lines : line_request_) lines.clear();
@@ -1872,6 +1927,137 @@ void Harness::drive_relaunch() {
   }
 }
 
+// sustained mix: each CTA holds three consecutive slots, and when its last warp exits its outputs are
+// checked and it is launched again with new inputs until the CTA count is reached
+
+void Harness::refill_after_exit(uint32_t warp) {
+  if (window_open_ && !window_closed_ && ctas_queued_ >= options.ctas) {
+    window_closed_ = true;
+    window_end_ = cycle;
+    window_issued_end_ = issued_;
+    blocking_.stop();
+    snapshot_window(kApbWindowEnd);
+  }
+  const uint32_t group = warp / kCtaWarps;
+  if (++cta_exits_[group] < kCtaWarps) return;
+  cta_exits_[group] = 0;
+  check_cta(group);
+  if (ctas_queued_ >= options.ctas) return;
+
+  std::seed_seq sequence{options.seed, ctas_queued_};
+  std::mt19937 random(sequence);
+  for (uint32_t member = 0; member < kCtaWarps; ++member) {
+    const uint32_t slot = kCtaWarps * group + member;
+    std::map<uint32_t, uint32_t> inputs;
+    write_kernel_inputs(workload_.kernel[slot], slot, random, &inputs);
+    for (auto *memory : {&memory_, &model_->memory, &ghost_->memory, &workload_.memory}) {
+      clear_kernel_outputs(slot, memory);
+      for (const auto &[addr, value] : inputs) (*memory)[addr] = value;
+    }
+    Launch launch = template_[slot];
+    launch.cta = 0x100u + ctas_queued_;
+    workload_.launches.push_back(launch);
+  }
+  cta_id_[group] = 0x100u + ctas_queued_;
+  ++ctas_queued_;
+}
+
+// the outputs against the model, then into the dump for SciPy and NumPy
+void Harness::check_cta(uint32_t group) {
+  cta_records_ << "cta " << cta_id_[group] << '\n';
+  for (uint32_t member = 0; member < kCtaWarps; ++member) {
+    const uint32_t slot = kCtaWarps * group + member;
+    const uint32_t base = window_base(slot) + kKernelOutput;
+    std::set<uint32_t> addresses;
+    for (const auto *memory : {&memory_, &model_->memory})
+      for (auto word = memory->lower_bound(base); word != memory->end() && word->first < base + kKernelOutputBytes;
+           ++word)
+        addresses.insert(word->first);
+    for (const uint32_t addr : addresses) {
+      const auto seen = memory_.find(addr);
+      const uint32_t value = seen == memory_.end() ? 0u : seen->second;
+      if (value != model_->read_word(addr))
+        fail("cta %04x warp %u: output %08x holds %08x, the model wrote %08x", cta_id_[group], slot, addr, value,
+             model_->read_word(addr));
+    }
+    write_kernel_records(workload_, memory_, slot, cta_records_);
+  }
+  ++ctas_checked_;
+}
+
+void Harness::snapshot_window(int tag) {
+  for (uint32_t addr : {kApbCycles, kApbIssuedP0, kApbIssuedP1, kApbBankReads, kApbRfcHits})
+    apb_queue(false, addr, 0, tag);
+}
+
+// stall records of the window, and for a scoreboard stall the oldest entry that blocks a resident warp.
+// The record does not name the warp whose reason it carries, and the active set is not seen at the
+// ports, so every resident warp that has a next instruction is judged.
+void Harness::sample_window() {
+  constexpr uint32_t kScoreboard = 3;
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    if (top_->trace_issue_valid >> partition & 1u) {
+      ++window_partition_issued_[partition];
+      continue;
+    }
+    if (!(top_->trace_stall_valid >> partition & 1u)) continue;
+    const uint32_t reason = top_->trace_stall >> (3 * partition) & 7u;
+    ++window_stalls_[partition][reason];
+    if (reason != kScoreboard) continue;
+    std::vector<Block> blocks;
+    for (uint32_t warp = partition * kWarpsPerPartition; warp < (partition + 1u) * kWarpsPerPartition; ++warp) {
+      const WarpTrack &track = warps_[warp];
+      const WarpState &state = model_->warps[warp];
+      if (!track.resident || state.ended || state.at_barrier) continue;
+      const auto code = workload_.code.find(state.pc);
+      if (code == workload_.code.end()) continue;
+      std::vector<EntrySeen> entries;
+      for (const auto &older : blocking_.recent(warp, cycle)) entries.push_back(older);
+      for (const auto &record : track.inflight) entries.push_back(entry_seen(record, kNoCycle));
+      blocks.push_back(find_blocker(decode(code->second), entries, cycle - BlockBreakdown::kRecordLag));
+    }
+    blocking_.count(partition, blocks);
+  }
+}
+
+void Harness::report_window() {
+  std::printf("sustained: %u CTAs launched, %u checked against the model at their exit\n", ctas_queued_,
+              ctas_checked_);
+  if (ctas_checked_ != ctas_queued_) fail("%u of %u CTAs were checked", ctas_checked_, ctas_queued_);
+  if (!window_closed_) {
+    fail("the steady-state window was not reached (%s)",
+         window_open_ ? "no slot was left empty" : "not every slot was launched twice");
+    return;
+  }
+  const uint64_t cycles = window_end_ - window_start_;
+  const uint64_t issued = window_issued_end_ - window_issued_start_;
+  std::printf("window: cycles %llu to %llu, %llu cycles, %llu issued, %.3f warp-instructions per cycle\n",
+              static_cast<unsigned long long>(window_start_ - run_start_),
+              static_cast<unsigned long long>(window_end_ - run_start_), static_cast<unsigned long long>(cycles),
+              static_cast<unsigned long long>(issued), cycles ? static_cast<double>(issued) / cycles : 0.0);
+  const auto &start = window_counters_[0];
+  const auto &end = window_counters_[1];
+  if (start.size() != 5 || end.size() != 5) {
+    fail("the counters at the ends of the window could not be read");
+  } else {
+    auto delta = [&](uint32_t addr) { return end.at(addr) - start.at(addr); };
+    const uint32_t counted = delta(kApbIssuedP0) + delta(kApbIssuedP1);
+    std::printf("window: counters %u cycles, %u issued, %u bank reads, %.3f per instruction, %u RFC hits\n",
+                delta(kApbCycles), counted, delta(kApbBankReads),
+                counted ? static_cast<double>(delta(kApbBankReads)) / counted : 0.0, delta(kApbRfcHits));
+  }
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    std::printf("window: partition %d, issued in %llu cycles (%.1f%%)\n", partition,
+                static_cast<unsigned long long>(window_partition_issued_[partition]),
+                cycles ? 100.0 * window_partition_issued_[partition] / cycles : 0.0);
+    for (int reason = 0; reason < kStallReasons; ++reason)
+      std::printf("window: partition %d, idle, %s: %llu (%.1f%%)\n", partition, kStallNames[reason],
+                  static_cast<unsigned long long>(window_stalls_[partition][reason]),
+                  cycles ? 100.0 * window_stalls_[partition][reason] / cycles : 0.0);
+  }
+  blocking_.report();
+}
+
 // decode is not visible at the ports, so the distance runs from the later of the return of the faulting
 // word's line and the retire of the warp's previous instruction, which excludes the wait for older
 // instructions that a precise trap needs. Causes that depend on a result, a timeout or the watchdog are
@@ -1943,6 +2129,7 @@ void Harness::drive() {
 void Harness::sample() {
   probes_.sample(*top_, cycle);
   check_handshakes();
+  if (blocking_.counting()) sample_window();
   sample_trace();
   sample_axi();
   const uint32_t alu_valid = top_->alu_dispatch_valid, fma_valid = top_->fma_dispatch_valid;
@@ -2080,6 +2267,10 @@ int Harness::run() {
   configure(rfc);
 
   uint64_t done_cycle = 0;
+  if (options.ctas) {
+    ctas_queued_ = kWarps / kCtaWarps;
+    for (uint32_t group = 0; group < kWarps / kCtaWarps; ++group) cta_id_[group] = 0x100u + group;
+  }
 
   for (;;) {
     drive();
@@ -2140,7 +2331,12 @@ int Harness::run() {
   if (!done_cycle) done_cycle = cycle;
   final_checks();
   const double cycles = static_cast<double>(done_cycle - run_start_);
-  if (!options.dump.empty()) write_kernel_dump(workload_, memory_, options.dump);
+  if (!options.dump.empty() && options.ctas) {
+    std::ofstream out(options.dump);
+    out << cta_records_.str();
+  } else if (!options.dump.empty()) {
+    write_kernel_dump(workload_, memory_, options.dump);
+  }
   const double issued = static_cast<double>(counters_[kApbIssuedP0]) + counters_[kApbIssuedP1];
   if (counters_.size() >= 8 && counters_[kApbCycles]) {
     std::printf("counters: %u cycles, %.0f issued, %.3f warp-instructions per cycle, %u bank reads, %.3f per instruction,"
@@ -2214,6 +2410,7 @@ int Harness::run() {
     fail("the test did not reach its SFU corner case");
   report_ports();
   if (options.containment) report_containment();
+  if (options.ctas) report_window();
   failures += probes_.report();
   std::printf("harness: %llu cycles, %llu issued, %llu retired, %.3f warp-instructions per cycle\n",
               static_cast<unsigned long long>(done_cycle - run_start_), static_cast<unsigned long long>(issued_),
@@ -2247,6 +2444,7 @@ int main(int argc, char **argv) {
     else if (arg == "--fuzz-bound") options.fuzz_bound = std::stoi(value());
     else if (arg == "--port-bound") options.port_bound = std::stoi(value());
     else if (arg == "--eager") options.eager = true;
+    else if (arg == "--ctas") options.ctas = static_cast<uint32_t>(std::stoul(value()));
     else if (arg == "--latency") options.probe.latency = true;
     else if (arg == "--picks") options.probe.picks = true;
     else if (arg == "--picks-order") options.probe.picks = options.probe.picks_order = true;
@@ -2278,6 +2476,10 @@ int main(int argc, char **argv) {
 #endif
     std::printf(result ? "FAIL: %d error(s)\n" : "PASS\n", result);
     return result ? 1 : 0;
+  }
+  if (options.ctas && (options.mix_dir.empty() || options.containment || options.reset_at)) {
+    std::fprintf(stderr, "--ctas runs the kernel mix without a reset in mid-run\n");
+    return 2;
   }
   orw::Workload workload;
   std::string error;

@@ -176,6 +176,37 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
   return true;
 }
 
+void write_kernel_inputs(Kernel kernel, uint32_t warp, std::mt19937 &random, std::map<uint32_t, uint32_t> *memory) {
+  std::uniform_int_distribution<int> pixel(-128, 127);
+  std::uniform_real_distribution<double> rotation(-1.5, 1.5);
+  std::uniform_real_distribution<double> decomposition(-0.99, 0.99);
+  std::uniform_int_distribution<int> precision(5, 10);
+  const uint32_t base = window_base(warp);
+  for (uint32_t lane = 0; lane < kLanes; ++lane) {
+    switch (kernel) {
+      case Kernel::kDct:
+        for (uint32_t index = 0; index < 64; ++index)
+          (*memory)[base + kKernelInput + 256 * lane + 4 * index] = static_cast<uint32_t>(pixel(random));
+        break;
+      case Kernel::kCordic:
+        (*memory)[base + kKernelInput + 4 * lane] =
+            static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(rotation(random), 30))));
+        break;
+      case Kernel::kAngle:
+        (*memory)[base + kKernelInput + 8 * lane] =
+            static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(decomposition(random), 30))));
+        (*memory)[base + kKernelInput + 8 * lane + 4] = 1u << (2 * precision(random));
+        break;
+      case Kernel::kNone: break;
+    }
+  }
+}
+
+void clear_kernel_outputs(uint32_t warp, std::map<uint32_t, uint32_t> *memory) {
+  const uint32_t base = window_base(warp) + kKernelOutput;
+  memory->erase(memory->lower_bound(base), memory->lower_bound(base + kKernelOutputBytes));
+}
+
 bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error) {
   workload->name = "mix";
   for (const char *name : {"dct", "cordic", "angle"})
@@ -210,31 +241,9 @@ bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, 
     return false;
   }
 
-  std::uniform_int_distribution<int> pixel(-128, 127);
-  std::uniform_real_distribution<double> rotation(-1.5, 1.5);
-  std::uniform_real_distribution<double> decomposition(-0.99, 0.99);
-  std::uniform_int_distribution<int> precision(5, 10);
   for (uint32_t warp = 0; warp < kWarps; ++warp) {
-    const uint32_t base = window_base(warp);
     write_tables(workload, warp);
-    for (uint32_t lane = 0; lane < kLanes; ++lane) {
-      switch (workload->kernel[warp]) {
-        case Kernel::kDct:
-          for (uint32_t index = 0; index < 64; ++index)
-            workload->memory[base + kKernelInput + 256 * lane + 4 * index] = static_cast<uint32_t>(pixel(random));
-          break;
-        case Kernel::kCordic:
-          workload->memory[base + kKernelInput + 4 * lane] =
-              static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(rotation(random), 30))));
-          break;
-        case Kernel::kAngle:
-          workload->memory[base + kKernelInput + 8 * lane] =
-              static_cast<uint32_t>(static_cast<int32_t>(std::llround(std::ldexp(decomposition(random), 30))));
-          workload->memory[base + kKernelInput + 8 * lane + 4] = 1u << (2 * precision(random));
-          break;
-        case Kernel::kNone: break;
-      }
-    }
+    write_kernel_inputs(workload->kernel[warp], warp, random, &workload->memory);
   }
   default_windows(workload);
   return true;
@@ -288,41 +297,44 @@ void remove_fuzz_program(Workload *workload, uint32_t base) {
   for (uint32_t word = 0; word < kFuzzWords; ++word) workload->code.erase(base + 8 * word);
 }
 
-void write_kernel_dump(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, const std::string &path) {
-  std::ofstream out(path);
+void write_kernel_records(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, uint32_t warp,
+                          std::ostream &out) {
+  const uint32_t base = window_base(warp);
   auto word = [&](uint32_t addr) {
     const auto found = memory.find(addr);
     return found == memory.end() ? 0u : found->second;
   };
   auto signed_word = [&](uint32_t addr) { return static_cast<int32_t>(word(addr)); };
-  for (uint32_t warp = 0; warp < kWarps; ++warp) {
-    const uint32_t base = window_base(warp);
-    if (workload.kernel[warp] == Kernel::kNone) continue;
-    out << "table " << warp;
-    for (int i = 0; i < kTableEntries; ++i) out << ' ' << word(base + kAtanTable + 4 * i);
-    out << '\n';
-    for (uint32_t lane = 0; lane < kLanes; ++lane) {
-      switch (workload.kernel[warp]) {
-        case Kernel::kDct:
-          out << "dct " << warp << ' ' << lane;
-          for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelInput + 256 * lane + 4 * index);
-          for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelOutput + 256 * lane + 4 * index);
-          out << '\n';
-          break;
-        case Kernel::kCordic:
-          out << "cordic " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 4 * lane) << ' '
-              << signed_word(base + kKernelOutput + 8 * lane) << ' ' << signed_word(base + kKernelOutput + 8 * lane + 4) << '\n';
-          break;
-        case Kernel::kAngle:
-          out << "angle " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 8 * lane) << ' '
-              << signed_word(base + kKernelInput + 8 * lane + 4);
-          for (uint32_t index = 0; index < 4; ++index) out << ' ' << signed_word(base + kKernelOutput + 16 * lane + 4 * index);
-          out << '\n';
-          break;
-        case Kernel::kNone: break;
-      }
+  if (workload.kernel[warp] == Kernel::kNone) return;
+  out << "table " << warp;
+  for (int i = 0; i < kTableEntries; ++i) out << ' ' << word(base + kAtanTable + 4 * i);
+  out << '\n';
+  for (uint32_t lane = 0; lane < kLanes; ++lane) {
+    switch (workload.kernel[warp]) {
+      case Kernel::kDct:
+        out << "dct " << warp << ' ' << lane;
+        for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelInput + 256 * lane + 4 * index);
+        for (uint32_t index = 0; index < 64; ++index) out << ' ' << signed_word(base + kKernelOutput + 256 * lane + 4 * index);
+        out << '\n';
+        break;
+      case Kernel::kCordic:
+        out << "cordic " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 4 * lane) << ' '
+            << signed_word(base + kKernelOutput + 8 * lane) << ' ' << signed_word(base + kKernelOutput + 8 * lane + 4) << '\n';
+        break;
+      case Kernel::kAngle:
+        out << "angle " << warp << ' ' << lane << ' ' << signed_word(base + kKernelInput + 8 * lane) << ' '
+            << signed_word(base + kKernelInput + 8 * lane + 4);
+        for (uint32_t index = 0; index < 4; ++index) out << ' ' << signed_word(base + kKernelOutput + 16 * lane + 4 * index);
+        out << '\n';
+        break;
+      case Kernel::kNone: break;
     }
   }
+}
+
+void write_kernel_dump(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, const std::string &path) {
+  std::ofstream out(path);
+  for (uint32_t warp = 0; warp < kWarps; ++warp) write_kernel_records(workload, memory, warp, out);
 }
 
 }  // namespace orw

@@ -2,6 +2,8 @@
 
 #include <cstdint>
 #include <map>
+#include <ostream>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -19,6 +21,7 @@ constexpr uint32_t kAtanTable = 0x0000u;
 constexpr uint32_t kGainTable = 0x0080u;
 constexpr uint32_t kKernelInput = 0x1000u;
 constexpr uint32_t kKernelOutput = 0x4000u;
+constexpr uint32_t kKernelOutputBytes = 0x2000u;
 constexpr int kTableEntries = 32;
 
 // fuzzed programs of the containment run, one 128-byte block each
@@ -140,6 +143,11 @@ bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, 
 bool build_containment(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
 uint32_t add_fuzz_program(Workload *workload, uint32_t index);
 void remove_fuzz_program(Workload *workload, uint32_t base);
+// fresh inputs of one kernel warp, and its outputs erased before a relaunch
+void write_kernel_inputs(Kernel kernel, uint32_t warp, std::mt19937 &random, std::map<uint32_t, uint32_t> *memory);
+void clear_kernel_outputs(uint32_t warp, std::map<uint32_t, uint32_t> *memory);
+void write_kernel_records(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, uint32_t warp,
+                          std::ostream &out);
 void write_kernel_dump(const Workload &workload, const std::map<uint32_t, uint32_t> &memory, const std::string &path);
 
 }  // namespace orw

@@ -33,13 +33,18 @@ def main():
     parser.add_argument("dump")
     args = parser.parse_args()
 
-    failures, counts = [], {"dct": 0, "cordic": 0, "angle": 0, "table": 0}
+    failures, counts = [], {"dct": 0, "cordic": 0, "angle": 0, "table": 0, "cta": 0}
     tables = {}
+    cta = ""
     reference_table = [int(np.floor(np.arctan(2.0**-i) * Q30 + 0.5)) for i in range(32)]
     with open(args.dump, encoding="utf-8") as dump:
         for line in dump:
             fields = line.split()
             if not fields:
+                continue
+            if fields[0] == "cta":
+                cta = f"cta {int(fields[1]):04x} "
+                counts["cta"] += 1
                 continue
             kind, warp = fields[0], int(fields[1])
             values = [int(item) for item in fields[2:]]
@@ -47,11 +52,11 @@ def main():
                 tables[warp] = values
                 counts[kind] += 1
                 if values != reference_table:
-                    failures.append(f"warp {warp}: arctangent table differs from NumPy")
+                    failures.append(f"{cta}warp {warp}: arctangent table differs from NumPy")
                 continue
             lane = values[0]
             counts[kind] += 1
-            where = f"{kind} warp {warp} lane {lane}"
+            where = f"{cta}{kind} warp {warp} lane {lane}"
             if kind == "dct":
                 block = np.array(values[1:65], dtype=float).reshape(8, 8)
                 result = np.array(values[65:129], dtype=float).reshape(8, 8)
@@ -83,7 +88,8 @@ def main():
 
     if not counts["dct"] or not counts["cordic"] or not counts["angle"]:
         failures.append(f"dump is missing a kernel: {counts}")
-    print(f"checked {counts['dct']} DCT blocks, {counts['cordic']} CORDIC lanes, {counts['angle']} decomposition lanes")
+    ctas = f" of {counts['cta']} CTAs" if counts["cta"] else ""
+    print(f"checked {counts['dct']} DCT blocks, {counts['cordic']} CORDIC lanes, {counts['angle']} decomposition lanes{ctas}")
     for failure in failures[:20]:
         print(failure)
     if failures:
