@@ -1105,6 +1105,88 @@ released later and its dependent issues 3 cycles after the release.
 With L = 4 for the ALU and 6 for the FMA, a dependent ALU instruction issues 10
 cycles after its producer (9 with RFC operands) and an FMA dependent 12 (11).
 
+Performance measurement
+-----------------------
+
+The issue-rate and bank-read targets of the requirements are measured by
+``dv-top-targets`` on the full-rate variant, with the harness latencies of the
+requirements and random stalls on every handshake. The kernel mix fills the 48
+slots with 16 CTAs, each a DCT, a CORDIC and an angle-decomposition warp in
+three consecutive slots.
+
+The requirement asks for a rate sustained with 48 warps running. A single
+launch of the mix is not that. It starts with every warp waiting for its first
+loads at once and ends with a drain in which fewer and fewer warps are left.
+The harness's CTA dispatcher therefore keeps every slot busy. When the last
+warp of a CTA exits, a new CTA of the same three kernels is launched into the
+same slots, with new inputs drawn from the seed, until 64 CTAs have been
+launched. The figures are taken over a steady-state window. It opens with the
+launch that completes the second launch of every slot and closes with the
+first exit record that leaves its slot empty for the rest of the run, which is
+the first exit after the last CTA has been queued. The window must be at least
+50,000 cycles long, and a shorter one fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Figure
+     - Measured over the window
+     - Target
+   * - issue rate
+     - issue records of both partitions per cycle, RFC on
+     - at least 1.5
+   * - bank reads per instruction
+     - change of BANK_READS over the change of ISSUED_P0 and ISSUED_P1, read
+       through APB at both ends of the window, in a run with RFC_EN set and
+       one with it cleared, from the same seed
+     - at least 40% fewer with the RFC on
+   * - stall breakdown
+     - stall records of each partition by reason, and scoreboard stalls by
+       blocking entry
+     - none
+
+Every CTA's outputs are compared with the reference model's memory when its
+last warp exits, and are then checked against SciPy and NumPy. The rate of one
+launch of the 48 warps, counted to the last exit, is printed beside the window
+figure for comparison.
+
+A stall record with reason Scoreboard is counted by the class of the oldest
+entry that blocks a warp of its partition. Every resident warp is judged on its
+next instruction in program order, taken from the reference model, against its
+issued instructions that have not retired, as they stood three cycles before
+the record, when the pick was judged. The rules are those of the Scoreboard
+section, with the release of an entry taken two cycles after its last result
+and a source taken as read once its instruction is presented at its port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Class
+     - Oldest blocking entry
+   * - ALU or FMA result, SFU or media result, load result
+     - a pending producer of a source or destination of the next instruction
+   * - store or BAR behind older
+     - any entry that has not retired, when the next instruction is a store or
+       a BAR
+   * - load behind store
+     - a store that has not been released, when the next instruction is a load
+   * - control in stack unit
+     - a control instruction that has not retired. Such a warp reports Stack,
+       so this class is counted only when no other warp is blocked.
+   * - eight entries pending
+     - the oldest entry, when all eight are valid and none of the above applies
+   * - store operand unread
+     - a store whose sources have not been read, when the next instruction
+       writes one of them
+   * - no blocker seen
+     - none of the above in any resident warp
+
+Resident warps that are not bound to an active slot are judged too, because
+neither the warp whose reason the record carries nor the active set is seen at
+the ports (see the known issues).
+
 Invariant checkers
 ------------------
 

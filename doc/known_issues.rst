@@ -14,17 +14,31 @@ two such rows.
    * - Item
      - Reason
    * - ``dv-top-targets``
-     - The issue-rate target is missed. The 48-warp DCT and CORDIC mix sustains 1.16
-       warp-instructions per cycle over the whole run against the required 1.5, after back-to-back
-       issue, early wake-up, the shorter operand path and a second LSU and media credit per
-       partition (1.07 before them). The best figure, 1.18, was measured before the starvation
-       wait was made to count only the cycles in which a warp is a candidate, which the Scheduler
-       section requires. ``dv-top-targets`` prints the rate per 2,000-cycle window, which stays
-       between 1.5 and 1.7 in the compute phase and falls to 0.85 to 1.0 in the second half, where
-       the active warps wait on load results and on the order of stores and loads. Its stall
-       breakdown gives each partition an issue in 58% of the cycles, and a scoreboard wait in 38%,
-       an empty buffer in 1.8%, a shared-port credit in 0.8% and no active warp in 1.1% or less.
-       The bank-read target of the same test is met (56% fewer reads with the RFC on).
+     - The issue-rate target is missed. Over the steady-state window of the mix with every CTA
+       relaunched (70,301 cycles, see Performance measurement in the Architecture manual) the
+       full-rate variant issues 1.22 warp-instructions per cycle against the required 1.5. One
+       launch of the 48 warps gives 1.16 up to its last exit, after back-to-back issue, early
+       wake-up, the shorter operand path and a second LSU and media credit per partition (1.07
+       before them), and 1.18 before the starvation wait was made to count only the cycles in
+       which a warp is a candidate. The CTAs stay nearly in step, because the DCT warp is the
+       longest of every CTA and its length does not depend on its inputs. The rate per 5,000
+       cycles, which the target logs, therefore still swings with a period of about 25,000
+       cycles, from 1.43 to 1.62 while the warps compute down to 0.88 to 0.97 while the DCT
+       warps store their columns and the other warps of their CTAs wait at the barrier. Each
+       partition issues in 61% of the window's cycles and waits on the scoreboard in 37%. In 62%
+       of the scoreboard stalls the oldest blocking entry holds back a store or BAR until it
+       retires, in 28% it is a load result, in 7% all eight entries are pending and in 2% it is
+       an ALU or FMA result. A store issues only after every older instruction of its warp has
+       completed, so the 64 stores of a DCT warp go one at a time. The bank-read target is met
+       over the same window (0.64 reads per instruction with the RFC on against 1.44 off, 55%
+       fewer).
+   * - Scoreboard stall breakdown approximated
+     - The breakdown of ``dv-top-targets`` judges every resident warp of a partition, because the
+       stall record does not name the warp whose reason it carries and the active set is not
+       seen at the ports. A warp that is not bound to an active slot can therefore name a
+       record. Releases, operand reads and the completion of control instructions are taken from
+       the ports and the retire records, which can place them a cycle or more late. A slot field
+       in ``trace_stall`` would make the count exact.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
