@@ -10,8 +10,9 @@ FORMAL_SIM ?= $(SIM) --seed 1
 GL_SIM ?= $(SIM) -nospecify
 GL_VERILATE ?= $(SIM_VERILATE)
 
-# synthesis lint for elab: latches, loops, undriven and multiply driven nets
-SYNTH_LINT ?= gatesyn lint --rules chip --no-latches --clock clk --reset rst_n \
+# synthesis lint for elab: latches, loops, undriven and multiply driven nets, and reads that can pass
+# the end of an array
+SYNTH_LINT ?= tools/synth_lint.sh --rules chip --no-latches --clock clk --reset rst_n \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) \
   $(foreach macro,$(MACROS),--blackbox $(macro))
 
