@@ -188,7 +188,8 @@ module orw_collect
     alloc_info.imm        = sched_issue.inst.imm;
   end
 
-  assign alloc_marked = sb_squash[sched_issue.warp][sched_issue.entry];
+  assign alloc_marked = 32'(sched_issue.warp) < WarpsPerPartition &&
+      sb_squash[sched_issue.warp][sched_issue.entry];
 
   logic [  NumCollectors-1:0] unit_fault;
   logic [NumDestinations-1:0] destination_fault;
@@ -210,8 +211,8 @@ module orw_collect
       warp_id_t  warp;
       entry_id_t tail;
       warp = unit_info[collector].warp;
-      tail = sb_collect_tail[warp];
-      unit_fault[collector] = part_collect_stop[warp];
+      tail = 32'(warp) < WarpsPerPartition ? sb_collect_tail[warp] : '0;
+      unit_fault[collector] = 32'(warp) < WarpsPerPartition && part_collect_stop[warp];
       for (int source = 0; source < FaultSources; source++) begin
         unit_fault[collector] |= part_collect_fault_valid[source] &
             (part_collect_fault_warp[source] == warp) &
@@ -222,8 +223,8 @@ module orw_collect
       warp_id_t  warp;
       entry_id_t tail;
       warp = destination_payload[destination].tag.warp;
-      tail = sb_collect_tail[warp];
-      destination_fault[destination] = part_collect_stop[warp];
+      tail = 32'(warp) < WarpsPerPartition ? sb_collect_tail[warp] : '0;
+      destination_fault[destination] = 32'(warp) < WarpsPerPartition && part_collect_stop[warp];
       for (int source = 0; source < FaultSources; source++) begin
         destination_fault[destination] |= part_collect_fault_valid[source] &
             (part_collect_fault_warp[source] == warp) &
@@ -235,7 +236,7 @@ module orw_collect
 
   // the issuing instruction is younger than any fault of its warp
   always_comb begin
-    alloc_fault = part_collect_stop[sched_issue.warp];
+    alloc_fault = 32'(sched_issue.warp) < WarpsPerPartition && part_collect_stop[sched_issue.warp];
     for (int source = 0; source < FaultSources; source++) begin
       alloc_fault |= part_collect_fault_valid[source] &
           (part_collect_fault_warp[source] == sched_issue.warp);
@@ -249,7 +250,8 @@ module orw_collect
   // place, because they start the path to the bank address flops. The unit is dropped once that
   // read has returned.
   assign issue_lookup = issue_take & ~alloc_marked;
-  assign issue_base   = warp_info[sched_collect_read_issue.warp].reg_base;
+  assign issue_base   = 32'(sched_collect_read_issue.warp) < WarpsPerPartition ?
+      warp_info[sched_collect_read_issue.warp].reg_base : '0;
 
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
@@ -290,7 +292,9 @@ module orw_collect
   // collector units
   for (genvar collector = 0; collector < NumCollectors; collector++) begin : g_unit
     assign unit_squash[collector] =
-        sb_squash[unit_info[collector].warp][unit_info[collector].entry] | unit_fault[collector];
+        (32'(unit_info[collector].warp) < WarpsPerPartition &&
+         sb_squash[unit_info[collector].warp][unit_info[collector].entry]) |
+        unit_fault[collector];
 
     orw_collect_unit u_unit (
         .clk           (clk),
@@ -378,7 +382,8 @@ module orw_collect
     logic [NumCollectors-1:0] candidate;
 
     assign destination_squash[destination] =
-        sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry] |
+        (32'(destination_payload[destination].tag.warp) < WarpsPerPartition &&
+         sb_squash[destination_payload[destination].tag.warp][destination_payload[destination].tag.entry]) |
         destination_fault[destination];
 
     always_comb begin

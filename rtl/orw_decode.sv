@@ -70,13 +70,13 @@ module orw_decode
     end
   end
 
-  assign flush              = warp_kill | launch_flush_q;
+  assign flush = warp_kill | launch_flush_q;
 
   // word decoders
-  assign incoming_warp      = fetch_decode_packet.warp;
-  assign incoming_count     = count_t'(fetch_decode_packet.count);
-  assign incoming_valid     = fetch_decode_valid && !flush[incoming_warp];
-  assign incoming_reg_count = warp_info[incoming_warp].reg_count;
+  assign incoming_warp = fetch_decode_packet.warp;
+  assign incoming_count = count_t'(fetch_decode_packet.count);
+  assign incoming_valid = fetch_decode_valid && (32'(incoming_warp) < W && !flush[incoming_warp]);
+  assign incoming_reg_count = 32'(incoming_warp) < W ? warp_info[incoming_warp].reg_count : '0;
 
   for (genvar s = 0; s < FetchSlots; s++) begin : g_slot
     assign slot_pc[s] = fetch_decode_packet.pc + pc_t'(s * InstBytes);

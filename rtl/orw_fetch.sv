@@ -249,7 +249,7 @@ module orw_fetch
 
   // lookup stage checks
   assign lookup_set_l          = pc_set(lookup_pc_l);
-  assign lookup_drop_l         = flush[lookup_warp_l];
+  assign lookup_drop_l         = 32'(lookup_warp_l) < W && flush[lookup_warp_l];
   assign lookup_window_fault_l = lookup_pc_l < ctrl.code_base || lookup_pc_l >= ctrl.code_limit;
   assign lookup_misaligned_l   = lookup_pc_l[HalfSelectBit-1:0] != '0;
   assign lookup_fault_l        = lookup_window_fault_l || lookup_misaligned_l || lookup_bus_error_l;
@@ -413,7 +413,7 @@ module orw_fetch
   end
 
   // pre-decode
-  assign data_drop_d = flush[data_warp_d];
+  assign data_drop_d = 32'(data_warp_d) < W && flush[data_warp_d];
   assign data_word_d[0] = data_pc_d[HalfSelectBit] ? ram_rdata[AxiDataWidth-1-:InstWidth] :
       ram_rdata[InstWidth-1:0];
   assign data_word_d[1] = ram_rdata[AxiDataWidth-1-:InstWidth];

@@ -159,7 +159,7 @@ module orw_fetch_miss
   end
 
   assign queue_empty = queued_q == '0;
-  assign lookup_is_head = queue_head[lookup_miss_warp];
+  assign lookup_is_head = 32'(lookup_miss_warp) < W && queue_head[lookup_miss_warp];
   assign miss_alloc_valid = lookup_miss_valid && !merge_valid && free_valid && |way_open &&
                             (queue_empty || lookup_is_head);
   assign miss_refused = lookup_miss_valid && !merge_valid && !miss_alloc_valid;
@@ -179,7 +179,7 @@ module orw_fetch_miss
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_older_q <= '0;
-    end else if (miss_refused && !queued_q[lookup_miss_warp]) begin
+    end else if (miss_refused && (32'(lookup_miss_warp) < W && !queued_q[lookup_miss_warp])) begin
       for (int row = 0; row < W; row++) begin
         for (int column = 0; column < W; column++) begin
           if (column == int'(lookup_miss_warp) && row != column) begin

@@ -550,10 +550,10 @@ module orw_scoreboard
       entry_id_t entry;
       warp = wb_sb_lookup_tag[b].warp;
       entry = wb_sb_lookup_tag[b].entry;
-      sb_wb_lookup_dst_valid[b] = entry_q[warp][entry].dst_valid;
-      sb_wb_lookup_dst_predicate[b] = entry_q[warp][entry].dst_predicate;
-      sb_wb_lookup_dst[b] = entry_q[warp][entry].dst;
-      sb_wb_lookup_hint[b] = entry_q[warp][entry].hint;
+      sb_wb_lookup_dst_valid[b] = 32'(warp) < W && entry_q[warp][entry].dst_valid;
+      sb_wb_lookup_dst_predicate[b] = 32'(warp) < W && entry_q[warp][entry].dst_predicate;
+      sb_wb_lookup_dst[b] = 32'(warp) < W ? entry_q[warp][entry].dst : '0;
+      sb_wb_lookup_hint[b] = 32'(warp) < W ? entry_q[warp][entry].hint : '0;
     end
   end
 
@@ -645,21 +645,23 @@ module orw_scoreboard
       trap_stage_valid_q <= trap_any;
       if (trap_any) begin
         trap_stage_warp_q <= trap_pick;
-        trap_stage_entry_q <= head_q[trap_pick];
-        trap_stage_watchdog_q <= watchdog_q[trap_pick];
+        trap_stage_entry_q <= 32'(trap_pick) < W ? head_q[trap_pick] : '0;
+        trap_stage_watchdog_q <= 32'(trap_pick) < W && watchdog_q[trap_pick];
       end
 
       sb_trap_event_valid <= trap_stage_valid_q;
       if (trap_stage_valid_q) begin
         sb_trap_event.warp <= trap_stage_warp_q;
-        if (trap_stage_watchdog_q) begin
-          sb_trap_event.pc <= decode_sb_next_pc[trap_stage_warp_q];
-          sb_trap_event.cause <= CauseWatchdog;
-          sb_trap_event.mask <= simt_sched_active[trap_stage_warp_q];
-        end else begin
-          sb_trap_event.pc <= pc_q[trap_stage_warp_q][trap_stage_entry_q];
-          sb_trap_event.cause <= cause_q[trap_stage_warp_q][trap_stage_entry_q];
-          sb_trap_event.mask <= mask_q[trap_stage_warp_q][trap_stage_entry_q];
+        if (32'(trap_stage_warp_q) < W) begin
+          if (trap_stage_watchdog_q) begin
+            sb_trap_event.pc <= decode_sb_next_pc[trap_stage_warp_q];
+            sb_trap_event.cause <= CauseWatchdog;
+            sb_trap_event.mask <= simt_sched_active[trap_stage_warp_q];
+          end else begin
+            sb_trap_event.pc <= pc_q[trap_stage_warp_q][trap_stage_entry_q];
+            sb_trap_event.cause <= cause_q[trap_stage_warp_q][trap_stage_entry_q];
+            sb_trap_event.mask <= mask_q[trap_stage_warp_q][trap_stage_entry_q];
+          end
         end
       end
     end

@@ -141,6 +141,7 @@ module orw_simt_spill
   logic [FillCountWidth-1:0] fill_held_q;
   logic [FillCountWidth-1:0] fill_credit_q;
   warp_id_t fill_head_warp;
+  logic [AddrWidth-1:0] fill_head_addr;
   logic fill_head_poison;
   logic [FillIndexWidth-1:0] fill_head_next;
   fill_block_t fill_incoming;
@@ -170,6 +171,7 @@ module orw_simt_spill
   logic store_response;
   logic load_response;
   warp_id_t response_warp;
+  logic [WarpIndexWidth-1:0] response_index;
 
   assign req_free = !req_valid_q && !req_reserved_q;
 
@@ -251,6 +253,7 @@ module orw_simt_spill
   assign capture_last = capture_valid_q && capture_index_q == UseWidth'(BlockEntries - 1);
   assign fill_done = seq_mode_q == SeqFill && use_last;
   assign fill_head_warp = fill_fifo_q[fill_head_q].warp;
+  assign fill_head_addr = 32'(fill_head_warp) < Warps ? stack_spill_addr[fill_head_warp] : '0;
   assign fill_head_poison = fill_fifo_q[fill_head_q].poison;
 
   // each entry of the head block is read through its own copy of the head pointer, and the top
@@ -305,7 +308,7 @@ module orw_simt_spill
       if (fill_held_q != '0) begin
         seq_warp_q   <= fill_head_warp;
         seq_bottom_q <= '0;
-        seq_addr_q   <= stack_spill_addr[fill_head_warp] - AddrWidth'(BlockBytes);
+        seq_addr_q   <= fill_head_addr - AddrWidth'(BlockBytes);
       end else begin
         seq_warp_q   <= spill_pick_warp;
         seq_bottom_q <= spill_pick_bottom;
@@ -321,7 +324,8 @@ module orw_simt_spill
     spill_ram_we = seq_mode_q == SeqFill;
     spill_ram_addr =
         ram_address(seq_warp_q, level_add(seq_bottom_q, (LevelWidth + 1)'(use_index_q)));
-    spill_ram_wdata = RamWidth'(fill_head_entry[use_index_q]);
+    spill_ram_wdata = 32'(use_index_q) < BlockEntries ?
+        RamWidth'(fill_head_entry[use_index_q]) : '0;
   end
 
   // request register
@@ -421,9 +425,11 @@ module orw_simt_spill
   // response is told apart by the warp alone
   always_comb begin
     response_warp = wb_simt_fill.tag.warp;
-    load_response = wb_simt_fill_valid && fill_out_q[response_warp[WarpIndexWidth-1:0]];
-    store_response = wb_simt_fill_valid && !fill_out_q[response_warp[WarpIndexWidth-1:0]] &&
-                     store_count_q[response_warp[WarpIndexWidth-1:0]] != '0;
+    response_index = response_warp[WarpIndexWidth-1:0];
+    load_response = wb_simt_fill_valid &&
+        (32'(response_index) < Warps && fill_out_q[response_index]);
+    store_response = wb_simt_fill_valid && (32'(response_index) < Warps &&
+        (!fill_out_q[response_index] && store_count_q[response_index] != '0));
     fill_incoming.warp = response_warp;
     fill_incoming.poison = wb_simt_fill.poison;
     for (int i = 0; i < BlockEntries; i++) begin

@@ -193,7 +193,7 @@ module orw_trap
     for (int p = 0; p < NumPartitions; p++) begin
       record_in_valid[p] = sb_trap_event_valid[p];
       record_in[p].warp = GlobalWarpWidth'(p * WarpsPerPartition + int'(sb_trap_event[p].warp));
-      record_in[p].cta = warp_info[p*WarpsPerPartition+int'(sb_trap_event[p].warp)].cta;
+      record_in[p].cta = 32'(record_in[p].warp) < NumWarps ? warp_info[record_in[p].warp].cta : '0;
       record_in[p].pc = sb_trap_event[p].pc;
       record_in[p].cause = sb_trap_event[p].cause;
       record_in[p].mask = sb_trap_event[p].mask;
@@ -304,7 +304,8 @@ module orw_trap
         end
       end
       for (int p = 0; p < NumPartitions; p++) begin
-        if (sb_trap_event_valid[p] && !kill_q[record_in[p].warp]) begin
+        if (sb_trap_event_valid[p] &&
+            (32'(record_in[p].warp) < NumWarps && !kill_q[record_in[p].warp])) begin
           kill_q[record_in[p].warp]  <= 1'b1;
           cause_q[record_in[p].warp] <= record_in[p].cause;
         end
@@ -413,7 +414,7 @@ module orw_trap
       RegId: read_data = {16'd0, 8'(NumWarps), 7'd0, HalfRate};
       default: begin
         if (apb_counter_hit) begin
-          read_data = counter_q[apb_counter_index];
+          read_data = 32'(apb_counter_index) < NumCounters ? counter_q[apb_counter_index] : '0;
         end
       end
     endcase

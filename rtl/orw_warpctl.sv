@@ -295,9 +295,11 @@ module orw_warpctl
   always_ff @(posedge clk) begin
     if (exit_load) begin
       exit_q.warp <= exit_pick;
-      exit_q.cta <= info_q[exit_pick].cta;
-      exit_q.trapped <= trap_warpctl_kill[exit_pick];
-      exit_q.cause <= trap_warpctl_kill[exit_pick] ? trap_warpctl_cause[exit_pick] : CauseNone;
+      if (32'(exit_pick) < NumWarps) begin
+        exit_q.cta <= info_q[exit_pick].cta;
+        exit_q.trapped <= trap_warpctl_kill[exit_pick];
+        exit_q.cause <= trap_warpctl_kill[exit_pick] ? trap_warpctl_cause[exit_pick] : CauseNone;
+      end
     end
   end
 
