@@ -51,9 +51,12 @@ two such rows.
      - ``rst_n`` is a false path in the constraints, so its recovery and removal are not timed in
        this block. The integrator times the reset release.
    * - Out-of-range indexes in synthesis
-     - Arrays of 24 or 48 warps are indexed by 5-bit or 6-bit numbers. Elaboration warns that an
-       index could pass the end. Valid warp numbers never do, and the checkers assert it where the
-       index comes from a port.
+     - ``orw_sched``, ``orw_simt`` and ``orw_wb`` read arrays of 24 warps by 5-bit warp numbers,
+       ``orw_wb`` reads the six ways of a slot and ``orw_sched`` the seven predicates of a warp by
+       3-bit numbers, so these reads can pass the end of the array, where the netlist may take any
+       value. Valid numbers never do, and the
+       checkers assert it where the index comes from a port. ``make elab`` fails on these reads,
+       34 in ``make elab-0`` and 35 in ``make elab-1``.
    * - Reference decode in the fetch testbench
      - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
        independent. The top-level tests use the independent reference model.
