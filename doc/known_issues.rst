@@ -54,9 +54,14 @@ two such rows.
      - ``orw_sched``, ``orw_simt`` and ``orw_wb`` read arrays of 24 warps by 5-bit warp numbers,
        ``orw_wb`` reads the six ways of a slot and ``orw_sched`` the seven predicates of a warp by
        3-bit numbers, so these reads can pass the end of the array, where the netlist may take any
-       value. Valid numbers never do, and the
-       checkers assert it where the index comes from a port. ``make elab`` fails on these reads,
-       34 in ``make elab-0`` and 35 in ``make elab-1``.
+       value. Valid numbers never do. ``make elab`` fails on these reads, 34 in ``make elab-0``
+       and 35 in ``make elab-1``.
+   * - Warp numbers between units not asserted in range
+     - The scoreboard's write-back lookups, the fill responses of the stack unit's spill logic, the
+       trap events and the fetch packets of decode carry warp numbers that no checker asserts to be
+       below 24. The issuing warp (scoreboard checker) and the fault warps (collector checker) are
+       asserted. A read by a number past the last warp gives zero in these units, so simulation
+       shows no unknown value for it.
    * - Reference decode in the fetch testbench
      - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
        independent. The top-level tests use the independent reference model.
