@@ -94,6 +94,7 @@ module orw_sched
 
   localparam int W = WarpsPerPartition;
   localparam int S = ActiveSlots;
+  localparam warp_id_t LastWarp = warp_id_t'(W - 1);
 
   // warp residency
   logic [W-1:0] resident_q;
@@ -285,6 +286,7 @@ module orw_sched
   logic             demote_req_q;
   logic             demote_commit;
   warp_id_t         demote_warp_q;
+  slot_id_t         demote_slot;
   logic             demote_quantum_q;
   logic     [W-1:0] demote_block;
 
@@ -294,21 +296,25 @@ module orw_sched
   end
 
   // pick: starved first, then greedy, then oldest
-  logic     [W-1:0]                     candidate;
-  logic     [W-1:0]                     starved;
-  logic     [W-1:0][IssueWaitWidth-1:0] issue_wait_q;
-  logic                                 greedy_valid_q;
-  warp_id_t                             greedy_q;
-  logic     [W-1:0]                     oldest_all;
-  logic     [W-1:0]                     first_starved;
-  logic     [W-1:0]                     starve_above_q;
-  logic     [W-1:0]                     pick;
-  logic                                 pick_any;
-  warp_id_t                             pick_warp;
-  logic     [W-1:0]                     eligible;
+  logic     [             W-1:0]                     candidate;
+  logic     [             W-1:0]                     starved;
+  logic     [             W-1:0][IssueWaitWidth-1:0] issue_wait_q;
+  logic                                              greedy_valid_q;
+  warp_id_t                                          greedy_q;
+  logic     [             W-1:0]                     oldest_all;
+  logic     [             W-1:0]                     first_starved;
+  logic     [             W-1:0]                     starve_above_q;
+  logic     [             W-1:0]                     pick;
+  logic                                              pick_any;
+  warp_id_t                                          pick_warp;
+  logic                                              pick_collector;
+  logic     [NumSharedPorts-1:0]                     pick_port;
+  logic                                              pick_control;
+  logic     [PendingEntries-1:0]                     pick_depend;
+  logic     [             W-1:0]                     eligible;
 
   // a warp whose slot flushes must not write it again, or the flush may never end
-  logic     [W-1:0]                     warp_flushing;
+  logic     [             W-1:0]                     warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
@@ -348,6 +354,21 @@ module orw_sched
     return lower;
   endfunction
 
+  logic greedy_run;
+  logic greedy_barred;
+  logic greedy_candidate;
+
+  always_comb begin
+    greedy_run = 1'b0;
+    greedy_barred = 1'b0;
+    greedy_candidate = 1'b0;
+    if (greedy_q <= LastWarp) begin
+      greedy_run = warp_run_q[greedy_q];
+      greedy_barred = barred[greedy_q];
+      greedy_candidate = candidate[greedy_q];
+    end
+  end
+
   // starved candidates are served in rotation, so that older warps cannot hold one back
   always_comb begin
     logic [2*W-1:0] ordered;
@@ -360,7 +381,7 @@ module orw_sched
   always_comb begin
     if (|starved) begin
       pick = first_starved;
-    end else if (greedy_valid_q && candidate[greedy_q]) begin
+    end else if (greedy_valid_q && greedy_candidate) begin
       pick = '0;
       pick[greedy_q] = 1'b1;
     end else begin
@@ -371,6 +392,22 @@ module orw_sched
     for (int w = 0; w < W; w++) begin
       if (pick[w]) begin
         pick_warp = warp_id_t'(w);
+      end
+    end
+  end
+
+  // needs of the picked warp
+  always_comb begin
+    pick_collector = 1'b0;
+    pick_port = '0;
+    pick_control = 1'b0;
+    pick_depend = '0;
+    for (int w = 0; w < W; w++) begin
+      if (pick_warp == warp_id_t'(w)) begin
+        pick_collector = need_collector[w];
+        pick_port = need_port[w];
+        pick_control = need_control[w];
+        pick_depend = need_depend[w];
       end
     end
   end
@@ -433,12 +470,11 @@ module orw_sched
       end
 
       if (pick_any) begin
-        if (!(greedy_valid_q && warp_run_q[greedy_q]
-              && (barred[greedy_q] || candidate[greedy_q]))) begin
+        if (!(greedy_valid_q && greedy_run && (greedy_barred || greedy_candidate))) begin
           greedy_valid_q <= 1'b1;
           greedy_q <= pick_warp;
         end
-      end else if (greedy_valid_q && !warp_run_q[greedy_q]) begin
+      end else if (greedy_valid_q && !greedy_run) begin
         greedy_valid_q <= 1'b0;
       end
 
@@ -474,28 +510,40 @@ module orw_sched
       cancel_warp_q <= pick_warp_q;
       if (pick_any) begin
         pick_warp_q <= pick_warp;
-        pick_collector_q <= need_collector[pick_warp];
-        pick_port_q <= need_port[pick_warp];
-        pick_control_q <= need_control[pick_warp];
-        pick_depend_q <= need_depend[pick_warp];
+        pick_collector_q <= pick_collector;
+        pick_port_q <= pick_port;
+        pick_control_q <= pick_control;
+        pick_depend_q <= pick_depend;
       end
     end
   end
 
   // select stage: the head of the picked warp and its lane mask
-  inst_t      select_head;
-  logic       select_same_issue;
-  logic       select_late;
-  logic       select_chained;
-  lane_mask_t select_guard;
-  lane_mask_t select_mask;
-  lane_mask_t select_pred;
-  issue_t     select_issue;
+  inst_t                           select_head;
+  logic                            select_head_valid;
+  logic                            select_kill;
+  logic                            select_fault;
+  logic                            select_stopped;
+  logic                            select_flushing;
+  logic                            select_bound;
+  logic       [PendingEntries-1:0] select_pending;
+  lane_mask_t                      select_active;
+  lane_mask_t [ NumPredicates-2:0] select_preds;
+  slot_id_t                        select_slot;
+  entry_id_t                       select_entry;
+  seq_t                            select_seq;
+  logic                            select_same_issue;
+  logic                            select_late;
+  logic                            select_chained;
+  lane_mask_t                      select_guard;
+  lane_mask_t                      select_mask;
+  lane_mask_t                      select_pred;
+  issue_t                          select_issue;
 
   // predicate lanes, with the lanes that write-back writes in this cycle
   function automatic lane_mask_t select_pred_lanes(logic [PredWidth-1:0] index);
     lane_mask_t lanes;
-    lanes = simt_sched_pred[pick_warp_q][index];
+    lanes = index < PredTrue ? select_preds[index] : '0;
     for (int p = 0; p < PredPorts; p++) begin
       if (wb_simt_pred_valid[p] && wb_simt_pred_warp[p] == pick_warp_q
           && wb_simt_pred_index[p] == index) begin
@@ -505,15 +553,45 @@ module orw_sched
     return lanes;
   endfunction
 
+  // reads of the picked warp, zero past the last warp
+  always_comb begin
+    select_head = '0;
+    select_head_valid = 1'b0;
+    select_kill = 1'b0;
+    select_fault = 1'b0;
+    select_stopped = 1'b0;
+    select_flushing = 1'b0;
+    select_bound = 1'b0;
+    select_pending = '0;
+    select_active = '0;
+    select_preds = '0;
+    select_slot = '0;
+    select_entry = '0;
+    select_seq = '0;
+    if (pick_warp_q <= LastWarp) begin
+      select_head = decode_sched_head[pick_warp_q];
+      select_head_valid = decode_sched_head_valid[pick_warp_q];
+      select_kill = warp_kill[pick_warp_q];
+      select_fault = sb_sched_fault[pick_warp_q];
+      select_stopped = sb_sched_stopped[pick_warp_q];
+      select_flushing = warp_flushing[pick_warp_q];
+      select_bound = warp_bound_q[pick_warp_q];
+      select_pending = sb_sched_pending[pick_warp_q];
+      select_active = simt_sched_active[pick_warp_q];
+      select_preds = simt_sched_pred[pick_warp_q];
+      select_slot = warp_slot_q[pick_warp_q];
+      select_entry = sb_sched_entry[pick_warp_q];
+      select_seq = sb_sched_seq[pick_warp_q];
+    end
+  end
+
   // a fault seen now or before, a write still to come, or a cancelled select ahead cancel it
   always_comb begin
-    select_head = decode_sched_head[pick_warp_q];
     select_same_issue = sched_issue_valid && sched_issue.warp == pick_warp_q;
-    select_late = |(pick_depend_q & sb_sched_pending[pick_warp_q]);
+    select_late = |(pick_depend_q & select_pending);
     select_chained = cancel_q && cancel_warp_q == pick_warp_q;
-    select_ok = pick_valid_q & decode_sched_head_valid[pick_warp_q] & ~warp_kill[pick_warp_q]
-              & ~sb_sched_fault[pick_warp_q] & ~sb_sched_stopped[pick_warp_q] & ~select_late
-              & ~select_chained & ~warp_flushing[pick_warp_q]
+    select_ok = pick_valid_q & select_head_valid & ~select_kill & ~select_fault & ~select_stopped
+              & ~select_late & ~select_chained & ~select_flushing
               & ~(demote_commit & demote_warp_q == pick_warp_q);
 
     if (select_head.guard == PredTrue) begin
@@ -522,10 +600,9 @@ module orw_sched
       select_guard = select_pred_lanes(select_head.guard);
     end
     if (select_head.fault) begin
-      select_mask = simt_sched_active[pick_warp_q];
+      select_mask = select_active;
     end else begin
-      select_mask = simt_sched_active[pick_warp_q]
-                  & (select_head.guard_negate ? ~select_guard : select_guard);
+      select_mask = select_active & (select_head.guard_negate ? ~select_guard : select_guard);
     end
 
     if (!select_head.pred_src_valid) begin
@@ -537,10 +614,10 @@ module orw_sched
     end
 
     select_issue.warp = pick_warp_q;
-    select_issue.slot = warp_slot_q[pick_warp_q];
-    select_issue.slot_valid = warp_bound_q[pick_warp_q];
-    select_issue.entry = sb_sched_entry[pick_warp_q] + entry_id_t'(select_same_issue);
-    select_issue.seq = sb_sched_seq[pick_warp_q] + seq_t'(select_same_issue);
+    select_issue.slot = select_slot;
+    select_issue.slot_valid = select_bound;
+    select_issue.entry = select_entry + entry_id_t'(select_same_issue);
+    select_issue.seq = select_seq + seq_t'(select_same_issue);
     select_issue.mask = select_mask;
     select_issue.pred_value = select_pred;
     select_issue.inst = select_head;
@@ -699,7 +776,7 @@ module orw_sched
   assign sched_rfc_issue_valid = issue_copy_rfc_valid_q;
 
   // the shared sfu credit of the half-rate variant is taken in the cycle it is offered
-  assign sched_arb_sfu_take = pick_any & need_port[pick_warp][SharedSfu];
+  assign sched_arb_sfu_take = pick_any & pick_port[SharedSfu];
   assign sched_arb_sfu_cancel = pick_valid_q & ~select_ok & pick_port_q[SharedSfu];
 
   // credits are taken at the pick and given back at the last grant, a drop or a cancelled select
@@ -716,7 +793,7 @@ module orw_sched
         end else begin
           back = CreditWidth'(arb_sched_last_grant[p]) + CreditWidth'(collect_sched_credit_return[p]);
         end
-        credit_count_q[p] <= credit_count_q[p] - CreditWidth'(pick_any && need_port[pick_warp][p])
+        credit_count_q[p] <= credit_count_q[p] - CreditWidth'(pick_any && pick_port[p])
                            + CreditWidth'(pick_valid_q && !select_ok && pick_port_q[p]) + back;
       end
     end
@@ -784,6 +861,10 @@ module orw_sched
   logic             demote_any;
   warp_id_t         demote_warp;
   logic             demote_quantum;
+  logic             demote_run;
+  logic             demote_barred;
+  logic             demote_ended;
+  logic             demote_killed;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
@@ -793,7 +874,8 @@ module orw_sched
     end
 
     for (int s = 0; s < S; s++) begin
-      slot_demotable[s] = slot_state_q[s] == SlotRun && demotable[slot_warp_q[s]];
+      slot_demotable[s] = slot_state_q[s] == SlotRun
+                        && (slot_warp_q[s] <= LastWarp ? demotable[slot_warp_q[s]] : 1'b0);
     end
     for (int i = 0; i < S; i++) begin
       logic older;
@@ -824,7 +906,23 @@ module orw_sched
     end
   end
 
-  assign demote_commit = demote_req_q & warp_run_q[demote_warp_q] & ~barred[demote_warp_q];
+  // state of the chosen warp, zero past the last warp
+  always_comb begin
+    demote_run = 1'b0;
+    demote_barred = 1'b0;
+    demote_ended = 1'b0;
+    demote_killed = 1'b0;
+    demote_slot = '0;
+    if (demote_warp_q <= LastWarp) begin
+      demote_run = warp_run_q[demote_warp_q];
+      demote_barred = barred[demote_warp_q];
+      demote_ended = ended[demote_warp_q];
+      demote_killed = warp_kill[demote_warp_q];
+      demote_slot = warp_slot_q[demote_warp_q];
+    end
+  end
+
+  assign demote_commit = demote_req_q & demote_run & ~demote_barred;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -834,7 +932,7 @@ module orw_sched
       quantum_count_q <= '0;
     end else begin
       // a chosen warp is held, and not picked, until it leaves the stages and commits
-      if (!(demote_req_q && !demote_commit && warp_run_q[demote_warp_q])) begin
+      if (!(demote_req_q && !demote_commit && demote_run)) begin
         demote_req_q <= demote_any & ~(demote_commit & demote_warp == demote_warp_q);
         demote_warp_q <= demote_warp;
         demote_quantum_q <= demote_quantum;
@@ -879,12 +977,12 @@ module orw_sched
       end
 
       if (demote_commit) begin
-        slot_state_q[warp_slot_q[demote_warp_q]] <= SlotFlush;
-        slot_settle_q[warp_slot_q[demote_warp_q]] <= SettleWidth'(FlushSettle);
+        slot_state_q[demote_slot] <= SlotFlush;
+        slot_settle_q[demote_slot] <= SettleWidth'(FlushSettle);
         warp_run_q[demote_warp_q] <= 1'b0;
-        sched_rfc_flush_slot <= warp_slot_q[demote_warp_q];
+        sched_rfc_flush_slot <= demote_slot;
         // a warp whose lanes have all exited has dead registers, a trapped one keeps them
-        sched_rfc_flush_drop <= ended[demote_warp_q] & ~warp_kill[demote_warp_q];
+        sched_rfc_flush_drop <= demote_ended & ~demote_killed;
       end
 
       if (promote_any) begin

@@ -76,6 +76,7 @@ module orw_simt
   localparam int CountWidth = $clog2(Depth + 1);
   localparam int LevelWidth = $clog2(Depth);
   localparam int WarpIndexWidth = $clog2(Warps);
+  localparam warp_id_t LastWarp = warp_id_t'(Warps - 1);
   localparam int RamDepth = 2 ** $clog2(Warps * Depth);
   localparam int RamAddrWidth = $clog2(RamDepth);
   localparam int RamWidth = 64;
@@ -142,6 +143,15 @@ module orw_simt
   warp_id_t                          r_warp_q;
   simt_op_t                          r_op;
   count_t                            r_count;
+  level_t                            r_bottom;
+  lane_mask_t                        r_active;
+  lane_mask_t                        r_exited;
+  lane_mask_t                        r_launch_mask;
+  stack_entry_t                      r_top;
+  pc_t                               r_spill_addr;
+  pc_t                               r_stack_base;
+  pc_t                               r_stack_limit;
+  logic                              r_poisoned;
   logic                              r_push;
   logic                              r_pop;
   logic                              r_ram_ce;
@@ -405,13 +415,38 @@ module orw_simt
   // the outcome is known, which is safe because that level holds nothing else.
   // A pop step reads the entry below the top.
   always_comb begin
-    r_op = slot_q[r_warp_q];
-    r_count = count_q[r_warp_q];
+    r_op          = '0;
+    r_count       = '0;
+    r_bottom      = '0;
+    r_active      = '0;
+    r_exited      = '0;
+    r_launch_mask = '0;
+    r_top         = '0;
+    r_spill_addr  = '0;
+    r_stack_base  = '0;
+    r_stack_limit = '0;
+    r_poisoned    = 1'b0;
+    if (r_warp_q <= LastWarp) begin
+      r_op          = slot_q[r_warp_q];
+      r_count       = count_q[r_warp_q];
+      r_bottom      = bottom_q[r_warp_q];
+      r_active      = active_q[r_warp_q];
+      r_exited      = exited_q[r_warp_q];
+      r_launch_mask = launch_mask_q[r_warp_q];
+      r_top         = top_q[r_warp_q];
+      r_spill_addr  = spill_addr_q[r_warp_q];
+      r_stack_base  = warp_info[r_warp_q].stack_base;
+      r_stack_limit = warp_info[r_warp_q].stack_limit;
+      r_poisoned    = poisoned_q[r_warp_q];
+    end
+  end
+
+  always_comb begin
     r_push = r_op.step inside {StepSsy, StepBra, StepBrxFirst, StepBrxSecond};
     r_pop = r_op.step inside {StepSync, StepPop, StepExit};
     r_ram_ce = r_valid_q && (r_push && r_count != '0 || r_pop && r_count > count_t'(1));
-    r_level = r_push ? level_add(bottom_q[r_warp_q], r_count - count_t'(1)) :
-        level_add(bottom_q[r_warp_q], r_count - count_t'(2));
+    r_level = r_push ? level_add(r_bottom, r_count - count_t'(1)) :
+        level_add(r_bottom, r_count - count_t'(2));
   end
 
   // the write data has a select of its own, a copy of the sequencer's use
@@ -425,7 +460,7 @@ module orw_simt
       ram_we   = r_push;
       ram_addr = ram_address(r_warp_q, r_level);
     end
-    ram_wdata = spill_ram_wdata_use ? spill_ram_wdata : RamWidth'(top_q[r_warp_q]);
+    ram_wdata = spill_ram_wdata_use ? spill_ram_wdata : RamWidth'(r_top);
   end
 
   orw_ram_sp #(
@@ -456,21 +491,21 @@ module orw_simt
     if (r_valid_q) begin
       x_op_q          <= r_op;
       x_pc_next_q     <= r_op.pc + 32'd8;
-      x_active_q      <= active_q[r_warp_q];
-      x_exited_q      <= exited_q[r_warp_q];
-      x_launch_mask_q <= launch_mask_q[r_warp_q];
-      x_top_q         <= top_q[r_warp_q];
+      x_active_q      <= r_active;
+      x_exited_q      <= r_exited;
+      x_launch_mask_q <= r_launch_mask;
+      x_top_q         <= r_top;
       x_count_q       <= r_count;
-      x_spill_addr_q  <= spill_addr_q[r_warp_q];
-      x_stack_base_q  <= warp_info[r_warp_q].stack_base;
-      x_stack_limit_q <= warp_info[r_warp_q].stack_limit;
-      x_poisoned_q    <= poisoned_q[r_warp_q[WarpIndexWidth-1:0]];
+      x_spill_addr_q  <= r_spill_addr;
+      x_stack_base_q  <= r_stack_base;
+      x_stack_limit_q <= r_stack_limit;
+      x_poisoned_q    <= r_poisoned;
     end
   end
 
   // execute stage
   always_comb begin
-    x_kill   = warp_halted[x_warp_q[WarpIndexWidth-1:0]];
+    x_kill   = x_warp_q <= LastWarp ? warp_halted[x_warp_q] : 1'b0;
     x_below  = ram_rdata[StackEntryWidth-1:0];
     x_blocks = x_spill_addr_q != x_stack_base_q;
     x_room   = {1'b0, x_spill_addr_q} + (PcWidth + 1)'(BlockBytes) <= {1'b0, x_stack_limit_q};
