@@ -329,7 +329,11 @@ Scheduler
 ---------
 
 ``orw_sched`` keeps up to eight of the 24 warps active, each bound to one
-active slot, and issues at most one instruction per cycle.
+active slot, and issues at most one instruction per cycle. It holds the
+readiness registers, the shared-port credits and the select stage. The pick,
+with the launch order and the greedy and starvation state, is made in
+``orw_sched_pick``, the issue register and its copies are held in
+``orw_sched_issue``, and promotion and demotion are done in ``orw_sched_slot``.
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +484,11 @@ through a short pipeline, and the warp issues nothing else until its operation
 completes (``simt_sched_wait``). ``simt_sched_wait_long`` marks a warp whose
 operation waits for a fill (requested, outstanding or being written) or at a
 barrier, which the scheduler treats as a long wait.
+
+``orw_simt`` holds the warp state, the Pick, Read and Execute registers, the
+stack RAM and the spill unit. The pending operations are captured and kept in
+``orw_simt_slot``, and the outcome of a step in the Execute stage is decided
+in ``orw_simt_step``.
 
 .. list-table::
    :header-rows: 1

@@ -45,7 +45,8 @@ FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/
   dv/unit/rfc/tb_rfc.sv
 FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv \
   rtl/ram/orw_ram_sp.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \
-  rtl/orw_simt_spill.sv rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_spill_chk.sv \
+  rtl/orw_simt_spill.sv rtl/orw_simt_slot.sv rtl/orw_simt_step.sv rtl/orw_simt.sv \
+  rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_spill_chk.sv \
   rtl/chk/orw_simt_props.sv \
   dv/unit/simt/tb_simt.sv
 FORMAL_SIM_FILES_port_arb := rtl/orw_pkg.sv rtl/orw_port_arb_port.sv rtl/orw_port_arb.sv \

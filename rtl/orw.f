@@ -18,13 +18,18 @@ rtl/orw_port_arb_port.sv
 rtl/orw_rf.sv
 rtl/orw_rfc.sv
 rtl/orw_sched.sv
+rtl/orw_sched_issue.sv
+rtl/orw_sched_pick.sv
+rtl/orw_sched_slot.sv
 rtl/orw_scoreboard.sv
 rtl/orw_scoreboard_hazard.sv
 rtl/orw_simt.sv
 rtl/orw_simt_arb.sv
 rtl/orw_simt_brx.sv
 rtl/orw_simt_pred.sv
+rtl/orw_simt_slot.sv
 rtl/orw_simt_spill.sv
+rtl/orw_simt_step.sv
 rtl/orw_skid.sv
 rtl/orw_trap.sv
 rtl/orw_warpctl.sv

@@ -4,6 +4,7 @@ rtl/chk/orw_decode_chk.sv
 rtl/chk/orw_scoreboard_chk.sv
 rtl/chk/orw_complete_chk.sv
 rtl/chk/orw_sched_chk.sv
+rtl/chk/orw_sched_slot_chk.sv
 rtl/chk/orw_simt_chk.sv
 rtl/chk/orw_simt_spill_chk.sv
 rtl/chk/orw_collect_chk.sv

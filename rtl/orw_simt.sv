@@ -117,19 +117,6 @@ module orw_simt
   logic                              launch_here;
   warp_id_t                          launch_warp;
   logic                              issue_control;
-  step_e                             issue_step;
-  logic                              target_valid_q;
-  warp_id_t                          target_warp_q;
-  pc_t                               target_pc_q;
-  logic         [      ImmWidth-1:0] target_imm_q;
-  pc_t                               target_sum;
-
-  // branch targets from the collectors
-  logic                              brx_resolve_valid;
-  warp_id_t                          brx_resolve_warp;
-  entry_id_t                         brx_resolve_entry;
-  pc_t                               brx_resolve_target;
-  lane_mask_t                        brx_resolve_same;
 
   // pick stage
   logic         [         Warps-1:0] pickable;
@@ -199,18 +186,9 @@ module orw_simt
   // push and pop of the execute stage
   logic                              push_valid;
   stack_entry_t                      push_entry;
-  lane_mask_t                        push_active;
-  logic                              push_redirect;
-  pc_t                               push_redirect_pc;
-  logic                              push_complete;
-  step_e                             push_step;
   logic                              push_merge;
-  logic                              push_full;
   logic                              pop_valid;
-  logic                              pop_check;
   lane_mask_t                        pop_exited;
-  lane_mask_t                        pop_active;
-  logic                              pop_mismatch;
 
   // stack ram
   logic                              ram_ce;
@@ -242,19 +220,8 @@ module orw_simt
   // fields the unit does not use
   logic                              unused_inputs;
 
-  assign unused_inputs = ^{sched_issue.slot, sched_issue.slot_valid, sched_issue.seq,
-                           sched_issue.pred_value, sched_issue.inst.cause,
-                           sched_issue.inst.func, sched_issue.inst.guard,
-                           sched_issue.inst.guard_negate, sched_issue.inst.dst_valid,
-                           sched_issue.inst.dst_predicate, sched_issue.inst.dst,
-                           sched_issue.inst.dst_hint, sched_issue.inst.src_valid,
-                           sched_issue.inst.src, sched_issue.inst.src_hint,
-                           sched_issue.inst.pred_src_valid, sched_issue.inst.pred_src,
-                           sched_issue.inst.imm_valid, sched_issue.inst.is_load,
-                           sched_issue.inst.is_store, sched_issue.inst.is_control, launch.cta,
-                           launch.barrier, launch.cta_warps, launch.reg_base, launch.reg_count,
-                           launch.stack_limit, warp_info, collect_simt_brx_mask,
-                           x_op_q.wait_targets, x_op_q.wait_barrier};
+  assign unused_inputs = ^{launch.cta, launch.barrier, launch.cta_warps, launch.reg_base,
+                           launch.reg_count, launch.stack_limit, warp_info};
 
   // launch into this partition
   always_comb begin
@@ -263,110 +230,35 @@ module orw_simt
     launch_warp = warp_id_t'(int'(launch.warp) - GlobalBase);
   end
 
-  // control issue capture, brx included so that its warp waits for the targets
-  always_comb begin
-    issue_control = sched_issue_valid && sched_issue.inst.port == PortCtrl &&
-                    !sched_issue.inst.fault;
-    unique case (sched_issue.inst.opcode)
-      OpSsy:   issue_step = StepSsy;
-      OpBra:   issue_step = StepBra;
-      OpBrx:   issue_step = StepBrxFirst;
-      OpSync:  issue_step = StepSync;
-      OpBar:   issue_step = StepBar;
-      OpExit:  issue_step = StepExit;
-      default: issue_step = StepNop;
-    endcase
-  end
-
-  // The branch target is added in the cycle after capture, off the issue path. The operation
-  // reaches the read stage no earlier than the cycle after that.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_valid_q <= 1'b0;
-    end else begin
-      target_valid_q <= issue_control;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_control) begin
-      target_warp_q <= sched_issue.warp;
-      target_pc_q   <= sched_issue.inst.pc;
-      target_imm_q  <= sched_issue.inst.imm;
-    end
-  end
-
-  assign target_sum = target_pc_q + 32'd8 +
-                      {{(PcWidth - ImmWidth - 3) {target_imm_q[ImmWidth-1]}}, target_imm_q, 3'b000};
-
-  orw_simt_brx #(
+  // pending control operation of each warp
+  orw_simt_slot #(
+      .Warps(Warps),
       .Lanes(Lanes)
-  ) u_brx (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .collect_simt_brx_valid (collect_simt_brx_valid),
-      .collect_simt_brx_warp  (collect_simt_brx_warp),
-      .collect_simt_brx_entry (collect_simt_brx_entry),
-      .collect_simt_brx_mask  (collect_simt_brx_mask),
-      .collect_simt_brx_target(collect_simt_brx_target),
-      .brx_resolve_valid      (brx_resolve_valid),
-      .brx_resolve_warp       (brx_resolve_warp),
-      .brx_resolve_entry      (brx_resolve_entry),
-      .brx_resolve_target     (brx_resolve_target),
-      .brx_resolve_same       (brx_resolve_same)
+  ) u_slot (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .launch_here             (launch_here),
+      .launch_warp             (launch_warp),
+      .launch_start_pc         (launch.start_pc),
+      .sched_issue_valid       (sched_issue_valid),
+      .sched_issue             (sched_issue),
+      .collect_simt_brx_valid  (collect_simt_brx_valid),
+      .collect_simt_brx_warp   (collect_simt_brx_warp),
+      .collect_simt_brx_entry  (collect_simt_brx_entry),
+      .collect_simt_brx_mask   (collect_simt_brx_mask),
+      .collect_simt_brx_target (collect_simt_brx_target),
+      .warpctl_simt_bar_release(warpctl_simt_bar_release),
+      .warpctl_simt_bar_timeout(warpctl_simt_bar_timeout),
+      .x_valid_q               (x_valid_q),
+      .x_warp_q                (x_warp_q),
+      .x_done                  (x_done),
+      .x_rearm                 (x_rearm),
+      .x_next_step             (x_next_step),
+      .x_bar_wait              (x_bar_wait),
+      .issue_control           (issue_control),
+      .slot_q                  (slot_q),
+      .slot_valid_q            (slot_valid_q)
   );
-
-  // pending instruction of each warp
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid_q <= '0;
-      slot_q       <= '0;
-    end else begin
-      for (int w = 0; w < Warps; w++) begin
-        if (launch_here && launch_warp == warp_id_t'(w)) begin
-          slot_valid_q[w] <= 1'b1;
-          slot_q[w]       <= '0;
-          slot_q[w].step  <= StepLaunch;
-          slot_q[w].pc    <= launch.start_pc;
-        end else if (issue_control && sched_issue.warp == warp_id_t'(w)) begin
-          slot_valid_q[w]        <= 1'b1;
-          slot_q[w]              <= '0;
-          slot_q[w].step         <= issue_step;
-          slot_q[w].wait_targets <= issue_step == StepBrxFirst;
-          slot_q[w].entry        <= sched_issue.entry;
-          slot_q[w].pc           <= sched_issue.inst.pc;
-          slot_q[w].mask         <= sched_issue.mask & LaneMask;
-        end else if (x_valid_q && x_warp_q == warp_id_t'(w)) begin
-          if (x_done) begin
-            slot_valid_q[w] <= 1'b0;
-          end
-          if (x_rearm) begin
-            slot_q[w].step <= x_next_step;
-          end
-          if (x_bar_wait) begin
-            slot_q[w].wait_barrier <= 1'b1;
-          end
-        end else if (slot_valid_q[w]) begin
-          if (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
-              slot_q[w].wait_targets && slot_q[w].entry == brx_resolve_entry) begin
-            slot_q[w].wait_targets <= 1'b0;
-            slot_q[w].brx_target   <= brx_resolve_target;
-            slot_q[w].brx_same     <= brx_resolve_same;
-          end
-          if (slot_q[w].wait_barrier && warpctl_simt_bar_release[w]) begin
-            slot_q[w].wait_barrier <= 1'b0;
-            slot_q[w].step         <= StepBarDone;
-          end else if (slot_q[w].wait_barrier && warpctl_simt_bar_timeout[w]) begin
-            slot_q[w].wait_barrier <= 1'b0;
-            slot_q[w].step         <= StepBarTimeout;
-          end
-        end
-        if (target_valid_q && target_warp_q == warp_id_t'(w)) begin
-          slot_q[w].target <= target_sum;
-        end
-      end
-    end
-  end
 
   // An operation of a stopped warp is younger than the fault and is squashed. It is completed
   // without effect, as for a killed warp.
@@ -411,9 +303,7 @@ module orw_simt
     end
   end
 
-  // read stage: every push step writes the old top into its own level before
-  // the outcome is known, which is safe because that level holds nothing else.
-  // A pop step reads the entry below the top.
+  // state of the warp in the read stage, zero past the last warp
   always_comb begin
     r_op          = '0;
     r_count       = '0;
@@ -441,6 +331,9 @@ module orw_simt
     end
   end
 
+  // read stage: every push step writes the old top into its own level before
+  // the outcome is known, which is safe because that level holds nothing else.
+  // A pop step reads the entry below the top.
   always_comb begin
     r_push = r_op.step inside {StepSsy, StepBra, StepBrxFirst, StepBrxSecond};
     r_pop = r_op.step inside {StepSync, StepPop, StepExit};
@@ -511,219 +404,46 @@ module orw_simt
     x_room   = {1'b0, x_spill_addr_q} + (PcWidth + 1)'(BlockBytes) <= {1'b0, x_stack_limit_q};
   end
 
-  // what the step asks of the stack
-  always_comb begin
-    push_valid       = 1'b0;
-    push_entry       = '0;
-    push_active      = x_active_q;
-    push_redirect    = 1'b0;
-    push_redirect_pc = x_op_q.target;
-    push_complete    = 1'b1;
-    pop_valid        = 1'b0;
-    pop_check        = 1'b0;
-    pop_exited       = x_exited_q;
-    push_step        = x_op_q.step;
-    unique case (x_op_q.step)
-      StepSsy: begin
-        push_valid = 1'b1;
-        push_entry = '{kind: StackReconv, pc_word: x_op_q.target[PcWidth-1:3], mask: x_active_q};
-      end
-      StepBra: begin
-        push_valid = x_op_q.mask != '0 && x_op_q.mask != x_active_q;
-        push_entry = '{
-            kind: StackDiverge,
-            pc_word: x_pc_next_q[PcWidth-1:3],
-            mask: x_active_q & ~x_op_q.mask
-        };
-        push_active = x_op_q.mask;
-        push_redirect = 1'b1;
-      end
-      StepBrxFirst, StepBrxSecond: begin
-        if (x_op_q.step == StepBrxFirst && x_op_q.mask != x_active_q) begin
-          push_valid = x_op_q.mask != '0;
-          push_entry = '{
-              kind: StackDiverge,
-              pc_word: x_pc_next_q[PcWidth-1:3],
-              mask: x_active_q & ~x_op_q.mask
-          };
-          push_active = x_op_q.mask;
-          push_complete = 1'b0;
-          push_step = StepBrxSecond;
-        end else begin
-          push_valid = x_op_q.brx_same != x_op_q.mask;
-          push_entry = '{
-              kind: StackDiverge,
-              pc_word: x_op_q.pc[PcWidth-1:3],
-              mask: x_op_q.mask & ~x_op_q.brx_same
-          };
-          push_active = x_op_q.brx_same;
-          push_redirect = 1'b1;
-          push_redirect_pc = x_op_q.brx_target;
-        end
-      end
-      StepSync: begin
-        pop_valid = 1'b1;
-        pop_check = 1'b1;
-      end
-      StepPop: begin
-        pop_valid = 1'b1;
-      end
-      StepExit: begin
-        pop_exited = x_exited_q | x_op_q.mask;
-        pop_valid  = (x_active_q & ~x_op_q.mask) == '0;
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    push_merge   = x_count_q != '0 && x_top_q.kind == StackDiverge &&
-                   push_entry.kind == StackDiverge && x_top_q.pc_word == push_entry.pc_word;
-    push_full = x_count_q == count_t'(Depth) && !push_merge;
-    pop_active = x_top_q.mask & ~pop_exited;
-    pop_mismatch = pop_check && x_top_q.kind == StackReconv &&
-                   x_top_q.pc_word != x_op_q.target[PcWidth-1:3];
-  end
-
   // outcome of the step
-  always_comb begin
-    x_state_we      = 1'b0;
-    x_active_d      = x_active_q;
-    x_exited_d      = x_exited_q;
-    x_top_d         = x_top_q;
-    x_count_d       = x_count_q;
-    x_done          = 1'b0;
-    x_rearm         = 1'b0;
-    x_next_step     = push_step;
-    x_bar_wait      = 1'b0;
-    x_complete      = 1'b0;
-    x_cause         = CauseNone;
-    x_redirect      = 1'b0;
-    x_redirect_pc   = x_pc_next_q;
-    x_exit          = 1'b0;
-    x_bar_arrive    = 1'b0;
-    x_spill_request = 1'b0;
-    x_fill_request  = 1'b0;
-
-    if (x_valid_q) begin
-      if (x_op_q.step == StepLaunch) begin
-        x_done        = 1'b1;
-        x_redirect    = 1'b1;
-        x_redirect_pc = x_op_q.pc;
-      end else if (x_kill) begin
-        x_done     = 1'b1;
-        x_complete = 1'b1;
-      end else if (x_poisoned_q) begin
-        x_done     = 1'b1;
-        x_complete = 1'b1;
-        x_cause    = CausePoison;
-      end else if (push_valid) begin
-        if (!push_full) begin
-          x_state_we = 1'b1;
-          x_active_d = push_active;
-          if (push_merge) begin
-            x_top_d.mask = x_top_q.mask | push_entry.mask;
-          end else begin
-            x_top_d   = push_entry;
-            x_count_d = x_count_q + count_t'(1);
-          end
-          x_done        = push_complete;
-          x_complete    = push_complete;
-          x_rearm       = !push_complete;
-          x_redirect    = push_redirect;
-          x_redirect_pc = push_redirect_pc;
-        end else if (x_room) begin
-          x_spill_request = 1'b1;
-        end else begin
-          x_done     = 1'b1;
-          x_complete = 1'b1;
-          x_cause    = CauseSpillLimit;
-        end
-      end else if (pop_valid) begin
-        x_exited_d = pop_exited;
-        if (x_count_q == '0) begin
-          x_done     = 1'b1;
-          x_complete = 1'b1;
-          if (pop_check) begin
-            x_cause = CauseStackUnderflow;
-          end else begin
-            x_state_we = 1'b1;
-            x_active_d = '0;
-            x_exit     = 1'b1;
-          end
-        end else if (pop_mismatch) begin
-          x_done     = 1'b1;
-          x_complete = 1'b1;
-          x_cause    = CauseReconvMismatch;
-        end else begin
-          x_state_we = 1'b1;
-          x_count_d  = x_count_q - count_t'(1);
-          x_top_d    = x_count_q > count_t'(1) ? x_below : '0;
-          if (pop_active != '0) begin
-            x_active_d     = pop_active;
-            x_done         = 1'b1;
-            x_complete     = 1'b1;
-            x_redirect     = 1'b1;
-            x_redirect_pc  = {x_top_q.pc_word, 3'b000};
-            x_fill_request = x_count_q == count_t'(1) && x_blocks;
-          end else if (x_count_q == count_t'(1) && !x_blocks) begin
-            x_active_d = '0;
-            x_done     = 1'b1;
-            x_complete = 1'b1;
-            x_exit     = 1'b1;
-          end else begin
-            x_active_d     = '0;
-            x_rearm        = 1'b1;
-            x_next_step    = StepPop;
-            x_fill_request = x_count_q == count_t'(1);
-          end
-        end
-      end else begin
-        unique case (x_op_q.step)
-          StepBra, StepBrxFirst, StepBrxSecond: begin
-            x_state_we    = 1'b1;
-            x_active_d    = x_op_q.mask == '0 ? x_active_q : push_active;
-            x_done        = 1'b1;
-            x_complete    = 1'b1;
-            x_redirect    = 1'b1;
-            x_redirect_pc = x_op_q.mask == '0 ? x_pc_next_q : push_redirect_pc;
-          end
-          StepExit: begin
-            x_state_we = 1'b1;
-            x_exited_d = x_exited_q | x_op_q.mask;
-            x_active_d = x_active_q & ~x_op_q.mask;
-            x_done     = 1'b1;
-            x_complete = 1'b1;
-            x_redirect = 1'b1;
-          end
-          StepBar: begin
-            if (x_op_q.mask != (x_launch_mask_q & ~x_exited_q)) begin
-              x_done     = 1'b1;
-              x_complete = 1'b1;
-              x_cause    = CauseBarrierPartial;
-            end else begin
-              x_bar_wait   = 1'b1;
-              x_bar_arrive = 1'b1;
-            end
-          end
-          StepBarDone: begin
-            x_done     = 1'b1;
-            x_complete = 1'b1;
-            x_redirect = 1'b1;
-          end
-          StepBarTimeout: begin
-            x_done     = 1'b1;
-            x_complete = 1'b1;
-            x_cause    = CauseBarrierTimeout;
-          end
-          default: begin
-            x_done     = 1'b1;
-            x_complete = 1'b1;
-          end
-        endcase
-      end
-    end
-  end
+  orw_simt_step #(
+      .Depth(Depth)
+  ) u_step (
+      .x_valid_q      (x_valid_q),
+      .x_op_q         (x_op_q),
+      .x_pc_next_q    (x_pc_next_q),
+      .x_active_q     (x_active_q),
+      .x_exited_q     (x_exited_q),
+      .x_launch_mask_q(x_launch_mask_q),
+      .x_top_q        (x_top_q),
+      .x_count_q      (x_count_q),
+      .x_poisoned_q   (x_poisoned_q),
+      .x_kill         (x_kill),
+      .x_below        (x_below),
+      .x_blocks       (x_blocks),
+      .x_room         (x_room),
+      .push_valid     (push_valid),
+      .push_entry     (push_entry),
+      .push_merge     (push_merge),
+      .pop_valid      (pop_valid),
+      .pop_exited     (pop_exited),
+      .x_state_we     (x_state_we),
+      .x_active_d     (x_active_d),
+      .x_exited_d     (x_exited_d),
+      .x_top_d        (x_top_d),
+      .x_count_d      (x_count_d),
+      .x_done         (x_done),
+      .x_rearm        (x_rearm),
+      .x_next_step    (x_next_step),
+      .x_bar_wait     (x_bar_wait),
+      .x_complete     (x_complete),
+      .x_cause        (x_cause),
+      .x_redirect     (x_redirect),
+      .x_redirect_pc  (x_redirect_pc),
+      .x_exit         (x_exit),
+      .x_bar_arrive   (x_bar_arrive),
+      .x_spill_request(x_spill_request),
+      .x_fill_request (x_fill_request)
+  );
 
   // warp state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,17 +13,17 @@ mode prove
 abc scorr; pdr
 
 [script]
-full: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched
-half: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
+full: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched_pick.sv gold/orw_sched_issue.sv gold/orw_sched_slot.sv gold/orw_sched.sv --top orw_sched
+half: read_slang gold/orw_pkg.sv gold/orw_rfcwb_pkg.sv gold/orw_sched_pkg.sv gold/orw_sched_pick.sv gold/orw_sched_issue.sv gold/orw_sched_slot.sv gold/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
 rename orw_sched gold
-full: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched
-half: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
+full: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched_pick.sv gate/orw_sched_issue.sv gate/orw_sched_slot.sv gate/orw_sched.sv --top orw_sched
+half: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched_pick.sv gate/orw_sched_issue.sv gate/orw_sched_slot.sv gate/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
 rename orw_sched gate
 proc
 # a read past the end of an array gives zero in both copies, not two free values
 setundef -zero
 miter -equiv -flatten gold gate miter
-expose miter/w:gold.slot_state_q miter/w:gold.slot_older_q miter/w:gate.slot_older_q
+expose miter/w:gold.u_slot.slot_state_q miter/w:gold.u_slot.slot_older_q miter/w:gate.u_slot.slot_older_q
 hierarchy -top miter
 async2sync
 # both copies start from their own reset values
@@ -38,9 +38,15 @@ setundef -undriven -anyseq
 gold/orw_pkg.sv gold/rtl/orw_pkg.sv
 gold/orw_rfcwb_pkg.sv gold/rtl/orw_rfcwb_pkg.sv
 gold/orw_sched_pkg.sv gold/rtl/orw_sched_pkg.sv
+gold/orw_sched_pick.sv gold/rtl/orw_sched_pick.sv
+gold/orw_sched_issue.sv gold/rtl/orw_sched_issue.sv
+gold/orw_sched_slot.sv gold/rtl/orw_sched_slot.sv
 gold/orw_sched.sv gold/rtl/orw_sched.sv
 gate/orw_pkg.sv gate/rtl/orw_pkg.sv
 gate/orw_rfcwb_pkg.sv gate/rtl/orw_rfcwb_pkg.sv
 gate/orw_sched_pkg.sv gate/rtl/orw_sched_pkg.sv
+gate/orw_sched_pick.sv gate/rtl/orw_sched_pick.sv
+gate/orw_sched_issue.sv gate/rtl/orw_sched_issue.sv
+gate/orw_sched_slot.sv gate/rtl/orw_sched_slot.sv
 gate/orw_sched.sv gate/rtl/orw_sched.sv
 orw_sched_age_check.sv gold/dv/mutants/orw_sched_age_check.sv

@@ -12,12 +12,12 @@ module orw_sched_age_check
   logic        [ActiveSlots-1:0][ActiveSlots-1:0] gate_older;
 
   miter copies (
-      .in_clk             (clk),
-      .in_rst_n           (rst_n),
-      .trigger            (mismatch),
-      .\gold.slot_state_q (slot_state),
-      .\gold.slot_older_q (gold_older),
-      .\gate.slot_older_q (gate_older)
+      .in_clk                    (clk),
+      .in_rst_n                  (rst_n),
+      .trigger                   (mismatch),
+      .\gold.u_slot.slot_state_q (slot_state),
+      .\gold.u_slot.slot_older_q (gold_older),
+      .\gate.u_slot.slot_older_q (gate_older)
   );
 
   always_comb begin

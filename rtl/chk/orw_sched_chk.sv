@@ -2,47 +2,40 @@ module orw_sched_chk
   import orw_pkg::*;
   import orw_sched_pkg::*;
 (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    sched_issue_valid,
-    input warp_id_t                                                issue_warp,
-    input logic                                                    issue_slot_valid,
-    input logic        [WarpsPerPartition-1:0]                     warp_run_q,
-    input logic        [WarpsPerPartition-1:0]                     warp_bound_q,
-    input slot_state_e [      ActiveSlots-1:0]                     slot_state_q,
-    input warp_id_t    [      ActiveSlots-1:0]                     slot_warp_q,
-    input logic        [WarpsPerPartition-1:0]                     pick,
-    input logic                                                    select_ok,
-    input lane_mask_t                                              select_mask,
-    input lane_mask_t  [WarpsPerPartition-1:0]                     simt_sched_active,
-    input warp_id_t                                                pick_warp_q,
-    input logic                                                    promote_any,
-    input slot_id_t                                                promote_slot,
-    input logic        [      ActiveSlots-1:0]                     rfc_sched_slot_clean,
-    input logic                                                    demote_commit,
-    input logic                                                    pick_collector_q,
-    input logic        [   FreeCountWidth-1:0]                     collect_sched_free_count,
-    input logic        [   PendingEntries-1:0]                     pick_depend_q,
-    input logic        [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
-    input logic        [WarpsPerPartition-1:0]                     sb_sched_fault,
-    input logic        [WarpsPerPartition-1:0]                     sb_sched_stopped,
-    input logic        [WarpsPerPartition-1:0]                     warp_flushing,
-    input warp_id_t                                                demote_warp_q,
-    input logic                                                    sched_decode_pop_valid,
-    input logic                                                    sched_trace_issue_valid,
-    input logic                                                    sched_trace_stall_valid,
-    input issue_t                                                  sched_issue,
-    input logic                                                    sched_collect_issue_valid,
-    input issue_t                                                  sched_collect_issue,
-    input issue_t                                                  sched_collect_read_issue,
-    input logic                                                    sched_simt_issue_valid,
-    input issue_t                                                  sched_simt_issue,
-    input logic                                                    sched_rfc_issue_valid,
-    input issue_t                                                  sched_rfc_issue
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   sched_issue_valid,
+    input warp_id_t                                               issue_warp,
+    input logic                                                   issue_slot_valid,
+    input logic       [WarpsPerPartition-1:0]                     warp_run_q,
+    input logic       [WarpsPerPartition-1:0]                     pick,
+    input logic                                                   select_ok,
+    input lane_mask_t                                             select_mask,
+    input lane_mask_t [WarpsPerPartition-1:0]                     simt_sched_active,
+    input warp_id_t                                               pick_warp_q,
+    input logic                                                   demote_commit,
+    input logic                                                   pick_collector_q,
+    input logic       [   FreeCountWidth-1:0]                     collect_sched_free_count,
+    input logic       [   PendingEntries-1:0]                     pick_depend_q,
+    input logic       [WarpsPerPartition-1:0][PendingEntries-1:0] sb_sched_pending,
+    input logic       [WarpsPerPartition-1:0]                     sb_sched_fault,
+    input logic       [WarpsPerPartition-1:0]                     sb_sched_stopped,
+    input logic       [WarpsPerPartition-1:0]                     warp_flushing,
+    input warp_id_t                                               demote_warp_q,
+    input logic                                                   sched_decode_pop_valid,
+    input logic                                                   sched_trace_issue_valid,
+    input logic                                                   sched_trace_stall_valid,
+    input issue_t                                                 sched_issue,
+    input logic                                                   sched_collect_issue_valid,
+    input issue_t                                                 sched_collect_issue,
+    input issue_t                                                 sched_collect_read_issue,
+    input logic                                                   sched_simt_issue_valid,
+    input issue_t                                                 sched_simt_issue,
+    input logic                                                   sched_rfc_issue_valid,
+    input issue_t                                                 sched_rfc_issue
 );
 
   localparam int W = WarpsPerPartition;
-  localparam int S = ActiveSlots;
 
   // issue only from running warps, one pick at a time
   pick_onehot_a :
@@ -66,27 +59,6 @@ module orw_sched_chk
     && sched_rfc_issue_valid == sched_issue_valid && sched_collect_issue == sched_issue
     && sched_collect_read_issue == sched_issue && sched_simt_issue == sched_issue
     && sched_rfc_issue == sched_issue);
-
-  // slots hold distinct warps and a running warp holds a slot
-  for (genvar i = 0; i < S; i++) begin : g_slot
-    for (genvar j = i + 1; j < S; j++) begin : g_pair
-      slot_warp_unique_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        slot_state_q[i] != SlotFree && slot_state_q[j] != SlotFree
-        |-> slot_warp_q[i] != slot_warp_q[j]);
-    end
-  end
-
-  run_is_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (warp_run_q & ~warp_bound_q) == '0);
-
-  running_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(warp_run_q) <= S);
-
-  // a slot is bound only once its flush has ended
-  promote_clean_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    promote_any |-> rfc_sched_slot_clean[promote_slot] && slot_state_q[promote_slot] == SlotFree);
 
   // a select that needs a collector finds one
   collector_available_a :
@@ -130,12 +102,6 @@ module orw_sched_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     select_ok && sched_issue_valid && issue_warp == pick_warp_q);
 
-  demote_seen_c :
-  cover property (@(posedge clk) disable iff (!rst_n) demote_commit);
-
-  promote_seen_c :
-  cover property (@(posedge clk) disable iff (!rst_n) promote_any);
-
   initial begin
     if (W > 32) $error("orw_sched_chk: warp count over 32");
   end
@@ -149,17 +115,11 @@ bind orw_sched orw_sched_chk u_orw_sched_chk (
     .issue_warp               (sched_issue.warp),
     .issue_slot_valid         (sched_issue.slot_valid),
     .warp_run_q               (warp_run_q),
-    .warp_bound_q             (warp_bound_q),
-    .slot_state_q             (slot_state_q),
-    .slot_warp_q              (slot_warp_q),
     .pick                     (pick),
     .select_ok                (select_ok),
     .select_mask              (select_mask),
     .simt_sched_active        (simt_sched_active),
     .pick_warp_q              (pick_warp_q),
-    .promote_any              (promote_any),
-    .promote_slot             (promote_slot),
-    .rfc_sched_slot_clean     (rfc_sched_slot_clean),
     .demote_commit            (demote_commit),
     .pick_collector_q         (pick_collector_q),
     .collect_sched_free_count (collect_sched_free_count),
