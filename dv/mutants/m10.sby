@@ -20,7 +20,7 @@ full: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gat
 half: read_slang gate/orw_pkg.sv gate/orw_rfcwb_pkg.sv gate/orw_sched_pkg.sv gate/orw_sched_pick.sv gate/orw_sched_issue.sv gate/orw_sched_slot.sv gate/orw_sched.sv --top orw_sched -G HalfRate=1 -G PartitionId=1
 rename orw_sched gate
 proc
-# a read past the end of an array gives zero in both copies, not two free values
+# an undefined value is zero in both copies, not two free values
 setundef -zero
 miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
