@@ -289,14 +289,21 @@ holds:
 * a register source, the guard predicate or the SEL predicate is the
   destination of a pending entry that is not woken (RAW),
 * it writes the destination of a pending entry (WAW),
-* it is a load and a pending entry is a store,
+* it is a store and a pending entry belongs to the ALU, FMA, SFU or media port,
 * a pending entry is a control instruction, which the stack unit has not yet
   completed.
 
 In addition a register destination must not be an unread source of an older
 instruction. The sources come from every collector that has not yet read them
-and from the issuing instruction. A store or a BAR is ready only when the warp
-has no valid entry at all. A fault entry needs only a free entry.
+and from the issuing instruction. A BAR is ready only when the warp has no
+valid entry at all. A fault entry needs only a free entry.
+
+A store waits for the completion of those entries, not for their retire,
+because the fault of such an entry is seen in the cycle in which it completes
+and stops the warp before the store can be picked. Apart from the register
+hazards, loads and stores do not wait for older loads and stores of their warp.
+The load-store unit performs them in the order in which they are presented and
+contains the fault of one of them (see Loads and stores).
 
 The check of the entry behind the head assumes that the head issues first. The
 head counts as one more valid, pending entry that is not woken, its sources
@@ -571,6 +578,16 @@ not read as idle before then. The request register and the sequencer registers
 load the candidate of the picks in every cycle in which they are free, so a
 start drives no wide enable.
 
+Spills and fills are not ordered with the loads and stores of their warp. They
+lie in the backing store, which no load or store may use, and the load-store
+unit performs them even while it discards the warp's loads and stores. The
+stack unit orders them among themselves, because a fill waits for every spill
+store of its warp and no stack operation of the warp runs while its fill is
+outstanding. A poisoned fill faults the operation that waits for it. A
+poisoned spill store faults the next control operation of the warp to reach the
+Execute stage, so loads and stores issued after the push that spilled still
+take effect.
+
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -636,6 +653,19 @@ It loads when it is empty or its transfer happens in the same cycle. At half
 rate a unit sends the low 16 lanes and then the high 16 lanes, and the second
 half goes ahead of older units. A ready BRX is sent whole to the stack unit,
 one per cycle, through a register.
+
+A unit that holds a load or store is a candidate for the LSU dispatch register
+only when no older unit holds a load or store of the same warp. Each unit keeps
+a mask of the units that held a load or store of its warp when it was
+allocated, taken from the registered warp and port of every occupied unit, and a
+bit of the mask clears when its unit is freed. The mask adds one AND to the
+candidate and no compare. A unit is freed when its instruction is loaded into
+the dispatch register, at half rate when its high half is, or when it is
+dropped. Because the dispatch register holds one request at a time, the loads
+and stores of a warp leave the partition in program order at both rates, even
+when a younger one has its operands first, and at half rate no access of the
+same warp comes between the two halves of an instruction. Other warps are not
+held back.
 
 The scoreboard sees every unread source through ``collect_sb_war_*``, from the
 cycle after issue until its bank data has returned, so a granted read that
@@ -868,9 +898,9 @@ rules.
    the scoreboard clears its woken bit, so its dependents are no longer picked
    until its release. A dependent that was picked in the meantime is cancelled
    at its select by rule 3.
-6. WAW, a load after a store, the wait of a store or BAR for older
-   instructions, the long wait of a load and the retire of an entry all use
-   done, never woken.
+6. WAW, the wait of a store for older ALU, FMA, SFU and media instructions,
+   the wait of a BAR for older instructions, the long wait of a load and the
+   retire of an entry all use done, never woken.
 
 Cases that meet in one cycle are resolved as follows.
 
@@ -938,6 +968,13 @@ takes as a new arrival with a cleared wait count. The credit of a withdrawn
 instruction comes back through ``collect_arb_credit_return`` no earlier than
 the edge at which its request falls. The stack units never withdraw a request.
 
+A requester shows at most one request, and a shown request stays until its
+grant, so the arbiter passes the requests of one requester in the order in
+which the requester makes them. The collectors of a partition are one LSU
+requester, so the loads and stores of a warp reach the port in program order.
+The stack units are requesters of their own, and their spills and fills may
+pass the loads and stores of their warp or follow them.
+
 At half rate the arbiter keeps the SFU credit that both partitions share, so
 at most one SFU instruction exists, from the pick that takes the credit until
 the grant of its high half. The credit is then free in the next cycle. A credit
@@ -945,6 +982,110 @@ that comes back with a drop or a cancelled select is held until neither
 partition presents an SFU request, so a half that is still on the port when its
 instruction is dropped never waits beside the next SFU instruction. A free
 credit is offered to one partition per cycle, the partitions taking turns.
+
+Loads and stores
+----------------
+
+The load-store unit performs the loads and stores of a warp in the order in
+which they are presented and performs none that is presented after a poisoned
+one, until the block reports the warp drained (Load-store port in the Interface
+specification). The block presents them in program order, through the
+collectors and the arbiter as described above. A store therefore waits only for
+the older instructions whose faults the block sees itself, and the fault of an
+older load or store reaches it through the load-store unit instead.
+
+A poisoned load or store result is accepted by write-back like any other. It
+writes nothing and releases its entry with the poison, and the warp's fault is
+seen in the cycle of that release (see Scoreboard). Every younger access of the
+warp that was presented before the end of that cycle is sent, and the
+load-store unit answers it with poison and performs nothing. A younger load or
+store that was not presented by then is withdrawn and dropped (see Squashed
+instructions). A discarded result may return before the result of the faulting
+access. Its poison then stops the warp early, and the scoreboard still names the
+oldest fault in the record.
+
+``orw_warpctl`` registers the acceptance of each exit record and raises
+``lsu_warp_done_valid`` of the record's partition, with the warp number, in the
+next cycle, together with the slot's ``warp_free`` bit. The exit record waits
+for the drain, which needs every result of the warp, discarded ones included,
+so nothing of the warp is left at the port. The load-store unit answers a
+discarded access without waiting for the pulse, so the drain cannot wait for
+the pulse. A new launch into the slot reaches the partitions in the cycle after
+the pulse at the earliest, and its first access comes many cycles later.
+
+Cases in which a fault meets loads and stores in flight are resolved as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A load L faults, and two younger stores S1 and S2 of its warp were
+       presented before its poisoned result.
+     - S1 and S2 were presented after L, so the load-store unit performs
+       neither and answers both with poison, in any order with L. Memory is
+       unchanged. The first poisoned release stops the warp, the record names
+       L once L's result has been released and L has reached the head, and S1
+       and S2 retire squashed.
+   * - As before, but S2 waits in a collector or in the dispatch register and
+       has not been shown when the fault is seen.
+     - S2 is withdrawn at the end of the fault cycle, dropped and never
+       presented. The drop completes its entry and returns its credit.
+   * - A store S faults, and a younger load L of its warp is presented in the
+       cycle in which the poisoned result of S is transferred.
+     - L was presented after S, so it is discarded whatever the cycle. The
+       fault is seen when the result of S is released, two or more cycles
+       later. L is sent and its poisoned result is dropped. L writes no
+       register, even if its result comes before that of S.
+   * - A load follows a store to the same address in its warp.
+     - The load issues without waiting for the store's result, is presented
+       after the store and reads the stored words. At half rate both halves of
+       the store are presented before the load's low half.
+   * - A store waits behind an older ALU, FMA, SFU or media instruction, or a
+       control instruction, that faults.
+     - The store waits for that entry's completion, and the fault is seen in
+       the cycle of the completion, so the store is never picked and nothing
+       of it reaches the port.
+   * - At half rate, store S faults in its high half after its low half was
+       presented.
+     - The load-store unit holds the low half and performs neither. Write-back
+       releases the entry with the second half to arrive, which carries the
+       poison of either, and the record names S.
+   * - At half rate, the low half of store S has been presented when an older
+       load L of its warp is answered with poison.
+     - Both halves came after L, so both are discarded. The collector still
+       sends the high half, because a half once presented is never withdrawn,
+       and the entry completes when both results are released.
+   * - The watchdog fires with stores of the warp presented, a store waiting in
+       the LSU dispatch register and not shown, and at half rate a store whose
+       low half was presented.
+     - The pulse squashes every instruction of the warp. The presented
+       stores, and the high half of the split store, are sent and performed,
+       because no poisoned access precedes them. The store that was not shown
+       is withdrawn. All retire squashed, and the record names the next
+       instruction of the warp (``decode_sb_next_pc``). This is the only case
+       in which a squashed store writes memory.
+   * - The trap unit kills a warp with stores in flight.
+     - The kill follows the trap record, which is sent when the faulting entry
+       has reached the head. Older stores have completed by then, and younger
+       ones were squashed when the fault was seen, each of them withdrawn,
+       discarded after a poisoned access, or performed under the watchdog. The
+       exit record, and with it ``lsu_warp_done``, waits for their results.
+   * - A warp executes EXIT with older stores in flight.
+     - The end of the warp squashes nothing. The stores are presented and
+       performed, and the exit record waits for their results.
+   * - A spill store or a fill of the warp is presented after the warp's
+       poisoned load.
+     - It is performed and answered as usual, so the stack unit finishes it
+       and the warp drains. The backing store is undefined after a trap.
+   * - A divergent branch spills while a younger load or store of the warp is
+       presented.
+     - The push completes once its block is read, so the load or store may
+       reach the port before the spill store or after it. They never share an
+       address.
+   * - A reset comes while the load-store unit discards the accesses of a warp.
+     - No pulse is sent. The load-store unit ends its discards on reset.
 
 Warp control
 ------------
@@ -983,7 +1124,8 @@ is loaded, lowest slot first, once the partition has reported it drained for
 three consecutive cycles. Drained means no pending scoreboard entry, no
 control operation, spill or fill in the stack unit, not bound in the
 scheduler and no RFC slot bound to it or dirty. The slot is freed when the
-record is accepted.
+record is accepted, and ``lsu_warp_done_valid`` is raised for it in the next
+cycle (see Loads and stores).
 
 Traps and registers
 -------------------
@@ -1003,7 +1145,7 @@ which the warp issued or was not counted.
 Ordering rules
 --------------
 
-The six ordering rules of the plan are kept by the RTL as follows.
+The ordering rules are kept by the RTL as follows.
 
 1. Issue hazards. The scoreboard checks the head, and the entry behind it,
    against every pending entry, the instruction issuing in the same cycle and,
@@ -1011,8 +1153,9 @@ The six ordering rules of the plan are kept by the RTL as follows.
    and predicates. A woken entry does not block RAW, and the select then checks
    that the write has happened (see Wake-up and operand timing). WAR is checked
    against every source not yet read by a collector and against the sources of
-   the issuing instruction and of the head. A load waits for an older store,
-   and a store or BAR waits until the warp has no valid entry.
+   the issuing instruction and of the head. A store waits for the completion
+   of every older ALU, FMA, SFU and media instruction, and a BAR until the warp
+   has no valid entry. Loads and stores do not wait for each other.
 2. RFC and banks. The lookup and capture happen in one cycle, the issue cycle.
    A victim is locked in stage 1 and stays valid and visible to lookups, and in
    stage 2 its bank is written from the eviction register in the cycle its
@@ -1031,6 +1174,10 @@ The six ordering rules of the plan are kept by the RTL as follows.
    requested, outstanding or being written.
 6. Slot free. The exit record, and with it the free slot, waits for the drain
    described under Warp control.
+7. Load-store order. The collectors load the LSU dispatch register with the
+   loads and stores of a warp in program order, and the arbiter shows the
+   requests of each requester in the order it makes them, so the load-store
+   unit receives them in program order at both rates.
 
 Budgets
 -------
@@ -1092,8 +1239,11 @@ released later and its dependent issues 3 cycles after the release.
      - 2
    * - result transfer to issue of a dependent instruction
      - 3
-   * - result transfer to issue of a dependent store or BAR, which waits for
-       the producer's retire
+   * - result transfer to issue of a younger store, which waits for the
+       completion of an older ALU, FMA, SFU or media instruction
+     - 5
+   * - result transfer to issue of a younger BAR, which waits for the
+       producer's retire
      - 7 or more
    * - dependent issue after its producer's issue
      - 6 + L with bank reads, 5 + L from the RFC
@@ -1124,8 +1274,8 @@ of the block are asserted as follows.
    * - Nothing issues over a pending hazard.
      - ``orw_scoreboard_chk``, ``orw_scoreboard``
      - ``issue_raw_a``, ``issue_waw_a``, ``issue_war_a``,
-       ``issue_load_after_store_a``, ``issue_after_control_a``,
-       ``issue_store_alone_a``, ``issue_entry_free_a``
+       ``issue_after_control_a``, ``issue_store_order_a``,
+       ``issue_bar_alone_a``, ``issue_entry_free_a``
    * - An operand read returns the last program-order write, from the RFC or
        a bank.
      - ``orw_operand_chk``, ``orw_partition``
@@ -1154,7 +1304,19 @@ The hazard assertions look at the issue cycle. The issuing instruction is
 compared with every entry of its warp that is valid and not done, under the
 rules of the Scoreboard section, and its register destination with every source
 that a collector has not yet read (``collect_sb_war_*``). A fault entry is not
-checked, and a store or BAR must find no valid entry of its warp at all.
+checked. A store must find no pending entry of the ALU, FMA, SFU or media port
+in its warp, and a BAR no valid entry at all.
+
+The program order of loads and stores is asserted twice. The collector checker
+fails when the LSU dispatch register loads a unit while an older unit holds a
+load or store of the same warp (``lsu_dispatch_order_a``). The arbiter checker
+follows the loads and stores of each warp from their issue records and fails
+when a grant of the LSU port without ``tag.simt`` is not the oldest of its warp
+still to be granted, low half before high half (``arb_lsu_order_a``), or when
+it comes between the warp's ``lsu_warp_done`` pulse and its next launch
+(``arb_lsu_after_done_a``). The same checker asserts that the pulse comes
+exactly in the cycle after each accepted exit record, with the record's warp
+(``lsu_done_after_exit_a``).
 
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The

@@ -48,23 +48,23 @@ Instruction fetch
 Each partition has an AXI4 read manager with a 128-bit data bus to the L1
 instruction cache.
 
-==============  =====  =====  ==================================================
-Port            Dir    Width  Description
-==============  =====  =====  ==================================================
-icache_arvalid  out    [P]    address valid
-icache_arready  in     [P]    address ready
-icache_arid     out    1 [P]  miss register
-icache_araddr   out    32 [P] 64-byte aligned line address
-icache_arlen    out    8 [P]  always 3 (four beats)
-icache_arsize   out    3 [P]  always 4 (16 bytes)
-icache_arburst  out    2 [P]  always INCR
-icache_rvalid   in     [P]    read data valid
-icache_rready   out    [P]    read data ready
-icache_rid      in     1 [P]  miss register of the beat
-icache_rdata    in     128 [P] beat data
-icache_rresp    in     2 [P]  OKAY, or SLVERR or DECERR for a fetch error
-icache_rlast    in     [P]    last beat
-==============  =====  =====  ==================================================
+==============  =====  =======  ==================================================
+Port            Dir    Width    Description
+==============  =====  =======  ==================================================
+icache_arvalid  out    [P]      address valid
+icache_arready  in     [P]      address ready
+icache_arid     out    1 [P]    miss register
+icache_araddr   out    32 [P]   64-byte aligned line address
+icache_arlen    out    8 [P]    always 3 (four beats)
+icache_arsize   out    3 [P]    always 4 (16 bytes)
+icache_arburst  out    2 [P]    always INCR
+icache_rvalid   in     [P]      read data valid
+icache_rready   out    [P]      read data ready
+icache_rid      in     1 [P]    miss register of the beat
+icache_rdata    in     128 [P]  beat data
+icache_rresp    in     2 [P]    OKAY, or SLVERR or DECERR for a fetch error
+icache_rlast    in     [P]      last beat
+==============  =====  =======  ==================================================
 
 At most two bursts are outstanding per partition, one per ARID. Beats of the two
 IDs may interleave in any order. Beats of one ID arrive in address order. An
@@ -128,30 +128,30 @@ Execution ports
 Each partition owns an ALU and an FMA port. The SFU, load-store (LSU) and media
 ports are shared by the partitions.
 
-=================================  =====  ============  ================================
-Port                               Dir    Type          Description
-=================================  =====  ============  ================================
-alu_dispatch_valid, _ready         out/in [P]           ALU dispatch handshake
-alu_dispatch                       out    dispatch_t    ALU instruction
-fma_dispatch_valid, _ready         out/in [P]           FMA dispatch handshake
-fma_dispatch                       out    dispatch_t    FMA instruction
-sfu_dispatch_valid, _ready         out/in               SFU dispatch handshake
-sfu_dispatch                       out    dispatch_t
-lsu_dispatch_valid, _ready         out/in               LSU dispatch handshake
-lsu_dispatch                       out    dispatch_t
-media_dispatch_valid, _ready       out/in               media dispatch handshake
-media_dispatch                     out    dispatch_t
-alu_result_valid, _ready           in/out [P]           ALU result handshake
-alu_result                         in     result_t
-fma_result_valid, _ready           in/out [P]           FMA result handshake
-fma_result                         in     result_t
-sfu_result_valid, _ready           in/out               SFU result handshake
-sfu_result                         in     result_t
-lsu_result_valid, _ready           in/out               LSU result handshake
-lsu_result                         in     result_t
-media_result_valid, _ready         in/out               media result handshake
-media_result                       in     result_t
-=================================  =====  ============  ================================
+=================================  ======  ============  ================================
+Port                               Dir     Type          Description
+=================================  ======  ============  ================================
+alu_dispatch_valid, _ready         out/in  [P]           ALU dispatch handshake
+alu_dispatch                       out     dispatch_t    ALU instruction
+fma_dispatch_valid, _ready         out/in  [P]           FMA dispatch handshake
+fma_dispatch                       out     dispatch_t    FMA instruction
+sfu_dispatch_valid, _ready         out/in                SFU dispatch handshake
+sfu_dispatch                       out     dispatch_t
+lsu_dispatch_valid, _ready         out/in                LSU dispatch handshake
+lsu_dispatch                       out     dispatch_t
+media_dispatch_valid, _ready       out/in                media dispatch handshake
+media_dispatch                     out     dispatch_t
+alu_result_valid, _ready           in/out  [P]           ALU result handshake
+alu_result                         in      result_t
+fma_result_valid, _ready           in/out  [P]           FMA result handshake
+fma_result                         in      result_t
+sfu_result_valid, _ready           in/out                SFU result handshake
+sfu_result                         in      result_t
+lsu_result_valid, _ready           in/out                LSU result handshake
+lsu_result                         in      result_t
+media_result_valid, _ready         in/out                media result handshake
+media_result                       in      result_t
+=================================  ======  ============  ================================
 
 ==========  ======  =============================================================
 dispatch_t  Width   Meaning
@@ -213,6 +213,72 @@ and eight at half rate, so ``sfu_dispatch_valid`` stays low in the three (or
 seven) cycles after each SFU transfer. Every
 instruction that is ready for a shared port is dispatched within 8 cycles,
 not counting the cycles in which that port's ready is low.
+
+Load-store port
+~~~~~~~~~~~~~~~
+
+The LSU port carries the loads and stores of programs (``tag.simt`` = 0) and
+the spill and fill accesses of the stack units (``tag.simt`` = 1). An access is
+one dispatch, so at half rate each LD or ST is two accesses, its low half and
+its high half. A warp is named by ``tag.partition`` and ``tag.warp``. The
+load-store unit must handle the loads and stores of programs as follows.
+
+* The accesses of one warp are performed in the order in which they are
+  presented. A load returns the words of every store of its warp presented
+  before it and of none presented after it. Results may still return in any
+  order.
+* The result of a store, and at half rate of either half of a store, is
+  returned only once the store has been performed or is known not to be
+  performed. A performed store is seen by every access presented after its
+  result has been returned, from any warp.
+* An access with a lane whose address is not 4-byte aligned, or lies outside
+  the memory the warp may use, is answered with ``poison`` set and writes no
+  lane. At half rate the two halves of a store are performed together, after
+  the high half has been presented, and a store with such a lane in either half
+  writes neither half.
+* Once the unit has answered an access of a warp with ``poison``, it performs no
+  access of that warp presented after the poisoned one, until
+  ``lsu_warp_done`` names the warp. It still answers each of these accesses,
+  with ``poison`` set and no data, and does not wait for the pulse to do so. Which accesses are discarded follows from
+  the order of presentation alone, so an access presented before the poisoned
+  result is returned, or in the same cycle, is discarded as well.
+
+The block presents the loads and stores of one warp in program order. At half
+rate the high half of an LD or ST follows its low half with no access of the
+same warp between them, although accesses of other warps may come between.
+Every access that follows a poisoned access of its warp belongs to an
+instruction younger than the faulting one, which the block squashes, so the
+discarded accesses are those that a precise trap leaves without effect. The
+poison of a discarded result keeps write-back from writing its register even
+when it returns before the result of the faulting access.
+
+Spill and fill accesses are outside these rules. They lie in the backing store
+of their warp, which no load or store may use (see Memory in the Instruction
+set specification), so their order against the warp's loads and stores does not
+matter. The unit may perform them in any order against each other and against
+the warp's loads and stores, performs them while the warp's accesses are
+discarded, and starts no discard when it answers one with ``poison``. The stack
+unit orders the spills and fills of one warp itself.
+
+=====================  =====  =====  ====================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ====================================================
+lsu_warp_done_valid    out    [P]    a warp of the partition has ended and drained
+lsu_warp_done          out    5 [P]  the warp within the partition, as in ``tag.warp``
+=====================  =====  =====  ====================================================
+
+``lsu_warp_done_valid`` has no ready. It is high for one cycle for every warp
+that ends, trapped or not, in the cycle after its exit record is accepted,
+which is the cycle in which the slot's ``warp_free`` bit rises. At most one of
+the two valid bits is high in a cycle. By then every access of the warp has been
+presented and answered, and the next access with the same partition and warp
+belongs to a later launch into the slot. The load-store unit ends the discard of
+the warp with the pulse. A pulse for a warp that had no poisoned access changes
+nothing.
+
+The pulse is low while ``rst_n`` is low. A reset discards every warp without a
+pulse, so the load-store unit must end every discard while ``rst_n`` is low, in
+the same way as it drops the results of accesses presented before the reset.
 
 Register block
 --------------
@@ -341,9 +407,10 @@ Stack           1      the stack unit held the warp, or a control instruction of
 Buffer          2      the warp had no instruction left to pick: its instruction
                        buffer was empty, or both entries were already taken by the
                        pick and select stages
-Scoreboard      3      the instruction had a hazard: RAW, WAW or WAR, a load behind a
-                       store, a store or BAR behind older instructions, an instruction
-                       behind a control instruction, or no free pending-write entry
+Scoreboard      3      the instruction had a hazard: RAW, WAW or WAR, a store behind
+                       an older ALU, FMA, SFU or media instruction, a BAR behind older
+                       instructions, an instruction behind a control instruction, or
+                       no free pending-write entry
 Credit          4      the shared port of the instruction had no free credit in the
                        partition (at half rate, for the SFU, also when the SFU credit
                        was not offered to the partition)
@@ -388,13 +455,27 @@ dispatch valid is high at its port, and from then on it is sent, as the
 handshake rules require, and its result must be returned. Write-back accepts
 and drops that result, and the retire record is squashed. At half rate, when
 the low half of an instruction has been presented, the high half follows and
-both results must be returned. A store is issued only after every older
-instruction of its warp has completed, so only a watchdog trap can squash a
-store that was already presented. Such a store is performed by the memory
-system although its retire record is squashed. The trap record of the watchdog
-names the next instruction that the warp would have issued, which is younger
-than any presented store. A testbench that checks memory must therefore accept
-the writes of a store that was presented before its warp's watchdog record.
+both results must be returned.
+
+A store issues only after every older ALU, FMA, SFU, media and control
+instruction of its warp has completed, and it does not wait for older loads and
+stores. A fault of one of those older instructions is seen before the store can
+issue, so a store is squashed after it was presented in two cases only:
+
+* An older load or store of the warp is answered with ``poison``. The store was
+  presented after it, so the load-store unit discards it (see Load-store port),
+  with both halves at half rate, and it has no effect.
+* The watchdog traps the warp. The load-store unit performs every store that
+  was presented, and at half rate the high half of each store whose low half was
+  presented, although the retire records are squashed. The trap record of the
+  watchdog names the next instruction that the warp would have issued, which is
+  younger than any presented store.
+
+A kill comes only after a trap record, and every store that it finds in flight
+is already squashed for one of these reasons. A testbench that checks memory
+must therefore accept the writes of a store that was presented before its
+warp's watchdog record, and must reject every other write of a squashed store.
+A faulting store writes no lane at either rate.
 
 Ordering where requests meet
 ----------------------------
@@ -407,9 +488,26 @@ two results of one warp in one cycle            both are written, in any order; 
 a result and a read of the same register        the reader can issue from the third cycle after
                                                 the result is accepted, and reads the register
                                                 only after it is written, so it sees the result
-a store and a later load of the same warp       the load issues only after the store's result
-a store or BAR and older instructions           the store or BAR issues after every older
-                                                instruction has completed
+a store and a later load of the same warp       the load can issue before the store's result;
+                                                both are presented in program order and
+                                                performed in that order, so the load reads
+                                                the store's words
+a store and older instructions of its warp      the store issues after every older ALU, FMA,
+                                                SFU, media and control instruction has
+                                                completed, in any order with older loads and
+                                                stores
+a BAR and older instructions of its warp        the BAR issues after every older instruction
+                                                has completed, so every warp that leaves the
+                                                barrier sees the warp's stores
+loads and stores of one warp                    presented in program order, at half rate the
+                                                high half of each right after its low half,
+                                                and performed in that order
+an access after a poisoned access of its warp   not performed and answered with poison, in any
+                                                cycle up to the warp's ``lsu_warp_done`` pulse
+a spill or fill and a load or store of a warp   in any order; they never share an address
+``lsu_warp_done`` and an access of its warp     cannot meet; every access of the warp is
+                                                answered before the pulse, and the next
+                                                belongs to a later launch
 several warps ready for one shared port         the oldest request wins, see the 8-cycle bound
 launch into a slot whose exit record is         the launch fails the free-slot check until the
 pending                                         cycle after the record is accepted

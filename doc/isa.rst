@@ -243,9 +243,10 @@ Memory
 LD and ST move 32-bit words. Each lane's address is its a register plus the
 sign-extended imm16. An address that is not 4-byte aligned, or that lies outside
 the memory the warp may use, returns a poisoned result from the load-store unit.
-Within a warp, memory operations take effect in program order. Across warps the
-order is free, except that a store issued before a BAR is complete before any
-warp leaves that barrier.
+No backing store is part of the memory a warp may use. Within a warp, memory
+operations take effect in program order. Across warps the order is free, except
+that a store issued before a BAR is complete before any warp leaves that
+barrier.
 
 Traps
 -----
@@ -290,5 +291,6 @@ by fetch or decode, whose guard field cannot be trusted, it is the active mask.
 The watchdog counts the cycles in which a resident warp issues nothing while it
 is not waiting at a barrier and has not ended. It squashes every instruction of
 the warp in flight, and its record names the next instruction the warp would
-have issued. A barrier timeout traps every warp waiting at that barrier, each
-record naming its BAR.
+have issued. A squashed store that had already been sent to the load-store unit
+still writes memory. A barrier timeout traps every warp waiting at that barrier,
+each record naming its BAR.
