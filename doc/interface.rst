@@ -509,14 +509,13 @@ a spill or fill and a load or store of a warp   in any order; they never share a
                                                 answered before the pulse, and the next
                                                 belongs to a later launch
 several warps ready for one shared port         the oldest request wins, see the 8-cycle bound
-launch into a slot whose exit record is         the launch fails the free-slot check until the
-pending                                         cycle after the record is accepted
+launch into a slot with a pending exit record   the launch fails the free-slot check until the
+                                                cycle after the record is accepted
 two trap records in one cycle                   partition 0, then partition 1, then a launch
                                                 error
 fault and younger fault seen in reverse order   the older fault is recorded, once
 EXIT while an older instruction is in flight    the older instruction completes; a trap of it is
                                                 reported in its record and the exit record
-barrier release and barrier timeout in one      the release wins
-cycle
+barrier release and timeout in one cycle        the release wins
 a result for a squashed instruction             accepted and dropped
 ==============================================  =================================================
