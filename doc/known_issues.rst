@@ -38,6 +38,25 @@ two such rows.
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
        block stores in flight.
+   * - Store path not built
+     - The Interface specification and the Architecture manual describe stores that wait only for
+       older ALU, FMA, SFU, media and control instructions, loads that do not wait for stores, the
+       program order of a warp's loads and stores at the LSU port, the discard after a poisoned
+       access and the ``lsu_warp_done`` pulse. The RTL still holds a store until every older
+       instruction of its warp has retired and a load until every older store has completed, and
+       ``orw_top`` has no ``lsu_warp_done`` ports. The checker assertions named for the new rules
+       do not exist yet. The harness's LSU model performs an access when its result is offered, not
+       in the order of presentation, and at half rate performs each half of a store alone, so a
+       store that faults in one half writes the lanes of the other. The misaligned store of
+       ``dv-top-trap_poison-half`` faults in its low half, and its high half is written. The test
+       passes because only ``dv-top-exit_discard`` and the random programs compare the whole memory
+       with the reference model. Its program with that comparison turned on fails at seed 5
+       (memory 0x101e0000 holds 0x1f, lane 31 of the high half, where the model wrote nothing).
+   * - Poisoned spill store
+     - A poisoned spill store faults the next control operation of its warp, not the push that
+       spilled, so loads and stores issued after the push take effect before the trap. The block
+       checks the backing-store limit itself, so only an error of the memory system poisons a
+       spill. The harness never poisons one.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
