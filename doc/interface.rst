@@ -488,8 +488,8 @@ two results of one warp in one cycle            both are written, in any order; 
 a result and a read of the same register        the reader can issue from the third cycle after
                                                 the result is accepted, and reads the register
                                                 only after it is written, so it sees the result
-a store and a later load of the same warp       the load can issue before the store's result;
-                                                both are presented in program order and
+a store and a later load of the same warp       the load can issue before the store's result.
+                                                Both are presented in program order and
                                                 performed in that order, so the load reads
                                                 the store's words
 a store and older instructions of its warp      the store issues after every older ALU, FMA,
@@ -504,9 +504,10 @@ loads and stores of one warp                    presented in program order, at h
                                                 and performed in that order
 an access after a poisoned access of its warp   not performed and answered with poison, in any
                                                 cycle up to the warp's ``lsu_warp_done`` pulse
-a spill or fill and a load or store of a warp   in any order; they never share an address
-``lsu_warp_done`` and an access of its warp     cannot meet; every access of the warp is
-                                                answered before the pulse, and the next
+a spill or fill and a load or store of a warp   in any order, since they never share an
+                                                address
+``lsu_warp_done`` and an access of its warp     cannot meet, because every access of the warp
+                                                is answered before the pulse and the next
                                                 belongs to a later launch
 several warps ready for one shared port         the oldest request wins, see the 8-cycle bound
 launch into a slot with a pending exit record   the launch fails the free-slot check until the
