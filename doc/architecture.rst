@@ -581,12 +581,15 @@ start drives no wide enable.
 Spills and fills are not ordered with the loads and stores of their warp. They
 lie in the backing store, which no load or store may use, and the load-store
 unit performs them even while it discards the warp's loads and stores. The
-stack unit orders them among themselves, because a fill waits for every spill
-store of its warp and no stack operation of the warp runs while its fill is
-outstanding. A poisoned fill faults the operation that waits for it. A
+stack unit orders them among themselves, because a fill waits for the response
+of every spill store of its warp, which the load-store unit returns only once
+the store is performed, and no stack operation of the warp runs while its fill
+is outstanding. The launch check keeps stack_base a multiple of 32, so every
+spill and fill address is aligned and only an error of the memory system
+poisons one. A poisoned fill faults the control operation that waits for it. A
 poisoned spill store faults the next control operation of the warp to reach the
 Execute stage, so loads and stores issued after the push that spilled still
-take effect.
+take effect. The Instruction set specification leaves that record free.
 
 Differences from the plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -663,9 +666,11 @@ candidate and no compare. A unit is freed when its instruction is loaded into
 the dispatch register, at half rate when its high half is, or when it is
 dropped. Because the dispatch register holds one request at a time, the loads
 and stores of a warp leave the partition in program order at both rates, even
-when a younger one has its operands first, and at half rate no access of the
-same warp comes between the two halves of an instruction. Other warps are not
-held back.
+when a younger one has its operands first, and at half rate no load or store
+of the same warp comes between the two halves of an instruction. Other warps
+are not held back. A load or store held behind an older one of its warp is not
+ready for the port in the sense of the 8-cycle bound until the older one has
+been loaded into the dispatch register.
 
 The scoreboard sees every unread source through ``collect_sb_war_*``, from the
 cycle after issue until its bank data has returned, so a granted read that
@@ -898,9 +903,9 @@ rules.
    the scoreboard clears its woken bit, so its dependents are no longer picked
    until its release. A dependent that was picked in the meantime is cancelled
    at its select by rule 3.
-6. WAW, the wait of a store for older ALU, FMA, SFU and media instructions,
-   the wait of a BAR for older instructions, the long wait of a load and the
-   retire of an entry all use done, never woken.
+6. WAW, the wait of a store for older ALU, FMA, SFU, media and control
+   instructions, the wait of a BAR for older instructions, the long wait of a
+   load and the retire of an entry all use done, never woken.
 
 Cases that meet in one cycle are resolved as follows.
 
@@ -969,7 +974,7 @@ instruction comes back through ``collect_arb_credit_return`` no earlier than
 the edge at which its request falls. The stack units never withdraw a request.
 
 A requester shows at most one request, and a shown request stays until its
-grant, so the arbiter passes the requests of one requester in the order in
+grant or, for a squashed instruction, its withdrawal, so the arbiter passes the requests of one requester in the order in
 which the requester makes them. The collectors of a partition are one LSU
 requester, so the loads and stores of a warp reach the port in program order.
 The stack units are requesters of their own, and their spills and fills may
@@ -988,7 +993,7 @@ Loads and stores
 
 The load-store unit performs the loads and stores of a warp in the order in
 which they are presented and performs none that is presented after a poisoned
-one, until the block reports the warp drained (Load-store port in the Interface
+one, until ``lsu_warp_done`` names the warp (Load-store port in the Interface
 specification). The block presents them in program order, through the
 collectors and the arbiter as described above. A store therefore waits only for
 the older instructions whose faults the block sees itself, and the fault of an
@@ -1066,12 +1071,23 @@ Cases in which a fault meets loads and stores in flight are resolved as follows.
        is withdrawn. All retire squashed, and the record names the next
        instruction of the warp (``decode_sb_next_pc``). This is the only case
        in which a squashed store writes memory.
+   * - As before, but an older load of the warp was presented with a
+       misaligned address before the stores, and its poisoned result is still
+       outstanding when the watchdog fires.
+     - The stores were presented after the poisoned access, so the load-store
+       unit discards them and memory is unchanged. The record still names the
+       next instruction and the watchdog cause.
    * - The trap unit kills a warp with stores in flight.
      - The kill follows the trap record, which is sent when the faulting entry
        has reached the head. Older stores have completed by then, and younger
        ones were squashed when the fault was seen, each of them withdrawn,
        discarded after a poisoned access, or performed under the watchdog. The
        exit record, and with it ``lsu_warp_done``, waits for their results.
+   * - A warp is killed after a watchdog trap with a store presented, while
+       the other warps of its CTA wait at their barrier.
+     - The killed warp counts as ended at the barrier only when its exit record
+       is loaded, after the drain, so the barrier releases after its store is
+       performed and the others see the stored words.
    * - A warp executes EXIT with older stores in flight.
      - The end of the warp squashes nothing. The stores are presented and
        performed, and the exit record waits for their results.
@@ -1084,6 +1100,10 @@ Cases in which a fault meets loads and stores in flight are resolved as follows.
      - The push completes once its block is read, so the load or store may
        reach the port before the spill store or after it. They never share an
        address.
+   * - At half rate a spill of the warp is granted between the two halves of
+       one of its stores.
+     - The spill comes from another requester and may come between the
+       halves. No load or store of the warp does.
    * - A reset comes while the load-store unit discards the accesses of a warp.
      - No pulse is sent. The load-store unit ends its discards on reset.
 
@@ -1119,7 +1139,10 @@ release (``warpctl_simt_bar_release``) comes in the second cycle after the
 arrival that completes the barrier. A barrier id is free once every warp of its
 CTA has ended.
 
-A warp ends on its exit event or when the trap unit kills it. Its exit record
+A warp ends on its exit event or when the trap unit kills it. A warp that ends
+on its exit event counts as ended at its barrier at once. A killed warp counts
+only when its exit record is loaded, because a store that it presented before
+a watchdog trap may still be performed until the drain. Its exit record
 is loaded, lowest slot first, once the partition has reported it drained for
 three consecutive cycles. Drained means no pending scoreboard entry, no
 control operation, spill or fill in the stack unit, not bound in the
@@ -1154,8 +1177,9 @@ The ordering rules are kept by the RTL as follows.
    that the write has happened (see Wake-up and operand timing). WAR is checked
    against every source not yet read by a collector and against the sources of
    the issuing instruction and of the head. A store waits for the completion
-   of every older ALU, FMA, SFU and media instruction, and a BAR until the warp
-   has no valid entry. Loads and stores do not wait for each other.
+   of every older ALU, FMA, SFU, media and control instruction, and a BAR
+   until the warp has no valid entry. Loads and stores do not wait for each
+   other.
 2. RFC and banks. The lookup and capture happen in one cycle, the issue cycle.
    A victim is locked in stage 1 and stays valid and visible to lookups, and in
    stage 2 its bank is written from the eviction register in the cycle its
@@ -1201,7 +1225,9 @@ Capacities per partition, taken from the design.
      - ``orw_rf``, write wins
    * - collectors
      - 8, each held 1 cycle without bank reads and 2 cycles with them before
-       its dispatch register loads, one more at half rate
+       its dispatch register loads, one more at half rate. A load or store is
+       held further until every older load or store of its warp has left its
+       unit
      - ``orw_collect_unit`` allocation to dispatch register
    * - RFC ports
      - 3 operand reads, 4 eviction reads, 4 writes per cycle
@@ -1314,7 +1340,10 @@ follows the loads and stores of each warp from their issue records and fails
 when a grant of the LSU port without ``tag.simt`` is not the oldest of its warp
 still to be granted, low half before high half (``arb_lsu_order_a``), or when
 it comes between the warp's ``lsu_warp_done`` pulse and its next launch
-(``arb_lsu_after_done_a``). The same checker asserts that the pulse comes
+(``arb_lsu_after_done_a``). An access leaves the list at its grant, at the
+collector drop of its instruction, or at the warp's pulse, which clears the
+list. The next launch is the cycle in which ``warpctl_launch_valid`` names the
+slot. The same checker asserts that the pulse comes
 exactly in the cycle after each accepted exit record, with the record's warp
 (``lsu_done_after_exit_a``).
 

@@ -10,7 +10,10 @@ same way from the changed manual, and its cases are marked P. The timing change 
 write-back stage 1, the issue register and the stack unit's arbiters was reviewed the same
 way, and its cases are marked T. The RTL as reviewed already carried each fix, so the manual
 now states it and a checker rule or test holds the RTL to it. Case T7 had failed in the random
-programs at the top level before the review, and its fix was in the reviewed manual. The table gives each failing case, its severity, the fix that
+programs at the top level before the review, and its fix was in the reviewed manual.
+The store path, in which stores no longer wait for older loads and stores and the
+load-store unit keeps a warp's accesses in order, was reviewed from the changed manuals
+before its RTL, and its cases are marked S. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
@@ -74,8 +77,10 @@ quotes.
        effect, so the trap is not precise.
      - high
      - Retire records leave in program order with younger ones squashed.
-       Stores and BAR wait for older instructions. EXIT does not wait, and a
-       trap during the drain is reported in the exit record.
+       A store waits for older ALU, FMA, SFU, media and control instructions,
+       the load-store unit performs no access of the warp presented after a
+       poisoned one, and BAR waits for every older instruction. EXIT does not
+       wait, and a trap during the drain is reported in the exit record.
      - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``,
        ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_spill``, ``dv-top-squash_port``
    * - 8
@@ -130,7 +135,8 @@ quotes.
    * - R4
      - A load overtakes an older store of the same warp to the same address.
      - high
-     - A load issues only when its warp has no store awaiting its response.
+     - The loads and stores of a warp are presented in program order, and the
+       load-store unit performs them in that order.
      - ``test-sched``, ``dv-top-exit_loads`` (a store then a load of the same address)
    * - R5
      - A younger FMA is poisoned before an older load, and the record names
@@ -294,3 +300,79 @@ quotes.
      - A warp has ended only when its mask is empty and the stack unit holds no operation,
        spill or fill of it, and a launch clears the ended state.
      - ``dv-top-exit_discard``, ``dv-top-rand``
+   * - S1
+     - The load-store unit returns a spill's result but keeps its write buffered, and a later
+       fill of the same block is performed first, since spills and fills could be reordered
+       freely. The fill loads stale entries and the warp reconverges with a wrong PC and mask.
+     - high
+     - A spill's result is returned only once the spill is performed, and a fill presented
+       after that result reads it. Only spills and fills outstanding together may be
+       reordered, and the stack unit never has a spill and a fill of one warp outstanding.
+     - ``test-simt`` (``fill_after_stores_a``), ``dv-top-spill_store_order`` and its half-rate
+       run (planned), the harness's LSU model (planned)
+   * - S2
+     - The watchdog traps a warp whose misaligned load was presented before a good store. The
+       Instruction set specification had the squashed store write memory, while the
+       load-store port rule discards it.
+     - medium
+     - Both specifications say that a store presented before the watchdog record, and not
+       after a poisoned access of its warp, is performed. The case is a row of both ordering
+       tables.
+     - ``dv-top-trap_watchdog_store`` and its half-rate run (planned, needs the harness's
+       discard and whole-memory check)
+   * - S3
+     - A poisoned spill is charged to whichever control instruction next reaches Execute, so
+       the record and the stores performed before it depend on the latency of the spill.
+       Nothing said when a spill is poisoned, and a misaligned stack_base was accepted.
+     - medium
+     - A launch whose stack_base is not a multiple of 32 fails. Spills and fills are poisoned
+       only for an error of the memory system. The record of a poisoned spill is free in the
+       Instruction set specification, and the case is a known issue.
+     - ``test-warpctl`` (misaligned stack_base), ``dv-top-launch_error`` (planned row); a
+       poisoned spill is not tested, see the known issues
+   * - S4
+     - At half rate a spill of the warp is granted between the two halves of a store, which
+       the manuals said could not happen. The end of a discard was given as the drain in one
+       place and as the pulse in another, and two statements of the store wait left out
+       control instructions.
+     - low
+     - The order rules name loads and stores (``tag.simt`` = 0) only, a discard ends with
+       ``lsu_warp_done``, and every statement of the store wait lists the same classes.
+     - ``arb_lsu_order_a`` in the arbiter checker (planned)
+   * - S5
+     - A watchdog-killed warp counts as ended at its barrier while its presented store is in
+       flight, so a warp released from the barrier writes the same word and is overwritten
+       later.
+     - low
+     - A killed warp counts at its barrier only when its exit record is loaded, after its
+       drain. A warp that ends on EXIT still counts at once.
+     - ``test-warpctl`` (kill with drain delayed), ``dv-top-trap_kill_stores`` (planned)
+   * - S6
+     - A load-store unit whose buffer frees only when results return holds the low halves of
+       two stores, lowers ready and never takes their high halves.
+     - low
+     - The unit must accept the high half of a store whose low half it holds, and its ready
+       must not wait for the performance of such a store.
+     - the harness's LSU model (planned)
+   * - S7
+     - The order checker keeps a withdrawn load as the oldest of its warp, and its window
+       after the pulse had no defined end.
+     - low
+     - An access leaves the checker's list at its grant or its collector drop, the pulse
+       clears the warp's list, and the next launch is the cycle of ``warpctl_launch_valid``.
+     - ``arb_lsu_order_a``, ``arb_lsu_after_done_a`` (planned)
+   * - S8
+     - A store held behind an older load of its warp, whose bank reads turn out void, waits
+       longer than the 8-cycle shared-port bound.
+     - low
+     - A load or store is ready for the port only once no older one of its warp waits to be
+       dispatched, and the collector budget counts the wait.
+     - ``test-collect`` (older access held by a bank conflict, planned)
+   * - S9
+     - Whether an address is a backing store depended on time, and two warps launched with
+       overlapping backing stores passed the checks and their spills raced.
+     - low
+     - A backing store is one from the acceptance of its launch until the warp's
+       ``lsu_warp_done`` pulse. The CTA dispatcher must not launch overlapping backing stores,
+       and the block does not check it.
+     - none, a rule for the CTA dispatcher

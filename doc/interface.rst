@@ -100,14 +100,14 @@ start_pc       32      first instruction
 mask           32      lanes that run
 reg_base       10      first register-file row of the warp in its partition
 reg_count      9       registers per thread, 1 to 256
-stack_base     32      first byte of the backing store
+stack_base     32      first byte of the backing store, a multiple of 32
 stack_limit    32      end of the backing store (exclusive)
 =============  ======  =========================================================
 
 Register r of the warp lives in row reg_base + r of its partition's register
 file. A launch is checked before it touches any state. It fails when the slot is
 not free, reg_count is 0 or above 256, reg_base + reg_count is above 1024,
-stack_base is above stack_limit, cta_warps is 0 or above 48, the mask is empty,
+stack_base is not a multiple of 32 or is above stack_limit, cta_warps is 0 or above 48, the mask is empty,
 the barrier id belongs to another CTA, or the CTA already has cta_warps warps
 or gave another cta_warps before. A failed launch is still accepted, changes no
 slot, and queues an error record {warp, cta, start_pc, launch error, mask}.
@@ -212,7 +212,9 @@ An SFU dispatch follows the previous one by at least four cycles at full rate
 and eight at half rate, so ``sfu_dispatch_valid`` stays low in the three (or
 seven) cycles after each SFU transfer. Every
 instruction that is ready for a shared port is dispatched within 8 cycles,
-not counting the cycles in which that port's ready is low.
+not counting the cycles in which that port's ready is low. A load or store is
+ready for the LSU port only once no older load or store of its warp is waiting
+to be dispatched.
 
 Load-store port
 ~~~~~~~~~~~~~~~
@@ -239,26 +241,40 @@ load-store unit must handle the loads and stores of programs as follows.
 * Once the unit has answered an access of a warp with ``poison``, it performs no
   access of that warp presented after the poisoned one, until
   ``lsu_warp_done`` names the warp. It still answers each of these accesses,
-  with ``poison`` set and no data, and does not wait for the pulse to do so. Which accesses are discarded follows from
-  the order of presentation alone, so an access presented before the poisoned
-  result is returned, or in the same cycle, is discarded as well.
+  with ``poison`` set and no data, and does not wait for the pulse to do so.
+  Which accesses are discarded follows from the order of presentation alone,
+  so an access presented before the poisoned result is returned, or in the same
+  cycle, is discarded as well.
+* At half rate the unit must accept the high half of a store whose low half it
+  holds. Its ready must not wait for the performance of a store whose high half
+  has not been presented.
 
 The block presents the loads and stores of one warp in program order. At half
-rate the high half of an LD or ST follows its low half with no access of the
-same warp between them, although accesses of other warps may come between.
-Every access that follows a poisoned access of its warp belongs to an
-instruction younger than the faulting one, which the block squashes, so the
-discarded accesses are those that a precise trap leaves without effect. The
-poison of a discarded result keeps write-back from writing its register even
-when it returns before the result of the faulting access.
+rate the high half of an LD or ST follows its low half with no load or store of
+the same warp between them, although accesses of other warps and spills and
+fills of the same warp may come between. Every load or store that follows a
+poisoned load or store of its warp belongs to an instruction younger than the
+faulting one, which the block squashes, so the discarded accesses are those
+that a precise trap leaves without effect. The poison of a discarded result
+keeps write-back from writing its register even when it returns before the
+result of the faulting access.
 
-Spill and fill accesses are outside these rules. They lie in the backing store
-of their warp, which no load or store may use (see Memory in the Instruction
-set specification), so their order against the warp's loads and stores does not
-matter. The unit may perform them in any order against each other and against
-the warp's loads and stores, performs them while the warp's accesses are
-discarded, and starts no discard when it answers one with ``poison``. The stack
-unit orders the spills and fills of one warp itself.
+A spill or fill lies in the backing store of its warp, from stack_base up to
+stack_limit of the warp's launch. That range is a backing store from the cycle
+in which the launch is accepted until the warp's ``lsu_warp_done`` pulse, and
+no load or store may use it in that time (see Memory in the Instruction set
+specification). The CTA dispatcher must not launch warps whose backing stores
+overlap. Spills and fills are not ordered with the loads and stores of their
+warp, because they never share an address. The unit performs them while it
+discards the warp's loads and stores, and starts no discard when it answers one
+with ``poison``. The result of a spill is returned only once the spill has been
+performed, and a fill presented after that result has been returned reads the
+spilled words. Spills and fills that are outstanding together may be performed
+in any order. The stack unit never has a spill and a fill of one warp
+outstanding together, and it presents a fill only after the results of every
+spill of the warp. The addresses of spills and fills are 4-byte aligned and lie
+in the backing store, so the unit answers one with ``poison`` only for an error
+of the memory system.
 
 =====================  =====  =====  ====================================================
 Port                   Dir    Width  Description
@@ -465,17 +481,20 @@ issue, so a store is squashed after it was presented in two cases only:
 * An older load or store of the warp is answered with ``poison``. The store was
   presented after it, so the load-store unit discards it (see Load-store port),
   with both halves at half rate, and it has no effect.
-* The watchdog traps the warp. The load-store unit performs every store that
-  was presented, and at half rate the high half of each store whose low half was
-  presented, although the retire records are squashed. The trap record of the
-  watchdog names the next instruction that the warp would have issued, which is
-  younger than any presented store.
+* The watchdog traps the warp. A store presented before the watchdog record,
+  and not after a poisoned access of its warp, is performed, at half rate with
+  its high half, although its retire record is squashed. The trap record of
+  the watchdog names the next instruction that the warp would have issued,
+  which is younger than any presented store.
 
 A kill comes only after a trap record, and every store that it finds in flight
 is already squashed for one of these reasons. A testbench that checks memory
 must therefore accept the writes of a store that was presented before its
-warp's watchdog record, and must reject every other write of a squashed store.
-A faulting store writes no lane at either rate.
+warp's watchdog record and not after a poisoned access of its warp, and must
+reject every other write of a squashed store. A faulting store writes no lane
+at either rate. The warps of a CTA that wait at a barrier are released only
+once a killed warp of the CTA has drained, so a store of the killed warp that
+is still performed never lands after they leave the barrier.
 
 Ordering where requests meet
 ----------------------------
@@ -495,17 +514,26 @@ a store and a later load of the same warp       the load can issue before the st
 a store and older instructions of its warp      the store issues after every older ALU, FMA,
                                                 SFU, media and control instruction has
                                                 completed, in any order with older loads and
-                                                stores
+                                                stores (the rule of Traps and squashed
+                                                instructions)
 a BAR and older instructions of its warp        the BAR issues after every older instruction
                                                 has completed, so every warp that leaves the
                                                 barrier sees the warp's stores
-loads and stores of one warp                    presented in program order, at half rate the
-                                                high half of each right after its low half,
-                                                and performed in that order
+loads and stores of one warp                    presented in program order, at half rate with
+                                                no load or store of the warp between the two
+                                                halves of one, and performed in that order
 an access after a poisoned access of its warp   not performed and answered with poison, in any
                                                 cycle up to the warp's ``lsu_warp_done`` pulse
+a watchdog trap after a poisoned access         a store of the warp presented after the
+                                                poisoned access is discarded and writes
+                                                nothing, although the record names the
+                                                watchdog
 a spill or fill and a load or store of a warp   in any order, since they never share an
                                                 address
+a spill and a later fill of the same block      the fill is presented after the spill's result
+                                                and reads the spilled words
+a killed warp and its CTA's barrier             the killed warp counts as ended once its exit
+                                                record is loaded, after its drain
 ``lsu_warp_done`` and an access of its warp     cannot meet, because every access of the warp
                                                 is answered before the pulse and the next
                                                 belongs to a later launch

@@ -243,7 +243,8 @@ Memory
 LD and ST move 32-bit words. Each lane's address is its a register plus the
 sign-extended imm16. An address that is not 4-byte aligned, or that lies outside
 the memory the warp may use, returns a poisoned result from the load-store unit.
-No backing store is part of the memory a warp may use. Within a warp, memory
+The backing store of a resident warp is not part of the memory that any warp
+may use. Within a warp, memory
 operations take effect in program order. Across warps the order is free, except
 that a store issued before a BAR is complete before any warp leaves that
 barrier.
@@ -291,6 +292,15 @@ by fetch or decode, whose guard field cannot be trusted, it is the active mask.
 The watchdog counts the cycles in which a resident warp issues nothing while it
 is not waiting at a barrier and has not ended. It squashes every instruction of
 the warp in flight, and its record names the next instruction the warp would
-have issued. A squashed store that had already been sent to the load-store unit
-still writes memory. A barrier timeout traps every warp waiting at that barrier,
-each record naming its BAR.
+have issued. A squashed store that was presented at the load-store port before
+the watchdog record, and not after a poisoned access of its warp, still writes
+memory. A barrier timeout traps every warp waiting at that barrier, each record
+naming its BAR.
+
+A spill or fill returns a poisoned result only for an error of the memory
+system. A poisoned fill traps the warp at the control instruction that waits
+for the fill. A poisoned spill traps the warp at a later control instruction,
+and which one depends on the latency of the spill. The loads and stores between
+the push that spilled and that instruction take effect. This outcome is free,
+so a reference model must accept a record that names any control instruction
+after the push.

@@ -53,10 +53,12 @@ two such rows.
        with the reference model. Its program with that comparison turned on fails at seed 5
        (memory 0x101e0000 holds 0x1f, lane 31 of the high half, where the model wrote nothing).
    * - Poisoned spill store
-     - A poisoned spill store faults the next control operation of its warp, not the push that
-       spilled, so loads and stores issued after the push take effect before the trap. The block
-       checks the backing-store limit itself, so only an error of the memory system poisons a
-       spill. The harness never poisons one.
+     - A poisoned spill store faults the next control operation of its warp to reach the Execute
+       stage, not the push that spilled, so the record depends on the latency of the spill and
+       loads and stores issued after the push take effect before the trap. The Instruction set
+       specification leaves this record free. Only an error of the memory system poisons a spill,
+       because the block checks the backing-store limit and the launch check keeps the backing
+       store aligned. The harness never poisons one, so the case is not tested.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
