@@ -22,12 +22,12 @@ module orw_scoreboard_hazard
     output logic      [Entries-1:0]                 depend
 );
 
-  logic               waits_all;
+  logic               bar;
   logic [Entries-1:0] blocked;
   logic [Entries-1:0] long_entry;
   logic               war;
 
-  assign waits_all = head.is_store | head.opcode == OpBar;
+  assign bar = head.opcode == OpBar;
 
   // raw, waw and ordering against each pending entry, raw only until the entry wakes
   always_comb begin
@@ -35,7 +35,7 @@ module orw_scoreboard_hazard
       logic raw_reg;
       logic raw_pred;
       logic waw;
-      logic order;
+      logic store_order;
       logic control;
 
       raw_reg = 1'b0;
@@ -54,13 +54,15 @@ module orw_scoreboard_hazard
           && (head.dst_predicate ? head.dst[PredWidth-1:0] == entry[e].dst[PredWidth-1:0]
                                  : head.dst == entry[e].dst);
 
-      order = head.is_load & entry[e].is_store;
+      // a store waits for the classes whose faults the block sees, the lsu contains the rest
+      store_order = head.is_store & (entry[e].port == PortAlu || entry[e].port == PortFma
+                                     || entry[e].port == PortSfu || entry[e].port == PortMedia);
 
       // nothing follows a control instruction until the stack unit completes it
       control = entry[e].port == PortCtrl;
 
-      blocked[e] = entry_busy[e] & (((raw_reg | raw_pred) & ~entry_woken[e]) | waw | order
-                                    | control | waits_all);
+      blocked[e] = entry_busy[e] & (((raw_reg | raw_pred) & ~entry_woken[e]) | waw | store_order
+                                    | control | bar);
       depend[e] = entry_busy[e] & entry_woken[e] & (raw_reg | raw_pred);
       long_entry[e] = entry_is_long(entry[e]) & ~entry_woken[e];
     end
@@ -77,12 +79,12 @@ module orw_scoreboard_hazard
     war &= head.dst_valid & ~head.dst_predicate;
   end
 
-  // stores and bar also wait for done entries that have not retired
+  // bar also waits for done entries that have not retired
   always_comb begin
     if (head.fault) begin
       ready = head_valid & entry_free;
     end else begin
-      ready = head_valid & entry_free & ~|blocked & ~war & ~(waits_all & |entry_valid);
+      ready = head_valid & entry_free & ~|blocked & ~war & ~(bar & |entry_valid);
     end
     wait_long = head_valid & ~head.fault & |(blocked & long_entry);
   end

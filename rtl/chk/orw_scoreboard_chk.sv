@@ -76,6 +76,8 @@ module orw_scoreboard_chk
   logic [PendingEntries-1:0] issue_waw;
   logic [PendingEntries-1:0] issue_store_order;
   logic [PendingEntries-1:0] issue_control;
+  logic [PendingEntries-1:0] issue_memory;
+  logic [PendingEntries-1:0] issue_store;
   logic [ NumCollectors-1:0] issue_war;
 
   assign issue_checked = sched_issue_valid && !issue_inst.fault;
@@ -85,9 +87,11 @@ module orw_scoreboard_chk
     for (int e = 0; e < PendingEntries; e++) begin
       issue_raw[e] = issue_pending[e] && reads_entry(issue_inst, entry_q[issue_warp][e]);
       issue_waw[e] = issue_pending[e] && writes_entry(issue_inst, entry_q[issue_warp][e]);
-      issue_store_order[e] = issue_pending[e] && issue_inst.is_load
-                           && entry_q[issue_warp][e].is_store;
+      issue_store_order[e] = issue_pending[e] && issue_inst.is_store
+                           && entry_q[issue_warp][e].port inside {PortAlu, PortFma, PortSfu, PortMedia};
       issue_control[e] = issue_pending[e] && entry_q[issue_warp][e].port == PortCtrl;
+      issue_memory[e] = issue_pending[e] && entry_q[issue_warp][e].port == PortLsu;
+      issue_store[e] = issue_memory[e] && entry_q[issue_warp][e].is_store;
     end
   end
 
@@ -112,16 +116,24 @@ module orw_scoreboard_chk
   issue_war_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_war == '0);
 
-  issue_load_after_store_a :
+  issue_store_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_store_order == '0);
 
   issue_after_control_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue_checked |-> issue_control == '0);
 
-  issue_store_alone_a :
+  issue_bar_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_checked && (issue_inst.is_store || issue_inst.opcode == OpBar)
-    |-> valid_q[issue_warp] == '0);
+    issue_checked && issue_inst.opcode == OpBar |-> valid_q[issue_warp] == '0);
+
+  // loads and stores issued beside older pending loads and stores of the warp
+  store_beside_memory_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_checked && issue_inst.is_store && |issue_memory);
+
+  load_beside_store_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_checked && issue_inst.is_load && |issue_store);
 
   // a write issued while an older result of the warp is still pending
   issue_beside_pending_c :

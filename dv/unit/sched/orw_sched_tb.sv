@@ -261,7 +261,8 @@ module orw_sched_tb;
     KindPoison,
     KindPoisonBehind,
     KindFaultControl,
-    KindLoadBehind
+    KindLoadBehind,
+    KindStoreBehind
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -443,6 +444,34 @@ module orw_sched_tb;
         program_inst[warp][3] = with_dst(make_inst(program_pc(warp, 3), OpMovi), 22);
         program_inst[warp][3].imm_valid = 1'b1;
       end
+      KindStoreBehind: begin
+        // loads and stores pass each other's results, a store waits for an older fma
+        length = 7;
+        program_inst[warp][0] = with_src(with_dst(make_inst(program_pc(warp, 0), OpLd), 20), 0, 2);
+        program_latency[warp][0] = 200;
+        program_inst[warp][1] =
+            with_src(with_src(make_inst(program_pc(warp, 1), OpSt), 0, 2), 1, 3);
+        program_latency[warp][1] = 120;
+        program_inst[warp][2] = with_src(with_dst(make_inst(program_pc(warp, 2), OpLd), 21), 0, 2);
+        program_latency[warp][2] = 10;
+        program_inst[warp][3] =
+            with_src(with_dst(make_inst(program_pc(warp, 3), OpFfma), 22), 0, 3);
+        program_latency[warp][3] = 40;
+        program_inst[warp][4] =
+            with_src(with_src(make_inst(program_pc(warp, 4), OpSt), 0, 2), 1, 3);
+        program_latency[warp][4] = 10;
+        program_inst[warp][5] = with_dst(make_inst(program_pc(warp, 5), OpMovi), 23);
+        program_inst[warp][5].imm_valid = 1'b1;
+        program_latency[warp][5] = 4;
+        for (int i = 0; i < 5; i++) begin
+          program_inst[warp][i].imm_valid = 1'b1;
+        end
+        program_inst[warp][0].is_load   = 1'b1;
+        program_inst[warp][1].is_store  = 1'b1;
+        program_inst[warp][2].is_load   = 1'b1;
+        program_inst[warp][3].imm_valid = 1'b0;
+        program_inst[warp][4].is_store  = 1'b1;
+      end
       KindFaultControl: begin
         // a poisoned load whose release meets control instructions in the pick and select stages
         length = 40;
@@ -506,6 +535,7 @@ module orw_sched_tb;
   int          last_issue_warp;
   int          last_issue_cycle;
   int          behind_issue       [          5];
+  int          store_issue        [          7];
   bit          launched           [          W];
   bit          exited             [          W];
   bit          stalled            [          W];
@@ -630,10 +660,9 @@ module orw_sched_tb;
             && inst.dst[PredWidth-1:0] == older.dst[PredWidth-1:0])
           fail($sformatf("predicate waw warp %0d", warp));
       end
-      if (inst.is_store || inst.opcode == OpBar)
-        fail($sformatf("store or bar over a pending entry warp %0d", warp));
-      if (inst.is_load && older.is_store)
-        fail($sformatf("load over a pending store warp %0d", warp));
+      if (inst.opcode == OpBar) fail($sformatf("bar over a pending entry warp %0d", warp));
+      if (inst.is_store && older.port inside {PortAlu, PortFma, PortSfu, PortMedia})
+        fail($sformatf("store over a pending alu, fma, sfu or media entry warp %0d", warp));
     end
     if (inst.dst_valid && !inst.dst_predicate) begin
       for (int c = 0; c < C; c++) begin
@@ -843,6 +872,7 @@ module orw_sched_tb;
         if (fault_seen[w] >= 0 && cycle > fault_seen[w])
           fail($sformatf("warp %0d issued after its fault was seen", w));
         if (program_kind[w] == KindLoadBehind) behind_issue[issued[w]%program_length[w]] = cycle;
+        if (program_kind[w] == KindStoreBehind) store_issue[issued[w]%program_length[w]] = cycle;
         if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
         last_issue_warp  = w;
         last_issue_cycle = cycle;
@@ -1023,7 +1053,7 @@ module orw_sched_tb;
                 result_seq[slot] = s;
                 result_bus[slot] = bus_of(coll_inst[c]);
                 result_poison[slot] = record_poison[coll_warp[c]][s%RecordDepth];
-                if (program_kind[coll_warp[c]] inside {KindPoison, KindPoisonBehind})
+                if (program_kind[coll_warp[c]] inside {KindPoison, KindPoisonBehind, KindStoreBehind})
                   result_due[slot] = cycle
                     + program_latency[coll_warp[c]][s % program_length[coll_warp[c]]];
                 else result_due[slot] = cycle + latency_of(coll_inst[c]);
@@ -1303,7 +1333,7 @@ module orw_sched_tb;
     if (latency_min != 3 || latency_max != 3)
       fail("wake-up latency: dependent not issued 3 cycles after its producer's acceptance");
 
-    // only a load waits for an older store, so neither instruction waits for the long result ahead
+    // a load waits for neither an older fma nor an older store, nor does independent work
     kinds[0] = KindLoadBehind;
     reset_and_start(2, kinds, 1);
     wait_finished("load behind a pending result", 1);
@@ -1313,6 +1343,20 @@ module orw_sched_tb;
       fail("load behind a pending result: the load waited for an fma result it does not read");
     if (behind_issue[3] - behind_issue[2] > 3)
       fail("load behind a pending result: independent work waited for an older store");
+
+    // a store passes an older load and a load an older store, and a store waits for an fma
+    kinds[0] = KindStoreBehind;
+    reset_and_start(2, kinds, 1);
+    wait_finished("store behind a pending load", 1);
+    $display("  store %0d cycles after the load, load %0d after the store, store %0d after the fma",
+             store_issue[1] - store_issue[0], store_issue[2] - store_issue[1],
+             store_issue[4] - store_issue[3]);
+    if (store_issue[1] - store_issue[0] >= 100)
+      fail("store behind a pending load: the store waited for the load");
+    if (store_issue[2] - store_issue[1] >= 60)
+      fail("store behind a pending load: the load waited for the store");
+    if (store_issue[4] - store_issue[3] < 40)
+      fail("store behind a pending load: the store did not wait for the older fma");
 
     if (errors == 0) begin
       $display("PASS");
