@@ -65,6 +65,10 @@ module orw_top
     output logic      media_result_ready,
     input  result_t   media_result,
 
+    // end of a warp's accesses at the load-store unit
+    output logic     [NumPartitions-1:0] lsu_warp_done_valid,
+    output warp_id_t [NumPartitions-1:0] lsu_warp_done,
+
     // apb4 completer
     input  logic                      apb_psel,
     input  logic                      apb_penable,
@@ -271,6 +275,8 @@ module orw_top
       .exit                         (exit),
       .warp_free                    (warp_free),
       .barrier_free                 (barrier_free),
+      .lsu_warp_done_valid          (lsu_warp_done_valid),
+      .lsu_warp_done                (lsu_warp_done),
       .warpctl_launch_valid         (warpctl_launch_valid),
       .warpctl_launch               (warpctl_launch),
       .warp_info                    (warp_info),

@@ -18,6 +18,10 @@ module orw_warpctl
     output logic    [   NumWarps-1:0] warp_free,
     output logic    [NumBarriers-1:0] barrier_free,
 
+    // load-store unit
+    output logic     [NumPartitions-1:0] lsu_warp_done_valid,
+    output warp_id_t [NumPartitions-1:0] lsu_warp_done,
+
     // accepted launch and per-warp state
     output logic                      warpctl_launch_valid,
     output launch_t                   warpctl_launch,
@@ -46,6 +50,7 @@ module orw_warpctl
   localparam int DrainConfirm = 3;
   localparam int TimerWidth = 24;
   localparam int CountWidth = CtaWarpsWidth;
+  localparam int BlockAlignWidth = 5;
 
   logic ready_q;
 
@@ -116,6 +121,7 @@ module orw_warpctl
     if (launch_c1_q.reg_count == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.reg_count > RegCountWidth'(MaxRegsPerThread)) launch_bad_c1 = 1'b1;
     if (launch_reg_end_c1 > (RowAddrWidth + 1)'(PartitionRows)) launch_bad_c1 = 1'b1;
+    if (launch_c1_q.stack_base[BlockAlignWidth-1:0] != '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.stack_base > launch_c1_q.stack_limit) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps > CtaWarpsWidth'(NumWarps)) launch_bad_c1 = 1'b1;
@@ -172,6 +178,14 @@ module orw_warpctl
 
   assign end_event = resident_q & ~ended_q & (exit_event | trap_warpctl_kill);
 
+  // A killed warp counts as ended at its barrier only when its exit record is loaded, because a
+  // store it presented before a watchdog trap is still performed until the drain.
+  logic [NumWarps-1:0] end_counted_q;
+  logic [NumWarps-1:0] exit_load_warp;
+  logic [NumWarps-1:0] bar_end_event;
+
+  assign bar_end_event = (end_event & ~trap_warpctl_kill) | (exit_load_warp & ~end_counted_q);
+
   // barrier bookkeeping
   logic [NumBarriers-1:0][NumWarps-1:0] member_q;
   logic [NumBarriers-1:0][CountWidth-1:0] bar_arrive_add_q;
@@ -191,7 +205,7 @@ module orw_warpctl
       for (int b = 0; b < NumBarriers; b++) begin
         bar_arrive_add_q[b] <= CountWidth'($countones(arrive_event & resident_q & member_q[b]));
         bar_arrive_sub_q[b] <= CountWidth'($countones(end_event & arrived_q & member_q[b]));
-        bar_end_add_q[b] <= CountWidth'($countones(end_event & member_q[b]));
+        bar_end_add_q[b] <= CountWidth'($countones(bar_end_event & member_q[b]));
       end
     end
   end
@@ -282,6 +296,12 @@ module orw_warpctl
 
   assign exit_load = exit_pick_valid && (!exit_valid_q || exit_ready);
 
+  always_comb begin
+    for (int w = 0; w < NumWarps; w++) begin
+      exit_load_warp[w] = exit_load && exit_pick == GlobalWarpWidth'(w);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_valid_q <= 1'b0;
@@ -304,6 +324,34 @@ module orw_warpctl
   assign exit_valid = exit_valid_q;
   assign exit = exit_q;
 
+  // warp done pulse to the lsu, in the cycle after the record is accepted
+  logic exit_partition;
+  logic [NumPartitions-1:0] done_valid_q;
+  warp_id_t [NumPartitions-1:0] done_warp_q;
+
+  assign exit_partition = exit_q.warp >= GlobalWarpWidth'(WarpsPerPartition);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= '0;
+      done_valid_q[exit_partition] <= exit_valid_q && exit_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_warp_q <= '0;
+    end else if (exit_valid_q && exit_ready) begin
+      done_warp_q[exit_partition] <= warp_id_t'(exit_q.warp - (exit_partition ?
+          GlobalWarpWidth'(WarpsPerPartition) : '0));
+    end
+  end
+
+  assign lsu_warp_done_valid = done_valid_q;
+  assign lsu_warp_done = done_warp_q;
+
   // per-warp state
   logic [NumWarps-1:0] exit_leave;
 
@@ -321,6 +369,7 @@ module orw_warpctl
       arrived_q <= '0;
       drained_q <= '0;
       exit_sent_q <= '0;
+      end_counted_q <= '0;
     end else begin
       if (exit_load) begin
         exit_sent_q[exit_pick] <= 1'b1;
@@ -335,9 +384,13 @@ module orw_warpctl
           arrived_q[w] <= 1'b0;
           drained_q[w] <= '0;
           exit_sent_q[w] <= 1'b0;
+          end_counted_q[w] <= 1'b0;
         end else begin
           if (end_event[w]) begin
             ended_q[w] <= 1'b1;
+          end
+          if (bar_end_event[w]) begin
+            end_counted_q[w] <= 1'b1;
           end
           if (warpctl_simt_bar_release[w] || warpctl_simt_bar_timeout[w] || end_event[w]) begin
             arrived_q[w] <= 1'b0;

@@ -31,6 +31,8 @@ module tb_warpctl;
   logic          [     NumWarps-1:0] resident;
   logic          [     NumWarps-1:0] bar_wait;
   logic          [     NumWarps-1:0] draining;
+  logic          [NumPartitions-1:0] lsu_warp_done_valid;
+  warp_id_t      [NumPartitions-1:0] lsu_warp_done;
 
   orw_warpctl u_warpctl (
       .clk                          (clk),
@@ -44,6 +46,8 @@ module tb_warpctl;
       .exit                         (exit_record),
       .warp_free                    (warp_free),
       .barrier_free                 (barrier_free),
+      .lsu_warp_done_valid          (lsu_warp_done_valid),
+      .lsu_warp_done                (lsu_warp_done),
       .warpctl_launch_valid         (warpctl_launch_valid),
       .warpctl_launch               (warpctl_launch),
       .warp_info                    (warp_info),
@@ -68,19 +72,23 @@ module tb_warpctl;
   always #5 clk = !clk;
 
   // cycle n runs from the n-th rising edge; inputs change at the falling edge
-  int                   cycle;
-  int                   errors;
-  int                   releases      [NumWarps];
-  int                   last_release  [NumWarps];
-  int                   timeouts      [NumWarps];
-  int                   last_timeout  [NumWarps];
-  int                   exits         [NumWarps];
-  int                   exit_cycle    [NumWarps];
-  int                   free_cycle    [NumWarps];
-  int                   launched      [NumWarps];
-  int                   launch_errors;
-  exit_t                last_exit     [NumWarps];
-  logic  [NumWarps-1:0] free_before;
+  int                           cycle;
+  int                           errors;
+  int                           releases           [NumWarps];
+  int                           last_release       [NumWarps];
+  int                           timeouts           [NumWarps];
+  int                           last_timeout       [NumWarps];
+  int                           exits              [NumWarps];
+  int                           exit_cycle         [NumWarps];
+  int                           free_cycle         [NumWarps];
+  int                           launched           [NumWarps];
+  int                           launch_errors;
+  exit_t                        last_exit          [NumWarps];
+  logic     [     NumWarps-1:0] free_before;
+  int                           done_pulses;
+  int                           accepted_exits;
+  logic     [NumPartitions-1:0] done_expected;
+  warp_id_t                     done_expected_warp;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -97,11 +105,30 @@ module tb_warpctl;
       end
       if (exit_valid && exit_ready) begin
         exits[exit_record.warp]++;
+        accepted_exits++;
         exit_cycle[exit_record.warp] = cycle;
         last_exit[exit_record.warp]  = exit_record;
       end
       if (warpctl_launch_valid) launched[warpctl_launch.warp]++;
       if (error_valid) launch_errors++;
+
+      // the lsu pulse comes exactly in the cycle after each accepted exit record
+      if (lsu_warp_done_valid != done_expected)
+        fail($sformatf("lsu done pulse %b, expected %b", lsu_warp_done_valid, done_expected));
+      for (int p = 0; p < NumPartitions; p++) begin
+        if (lsu_warp_done_valid[p] && lsu_warp_done[p] != done_expected_warp)
+          fail($sformatf(
+               "lsu done pulse names warp %0d, expected %0d", lsu_warp_done[p], done_expected_warp
+               ));
+      end
+      done_pulses += $countones(lsu_warp_done_valid);
+    end else if (|lsu_warp_done_valid) begin
+      fail("lsu done pulse during reset");
+    end
+    done_expected = '0;
+    if (rst_n && exit_valid && exit_ready) begin
+      done_expected[exit_record.warp/WarpsPerPartition] = 1'b1;
+      done_expected_warp = warp_id_t'(exit_record.warp % WarpsPerPartition);
     end
     free_before = warp_free;
     cycle <= cycle + 1;
@@ -275,6 +302,9 @@ module tb_warpctl;
     kill             = '0;
     kill_cause       = '{default: CauseNone};
     errors           = 0;
+    done_pulses      = 0;
+    accepted_exits   = 0;
+    done_expected    = '0;
     cycle            = 0;
     free_before      = '0;
     for (int w = 0; w < NumWarps; w++) free_cycle[w] = -1;
@@ -385,6 +415,64 @@ module tb_warpctl;
     step(2);
     if (!barrier_free[8]) fail("barrier 8 not free after its CTA ended");
 
+    // a killed warp counts at its barrier only once its exit record is loaded after the drain,
+    // and the lsu pulse waits for the record's acceptance
+    clear_counts();
+    start_warp(10, 7, 9, 2);
+    start_warp(35, 7, 9, 2);
+    arrive(35);
+    drained[10] = 1'b0;
+    kill[10] = 1'b1;
+    kill_cause[10] = CauseWatchdog;
+    step(30);
+    expect_release(35, 0, 0, "killed warp not drained");
+    if (exit_valid) fail("killed warp: exit record before the drain");
+    exit_ready  = 1'b0;
+    drained[10] = 1'b1;
+    while (!exit_valid) step();
+    arrival = cycle;
+    step(6);
+    expect_release(35, 1, arrival + 1, "killed warp drained");
+    if (exits[10] != 0) fail("killed warp: record accepted while exit_ready was low");
+    exit_ready = 1'b1;
+    wait_exit(10, 1'b1, CauseWatchdog);
+    end_warp(35);
+    wait_exit(35, 1'b0, CauseNone);
+
+    // a backing store that is not a multiple of 32 fails the launch
+    clear_counts();
+    launch             = '0;
+    launch.warp        = 6'd11;
+    launch.cta         = 8;
+    launch.barrier     = 10;
+    launch.cta_warps   = 1;
+    launch.mask        = '1;
+    launch.reg_count   = 16;
+    launch.stack_base  = 32'h1010;
+    launch.stack_limit = 32'h2000;
+    launch_valid       = 1'b1;
+    step();
+    launch_valid = 1'b0;
+    step(3);
+    if (launch_errors != 1 || launched[11] != 0 || resident[11])
+      fail("misaligned backing store: launch not refused");
+
+    // a reset while an exit record waits sends no pulse, in reset or after it
+    clear_counts();
+    start_warp(12, 9, 11, 1);
+    exit_ready = 1'b0;
+    end_warp(12);
+    while (!exit_valid) step();
+    step(2);
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    exit_ready = 1'b1;
+    step(5);
+    if (exit_valid || exits[12] != 0) fail("reset: exit record left after the reset");
+
+    $display("tb_warpctl: %0d lsu done pulses for %0d exit records", done_pulses, accepted_exits);
+    if (done_pulses != accepted_exits || accepted_exits == 0) fail("an lsu done pulse is missing");
     if (errors != 0) begin
       $display("tb_warpctl: FAIL with %0d errors", errors);
       $fatal(1);
