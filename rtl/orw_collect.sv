@@ -113,6 +113,8 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_send_final;
   logic            [  NumCollectors-1:0]                                   unit_drop;
   logic            [  NumCollectors-1:0]                                   unit_withdraw;
+  logic            [  NumCollectors-1:0]                                   unit_leave;
+  logic            [  NumCollectors-1:0]                                   unit_lsu_first;
   logic            [  NumCollectors-1:0]                                   valid_next;
 
   logic            [  NumCollectors-1:0][NumCollectors-1:0]                older_q;
@@ -329,6 +331,19 @@ module orw_collect
     );
   end
 
+  // loads and stores of a warp leave for the lsu in allocation order
+  orw_collect_lsu_order u_lsu_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc),
+      .alloc_warp  (sched_issue.warp),
+      .alloc_memory(sched_issue.inst.port == PortLsu),
+      .unit_valid  (unit_valid),
+      .unit_info   (unit_info),
+      .unit_leave  (unit_leave),
+      .unit_first  (unit_lsu_first)
+  );
+
   // allocation order, a set bit marks the row collector as older
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,7 +400,8 @@ module orw_collect
       for (int collector = 0; collector < NumCollectors; collector++) begin
         candidate[collector] = unit_ready[collector] &
             (~unit_squash[collector] | unit_half_sent[collector]) &
-            (unit_info[collector].port == Destination[destination]);
+            (unit_info[collector].port == Destination[destination]) &
+            (unit_lsu_first[collector] | (Destination[destination] != PortLsu));
       end
     end
 
@@ -563,7 +579,8 @@ module orw_collect
     unit_send |= brx_pick;
   end
 
-  assign valid_next = (unit_valid | alloc) & ~(unit_send_final | unit_drop | unit_withdraw);
+  assign unit_leave = unit_send_final | unit_drop | unit_withdraw;
+  assign valid_next = (unit_valid | alloc) & ~unit_leave;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

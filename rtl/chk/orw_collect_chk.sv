@@ -7,17 +7,19 @@ module orw_collect_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                        issue_take,
-    input logic [NumCollectors-1:0]                    alloc,
-    input logic [NumCollectors-1:0]                    unit_valid,
-    input logic [NumCollectors-1:0]                    unit_ready,
-    input logic [NumCollectors-1:0]                    unit_send,
-    input logic [NumCollectors-1:0]                    unit_send_final,
-    input logic [NumCollectors-1:0]                    unit_drop,
-    input logic [NumCollectors-1:0]                    unit_squash,
-    input logic [NumCollectors-1:0]                    unit_half_sent,
-    input logic [NumCollectors-1:0][NumCollectors-1:0] older_q,
-    input logic [ CollectorWidth:0]                    collect_sched_free_count,
+    input logic                                                   issue_take,
+    input logic            [NumCollectors-1:0]                    alloc,
+    input logic            [NumCollectors-1:0]                    unit_valid,
+    input logic            [NumCollectors-1:0]                    unit_ready,
+    input logic            [NumCollectors-1:0]                    unit_send,
+    input logic            [NumCollectors-1:0]                    unit_send_final,
+    input logic            [NumCollectors-1:0]                    unit_drop,
+    input logic            [NumCollectors-1:0]                    unit_squash,
+    input logic            [NumCollectors-1:0]                    unit_half_sent,
+    input logic            [NumCollectors-1:0][NumCollectors-1:0] older_q,
+    input collector_info_t [NumCollectors-1:0]                    unit_info,
+    input logic            [NumCollectors-1:0]                    lsu_send,
+    input logic            [ CollectorWidth:0]                    collect_sched_free_count,
 
     input logic [NumBanks-1:0] collect_rf_read_valid,
     input logic [NumBanks-1:0] wb_collect_bank_busy,
@@ -211,6 +213,30 @@ module orw_collect_chk
         !(fma_dispatch_valid && fma_dispatch.tag.half));
   end
 
+  // the lsu dispatch register takes a warp's loads and stores in allocation order
+  logic [NumCollectors-1:0] lsu_ahead;
+  logic [NumCollectors-1:0] lsu_waiting;
+
+  always_comb begin
+    for (int collector = 0; collector < NumCollectors; collector++) begin
+      lsu_ahead[collector] = 1'b0;
+      for (int other = 0; other < NumCollectors; other++) begin
+        lsu_ahead[collector] |= other != collector && unit_valid[other] &&
+            older_q[other][collector] && unit_info[other].port == PortLsu &&
+            unit_info[other].warp == unit_info[collector].warp;
+      end
+      lsu_waiting[collector] = unit_valid[collector] && unit_ready[collector] &&
+          !unit_squash[collector] && unit_info[collector].port == PortLsu && lsu_ahead[collector];
+    end
+  end
+
+  lsu_dispatch_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(lsu_send & lsu_ahead)));
+
+  // a younger load or store has its operands while an older one of its warp is still held
+  lsu_order_hold_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |lsu_waiting);
+
   // cases worth seeing
   collect_all_busy_c :
   cover property (@(posedge clk) disable iff (!rst_n) &unit_valid);
@@ -241,6 +267,8 @@ bind orw_collect orw_collect_chk #(
     .unit_squash             (unit_squash),
     .unit_half_sent          (unit_half_sent),
     .older_q                 (older_q),
+    .unit_info               (unit_info),
+    .lsu_send                (destination_send[3]),
     .collect_sched_free_count(collect_sched_free_count),
     .collect_rf_read_valid   (collect_rf_read_valid),
     .wb_collect_bank_busy    (wb_collect_bank_busy),

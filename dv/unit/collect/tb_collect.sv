@@ -217,7 +217,8 @@ module tb_collect;
     PhaseRun,
     PhaseReset,
     PhaseDrain,
-    PhaseDirected
+    PhaseDirected,
+    PhaseOrder
   } phase_e;
 
   typedef enum int {
@@ -226,7 +227,12 @@ module tb_collect;
     DirectedFault,
     DirectedCheck,
     DirectedDrop,
-    DirectedDone
+    DirectedDone,
+    OrderLoad,
+    OrderStore,
+    OrderOther,
+    OrderWait,
+    OrderDone
   } directed_e;
 
   phase_e    phase;
@@ -258,6 +264,13 @@ module tb_collect;
   int        directed_sfu;
   int        directed_load;
   int        directed_cycle;
+  int        order_load;
+  int        order_store;
+  int        order_other;
+  int        order_load_sent;
+  int        order_store_sent;
+  int        order_other_sent;
+  int        order_store_ready;
   bit        offered                   [   NumPorts];
   int        squashes;
   int        issue_rate;
@@ -434,6 +447,32 @@ module tb_collect;
     if (!HalfRate || whole || inflight[index].halves_sent == 2) begin
       retire(index);
       finished++;
+    end
+  endtask
+
+  // a load or store of a warp goes out only after every older one, with nothing between halves
+  task automatic check_lsu_order(dispatch_t payload);
+    int index;
+    index = find_record(payload.tag.warp, payload.tag.entry);
+    if (index < 0) return;
+    if (index == order_load && order_load_sent == Never) order_load_sent = cycle;
+    if (index == order_store && order_store_sent == Never) order_store_sent = cycle;
+    if (index == order_other && order_other_sent == Never) order_other_sent = cycle;
+    for (int record = 0; record < MaxInFlight; record++) begin
+      if (record == index || !inflight[record].valid || inflight[record].port != PortLsu ||
+          inflight[record].warp != payload.tag.warp) begin
+        continue;
+      end
+      if ((inflight[record].alloc_number < inflight[index].alloc_number &&
+           inflight[record].halves_sent == 0) || inflight[record].halves_sent == 1) begin
+        fail($sformatf(
+             "lsu order: warp %0d entry %0d sent while entry %0d has %0d halves out",
+             payload.tag.warp,
+             payload.tag.entry,
+             inflight[record].entry,
+             inflight[record].halves_sent
+             ));
+      end
     end
   endtask
 
@@ -647,6 +686,7 @@ module tb_collect;
           note_latency(index);
         end
       end
+      if (valid && accept && port == PortLsu) check_lsu_order(payload);
       if (valid && accept) check_transfer(port, payload, port == PortBrx);
 
       // a squashed request that the port has not shown must be gone
@@ -1018,6 +1058,8 @@ module tb_collect;
     endcase
   endtask
 
+  localparam int OrderWarp = 20;
+
   // a request withdrawn in the cycle its fault is seen, with an issue of the same warp in that
   // cycle, after the random run has drained
   task automatic directed_step();
@@ -1061,6 +1103,42 @@ module tb_collect;
       DirectedDrop: begin
         if (!inflight[directed_sfu].valid && !inflight[directed_load].valid) begin
           directed_state = DirectedDone;
+        end
+      end
+
+      // an older load that waits for three reads of one bank, a younger store of its warp that
+      // is ready first, and a load of another warp that must not wait behind them
+      OrderLoad: begin
+        issue = plain_issue(OrderWarp, OpLd);
+        for (int source = 0; source < NumSources; source++) begin
+          issue.inst.src_valid[source] = 1'b1;
+          issue.inst.src[source] = reg_idx_t'(source * NumBanks);
+        end
+        start_issue(issue);
+        order_load = issue_record;
+        directed_state = OrderStore;
+      end
+      OrderStore: begin
+        start_issue(plain_issue(OrderWarp, OpSt));
+        order_store = issue_record;
+        directed_state = OrderOther;
+      end
+      OrderOther: begin
+        start_issue(plain_issue(OrderWarp + 1, OpLd));
+        order_other = issue_record;
+        directed_state = OrderWait;
+      end
+      OrderWait: begin
+        for (int collector = 0; collector < NumCollectors; collector++) begin
+          if (order_store_ready == Never && u_collect.unit_valid[collector] &&
+              u_collect.unit_ready[collector] &&
+              u_collect.unit_info[collector].warp == warp_id_t'(OrderWarp) &&
+              u_collect.unit_info[collector].opcode == OpSt) begin
+            order_store_ready = cycle;
+          end
+        end
+        if (order_load_sent != Never && order_store_sent != Never && order_other_sent != Never) begin
+          directed_state = OrderDone;
         end
       end
       default: ;
@@ -1136,6 +1214,30 @@ module tb_collect;
     end
     if (directed_state != DirectedDone) begin
       fail("directed: the squashed sfu and load instructions were not dropped");
+    end
+
+    // loads and stores of one warp in order, with another warp passing them
+    order_load = -1;
+    order_store = -1;
+    order_other = -1;
+    phase = PhaseOrder;
+    directed_state = OrderLoad;
+    order_load_sent = Never;
+    order_store_sent = Never;
+    order_other_sent = Never;
+    order_store_ready = Never;
+    for (int wait_cycle = 0; wait_cycle < 100; wait_cycle++) begin
+      @(negedge clk);
+      if (directed_state == OrderDone && finished + dropped == issued) break;
+    end
+    $display(
+        "tb_collect: order case: load sent at %0d, store ready at %0d and sent at %0d, other warp's load sent at %0d",
+        order_load_sent, order_store_ready, order_store_sent, order_other_sent);
+    if (directed_state != OrderDone) begin
+      fail("order: the load and store were not all sent");
+    end else if (!(order_other_sent < order_load_sent && order_load_sent < order_store_sent &&
+                   order_store_ready < order_load_sent)) begin
+      fail("order: the older load did not hold its warp's ready store, or held the other warp");
     end
     if (finished + dropped != issued) begin
       fail($sformatf(
@@ -1218,7 +1320,7 @@ module tb_collect;
         sb_collect_tail[warp] <= entry_id_t'(allocations[warp] % PendingEntries);
       end
 
-      if (phase == PhaseDirected) begin
+      if (phase == PhaseDirected || phase == PhaseOrder) begin
         directed_step();
       end else begin
         plan_issue();
