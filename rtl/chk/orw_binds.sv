@@ -34,3 +34,23 @@ bind orw_top orw_port_arb_chk #(
     .trace_issue_valid        (trace_issue_valid),
     .trace_issue              (trace_issue)
 );
+
+bind orw_top orw_lsu_order_chk #(
+    .HalfRate(HalfRate)
+) u_orw_lsu_order_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .trace_issue_valid   (trace_issue_valid),
+    .trace_issue         (trace_issue),
+    .trace_retire_valid  (trace_retire_valid),
+    .trace_retire        (trace_retire),
+    .arb_collect_grant   (arb_collect_grant),
+    .collect_arb_req     (collect_arb_req),
+    .exit_valid          (exit_valid),
+    .exit_ready          (exit_ready),
+    .exit_warp           (exit.warp),
+    .warpctl_launch_valid(warpctl_launch_valid),
+    .warpctl_launch_warp (warpctl_launch.warp),
+    .lsu_warp_done_valid (lsu_warp_done_valid),
+    .lsu_warp_done       (lsu_warp_done)
+);
