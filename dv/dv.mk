@@ -198,6 +198,17 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
+# loads and stores that pass each other's results, and their discard after a fault, at both rates
+DV_STORE_DIRECTED := store_load_order trap_load_stores trap_store_load poison_store_halves trap_kill_stores \
+  spill_store_order
+
+.PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
+
+$(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+
+TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
+
 # random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others
 DV_RAND_SEEDS ?= 1 2 3
 DV_RAND_HALF_SEEDS ?= 4 5 6

@@ -1,6 +1,6 @@
-# a store is presented, and the load behind it waits for the store's response
-# longer than the watchdog limit; the watchdog squashes the store, which the
-# memory system still performs
+# a store is presented while an older load is outstanding, and an instruction
+# that reads the load waits longer than the watchdog limit; the watchdog
+# squashes the store, which the memory system still performs
 .config watchdog=96 timing_traps=0x1000 expect_timing=1 lsu_min=150 lsu_max=200
 .org 0x100
 start:
@@ -12,8 +12,9 @@ start:
     SHLI r3, r2, 2
     IADD r1, r1, r3
     IADDI r4, r2, 0x55
+    LD r5, [r1 + 0x100]
     ST r4, [r1 + 0x200]
-    LD r5, [r1 + 0x200]
+    IADD r6, r5, r5
     EXIT
 .launch warp=6 entry=start regs=8
 .launch warp=30 entry=start regs=8
