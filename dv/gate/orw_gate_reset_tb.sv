@@ -64,6 +64,8 @@ module orw_gate_reset_tb;
   logic                                                  media_result_valid;
   logic                                                  media_result_ready;
   result_t                                               media_result;
+  logic          [ NumPartitions-1:0]                    lsu_warp_done_valid;
+  warp_id_t      [ NumPartitions-1:0]                    lsu_warp_done;
 
   logic                                                  apb_psel;
   logic                                                  apb_penable;
@@ -132,6 +134,8 @@ module orw_gate_reset_tb;
       .sfu_result_valid    (sfu_result_valid),
       .sfu_result_ready    (sfu_result_ready),
       .sfu_result          (sfu_result),
+      .lsu_warp_done_valid (lsu_warp_done_valid),
+      .lsu_warp_done       (lsu_warp_done),
       .lsu_result_valid    (lsu_result_valid),
       .lsu_result_ready    (lsu_result_ready),
       .lsu_result          (lsu_result),
@@ -226,6 +230,7 @@ module orw_gate_reset_tb;
     `ORW_EXPECT(sfu_dispatch_valid);
     `ORW_EXPECT(lsu_dispatch_valid);
     `ORW_EXPECT(media_dispatch_valid);
+    `ORW_EXPECT(lsu_warp_done_valid);
     `ORW_EXPECT(alu_result_ready);
     `ORW_EXPECT(fma_result_ready);
     `ORW_EXPECT(sfu_result_ready);
