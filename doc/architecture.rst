@@ -1335,17 +1335,18 @@ in its warp, and a BAR no valid entry at all.
 
 The program order of loads and stores is asserted twice. The collector checker
 fails when the LSU dispatch register loads a unit while an older unit holds a
-load or store of the same warp (``lsu_dispatch_order_a``). The arbiter checker
-follows the loads and stores of each warp from their issue records and fails
-when a grant of the LSU port without ``tag.simt`` is not the oldest of its warp
-still to be granted, low half before high half (``arb_lsu_order_a``), or when
-it comes between the warp's ``lsu_warp_done`` pulse and its next launch
-(``arb_lsu_after_done_a``). An access leaves the list at its grant, at the
-collector drop of its instruction, or at the warp's pulse, which clears the
-list. The next launch is the cycle in which ``warpctl_launch_valid`` names the
-slot. The same checker asserts that the pulse comes
-exactly in the cycle after each accepted exit record, with the record's warp
-(``lsu_done_after_exit_a``).
+load or store of the same warp (``lsu_dispatch_order_a``). ``orw_lsu_order_chk``,
+bound in ``orw_top``, lists the loads and stores of each warp from their issue
+records and fails when a grant of the LSU port without ``tag.simt`` is not the
+oldest of its warp still listed, low half before high half
+(``arb_lsu_order_a``), or when it comes between the warp's ``lsu_warp_done``
+pulse and its next launch (``arb_lsu_after_done_a``). An access leaves the list
+at its grant (its high half at half rate), at the retire record of its
+instruction when it was never granted, which covers a withdrawn access and a
+fault entry, or at the warp's pulse, which clears the list. The next launch is
+the cycle in which ``warpctl_launch_valid`` names the slot. The same checker
+asserts that the pulse comes exactly in the cycle after each accepted exit
+record, with the record's warp (``lsu_done_after_exit_a``).
 
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The

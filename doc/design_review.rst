@@ -309,7 +309,7 @@ quotes.
        after that result reads it. Only spills and fills outstanding together may be
        reordered, and the stack unit never has a spill and a fill of one warp outstanding.
      - ``test-simt`` (``fill_after_stores_a``), ``dv-top-spill_store_order`` and its half-rate
-       run (planned), the harness's LSU model (planned)
+       run, the harness's LSU model (planned)
    * - S2
      - The watchdog traps a warp whose misaligned load was presented before a good store. The
        Instruction set specification had the squashed store write memory, while the
@@ -318,8 +318,8 @@ quotes.
      - Both specifications say that a store presented before the watchdog record, and not
        after a poisoned access of its warp, is performed. The case is a row of both ordering
        tables.
-     - ``dv-top-trap_watchdog_store`` and its half-rate run (planned, needs the harness's
-       discard and whole-memory check)
+     - ``dv-top-trap_watchdog_store`` and its half-rate run; the case with an older poisoned
+       access is planned, as it needs the harness's discard
    * - S3
      - A poisoned spill is charged to whichever control instruction next reaches Execute, so
        the record and the stores performed before it depend on the latency of the spill.
@@ -328,8 +328,8 @@ quotes.
      - A launch whose stack_base is not a multiple of 32 fails. Spills and fills are poisoned
        only for an error of the memory system. The record of a poisoned spill is free in the
        Instruction set specification, and the case is a known issue.
-     - ``test-warpctl`` (misaligned stack_base), ``dv-top-launch_error`` (planned row); a
-       poisoned spill is not tested, see the known issues
+     - ``test-warpctl`` (misaligned stack_base); a poisoned spill is not tested, see the
+       known issues
    * - S4
      - At half rate a spill of the warp is granted between the two halves of a store, which
        the manuals said could not happen. The end of a discard was given as the drain in one
@@ -338,7 +338,7 @@ quotes.
      - low
      - The order rules name loads and stores (``tag.simt`` = 0) only, a discard ends with
        ``lsu_warp_done``, and every statement of the store wait lists the same classes.
-     - ``arb_lsu_order_a`` in the arbiter checker (planned)
+     - ``arb_lsu_order_a`` in ``orw_lsu_order_chk``, ``dv-top-spill_store_order-half``
    * - S5
      - A watchdog-killed warp counts as ended at its barrier while its presented store is in
        flight, so a warp released from the barrier writes the same word and is overwritten
@@ -346,7 +346,8 @@ quotes.
      - low
      - A killed warp counts at its barrier only when its exit record is loaded, after its
        drain. A warp that ends on EXIT still counts at once.
-     - ``test-warpctl`` (kill with drain delayed), ``dv-top-trap_kill_stores`` (planned)
+     - ``test-warpctl`` (a kill whose drain is delayed), ``dv-top-trap_kill_stores`` and its
+       half-rate run
    * - S6
      - A load-store unit whose buffer frees only when results return holds the low halves of
        two stores, lowers ready and never takes their high halves.
@@ -358,16 +359,18 @@ quotes.
      - The order checker keeps a withdrawn load as the oldest of its warp, and its window
        after the pulse had no defined end.
      - low
-     - An access leaves the checker's list at its grant or its collector drop, the pulse
-       clears the warp's list, and the next launch is the cycle of ``warpctl_launch_valid``.
-     - ``arb_lsu_order_a``, ``arb_lsu_after_done_a`` (planned)
+     - An access leaves the checker's list at its grant or at the retire record of an
+       instruction never granted, the pulse clears the warp's list, and the next launch is the
+       cycle of ``warpctl_launch_valid``.
+     - ``arb_lsu_order_a``, ``arb_lsu_after_done_a`` in ``orw_lsu_order_chk``, run in every
+       top-level test
    * - S8
      - A store held behind an older load of its warp, whose bank reads turn out void, waits
        longer than the 8-cycle shared-port bound.
      - low
      - A load or store is ready for the port only once no older one of its warp waits to be
        dispatched, and the collector budget counts the wait.
-     - ``test-collect`` (older access held by a bank conflict, planned)
+     - ``test-collect`` (an older load held by three reads of one bank, at both rates)
    * - S9
      - Whether an address is a backing store depended on time, and two warps launched with
        overlapping backing stores passed the checks and their spills raced.

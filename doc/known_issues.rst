@@ -38,20 +38,56 @@ two such rows.
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
        block stores in flight.
-   * - Store path not built
-     - The Interface specification and the Architecture manual describe stores that wait only for
-       older ALU, FMA, SFU, media and control instructions, loads that do not wait for stores, the
-       program order of a warp's loads and stores at the LSU port, the discard after a poisoned
-       access and the ``lsu_warp_done`` pulse. The RTL still holds a store until every older
-       instruction of its warp has retired and a load until every older store has completed, and
-       ``orw_top`` has no ``lsu_warp_done`` ports. The checker assertions named for the new rules
-       do not exist yet. The harness's LSU model performs an access when its result is offered, not
-       in the order of presentation, and at half rate performs each half of a store alone, so a
-       store that faults in one half writes the lanes of the other. The misaligned store of
-       ``dv-top-trap_poison-half`` faults in its low half, and its high half is written. The test
-       passes because only ``dv-top-exit_discard`` and the random programs compare the whole memory
-       with the reference model. Its program with that comparison turned on fails at seed 5
-       (memory 0x101e0000 holds 0x1f, lane 31 of the high half, where the model wrote nothing).
+   * - Harness behind the store path
+     - The RTL keeps the store path of the Interface specification, but the top-level harness
+       still follows the earlier contract. Its issue check fails a store issued while an older
+       load or store of its warp is pending and a load issued while an older store is pending, and
+       its LSU model performs an access when its result is offered, not in the order of
+       presentation, discards nothing after a poisoned access, ignores ``lsu_warp_done`` and at
+       half rate performs each half of a store alone, so a store that faults in one half writes
+       the lanes of the other. With this harness every top-level test whose program issues a load
+       or store behind a pending load or store of its warp fails. At full rate these are
+       ``dv-top-mix``, ``dv-top-mix-rfc-off``, ``dv-top-reset``, ``dv-top-rand-init``,
+       ``dv-top-alu_ops``, ``dv-top-exit_loads``, ``dv-top-spill_load``, ``dv-top-containment``,
+       ``dv-top-reset-eager``, ``dv-top-rand`` and ``dv-top-trap_watchdog_store``, whose program
+       now presents its store ahead of the load that the watchdog waits on. They are not waived
+       here and pass only once the harness follows the Load-store port section. The misaligned
+       store of ``dv-top-trap_poison-half`` faults in its low half, and its high half is written.
+       That test passes because it does not compare the whole memory with the reference model, and
+       its program with that comparison turned on fails at seed 5 (memory 0x101e0000 holds 0x1f,
+       lane 31 of the high half, where the model wrote nothing). The reference model has no launch
+       check of the backing-store alignment.
+   * - ``dv-top-store_load_order``
+     - A load presented after a store of its warp to the same word reads the stored word only in an
+       LSU model that performs accesses in the order of presentation, which the harness does not
+       have yet (see Harness behind the store path).
+   * - ``dv-top-store_load_order-half``
+     - As ``dv-top-store_load_order``, at half rate.
+   * - ``dv-top-trap_load_stores``
+     - The two stores behind the poisoned load are discarded only by an LSU model with the discard
+       of the Load-store port section, which the harness does not have yet.
+   * - ``dv-top-trap_load_stores-half``
+     - As ``dv-top-trap_load_stores``, at half rate.
+   * - ``dv-top-trap_store_load``
+     - As ``dv-top-trap_load_stores``, for a load and a store behind a poisoned store.
+   * - ``dv-top-trap_store_load-half``
+     - As ``dv-top-trap_store_load``. The harness also performs the good half of the faulting store
+       alone.
+   * - ``dv-top-poison_store_halves-half``
+     - The harness performs the good half of a store that faults in its other half, where the
+       specification writes neither half.
+   * - ``dv-top-spill_store_order``
+     - The stores and loads around the spill need the harness's LSU model in the order of
+       presentation.
+   * - ``dv-top-spill_store_order-half``
+     - As ``dv-top-spill_store_order``, at half rate.
+   * - ``dv-top-trap_kill_stores``
+     - The harness's barrier check takes a warp as ended only in the reference model, which does not
+       end a warp on a watchdog trap, and the test's timing-trap expectation applies to every warp,
+       so warp 29 fails both. The harness needs a per-warp timing-trap expectation and must count a
+       timing-trapped warp as ended once its exit record is sent.
+   * - ``dv-top-trap_kill_stores-half``
+     - As ``dv-top-trap_kill_stores``, at half rate.
    * - Poisoned spill store
      - A poisoned spill store faults the next control operation of its warp to reach the Execute
        stage, not the push that spilled, so the record depends on the latency of the spill and
