@@ -661,8 +661,11 @@ A unit that holds a load or store is a candidate for the LSU dispatch register
 only when no older unit holds a load or store of the same warp. Each unit keeps
 a mask of the units that held a load or store of its warp when it was allocated
 (``orw_collect_lsu_order``), taken from the registered warp and port of every
-occupied unit except those freed in that cycle, and a bit of the mask clears
-when its unit is freed. The mask adds one AND to the candidate and no compare. A unit is freed when its instruction is loaded into
+occupied unit, and a bit of the mask clears in the cycle after its unit is
+freed. The late clear keeps the dispatch and drop paths off the mask registers,
+at the cost of one idle cycle between two loads or stores of one warp when no
+other unit is ready for the LSU dispatch register. The mask adds one AND to the
+candidate and no compare. A unit is freed when its instruction is loaded into
 the dispatch register, at half rate when its high half is, or when it is
 dropped. Because the dispatch register holds one request at a time, the loads
 and stores of a warp leave the partition in program order at both rates, even

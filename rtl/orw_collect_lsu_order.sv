@@ -16,18 +16,28 @@ module orw_collect_lsu_order
 );
 
   logic [NumCollectors-1:0]                    ahead;
+  logic [NumCollectors-1:0]                    leave_q;
   logic [NumCollectors-1:0][NumCollectors-1:0] behind_q;
 
-  // loads and stores of the allocating warp that stay held past this cycle
+  // loads and stores of the allocating warp
   always_comb begin
     for (int collector = 0; collector < NumCollectors; collector++) begin
-      ahead[collector] = unit_valid[collector] & ~unit_leave[collector] &
-          (unit_info[collector].port == PortLsu) & (unit_info[collector].warp == alloc_warp);
+      ahead[collector] = unit_valid[collector] & (unit_info[collector].port == PortLsu) &
+          (unit_info[collector].warp == alloc_warp);
     end
   end
 
-  // A bit of a leaving unit is never set, because its clear in the same cycle would be lost and
-  // the unit, once taken again by a younger instruction, would hold this one for good.
+  // The bits of freed units clear a cycle late, which keeps the dispatch and drop paths off these
+  // registers. A unit freed in the cycle of an allocation is then still taken as ahead, and its
+  // bit clears at the edge at which the unit can first hold a younger instruction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_q <= '0;
+    end else begin
+      leave_q <= unit_leave;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       behind_q <= '0;
@@ -35,8 +45,8 @@ module orw_collect_lsu_order
       for (int collector = 0; collector < NumCollectors; collector++) begin
         if (alloc[collector]) begin
           behind_q[collector] <= alloc_memory ? ahead : '0;
-        end else if (|(behind_q[collector] & unit_leave)) begin
-          behind_q[collector] <= behind_q[collector] & ~unit_leave;
+        end else if (|(behind_q[collector] & leave_q)) begin
+          behind_q[collector] <= behind_q[collector] & ~leave_q;
         end
       end
     end
