@@ -362,7 +362,7 @@ two such rows.
        Synthesized alone with the unit constraints and the limits on the current RTL,
        ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
        (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``),
-       ``orw_collect`` with 175.1 ps and 82.9 ps (``synth-orw_collect``), ``orw_simt`` with
+       ``orw_collect`` with 123.6 ps and 37.3 ps (``synth-orw_collect``, after the LSU order), ``orw_simt`` with
        409.4 ps (``synth-orw_simt``) and ``orw_scoreboard`` with 652.8 ps
        (``synth-orw_scoreboard``).
        The full design has not been through layout.
