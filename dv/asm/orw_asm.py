@@ -293,7 +293,8 @@ class Assembler:
             inst = Inst(line_no, text, ".DWORD", [rest], 7, False, self.location)
             self.insts.append(inst)
             self.location += 8
-        elif name in (".launch", ".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error"):
+        elif name in (".launch", ".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error",
+                      ".poison"):
             self.directives.append((line_no, name[1:], rest))
         else:
             raise AsmError(f"line {line_no}: unknown directive {name}")

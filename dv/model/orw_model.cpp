@@ -15,7 +15,8 @@ uint32_t Model::read_word(uint32_t addr) const {
 
 bool Model::launch(const Launch &launch, bool slot_busy, TrapRecord *error) {
   const bool bad = slot_busy || launch.warp >= kWarps || launch.reg_count == 0 || launch.reg_count > kMaxRegs ||
-                   launch.reg_base + launch.reg_count > kPartitionRows || launch.stack_base > launch.stack_limit ||
+                   launch.reg_base + launch.reg_count > kPartitionRows || launch.stack_base % kSpillBlockBytes != 0 ||
+                   launch.stack_base > launch.stack_limit ||
                    launch.cta_warps == 0 || launch.cta_warps > kWarps || launch.mask == 0 ||
                    launch.barrier >= kBarriers ||
                    (barriers_[launch.barrier].active &&
@@ -38,7 +39,29 @@ bool Model::launch(const Launch &launch, bool slot_busy, TrapRecord *error) {
   warp.pc = launch.start_pc;
   warp.active = launch.mask;
   warp.regs.assign(launch.reg_count, {});
+  warp.backing_store_reserved = true;
   return true;
+}
+
+void Model::release_backing_store(uint32_t warp) {
+  if (warp < kWarps) warps[warp].backing_store_reserved = false;
+}
+
+bool Model::in_backing_store(uint32_t addr) const {
+  for (const auto &warp : warps)
+    if (warp.backing_store_reserved && addr >= warp.launch.stack_base && addr < warp.launch.stack_limit) return true;
+  return false;
+}
+
+// lanes in reverse, so that the oldest word of an address written by two lanes comes back
+void Model::undo_store(const Step &step) {
+  for (int lane = kLanes - 1; lane >= 0; --lane) {
+    if (!(step.store_lanes >> lane & 1u)) continue;
+    if (step.store_existed >> lane & 1u)
+      memory[step.store_addr[lane]] = step.store_before[lane];
+    else
+      memory.erase(step.store_addr[lane]);
+  }
 }
 
 uint32_t Model::spill_depth_limit(const WarpState &warp) const {
@@ -51,6 +74,7 @@ void Model::end_warp(WarpState &warp, bool trapped, uint32_t cause) {
   warp.trapped = trapped;
   warp.at_barrier = false;
   exits.push_back({warp.launch.warp, warp.launch.cta, trapped, cause});
+  if (!release_on_pulse) warp.backing_store_reserved = false;
   BarrierOwner &owner = barriers_[warp.launch.barrier];
   if (owner.active && owner.cta == warp.launch.cta && ++owner.ended >= owner.cta_warps) owner.active = false;
 }
@@ -110,7 +134,7 @@ void Model::pop_discarding(WarpState &warp) {
 }
 
 bool Model::address_ok(uint32_t warp, uint32_t addr) const {
-  if (addr & 3u) return false;
+  if ((addr & 3u) || in_backing_store(addr)) return false;
   for (const auto &window : workload.windows[warp])
     if (addr >= window.base && addr < window.limit) return true;
   return false;
@@ -274,7 +298,9 @@ Step Model::step(uint32_t warp_index) {
       break;
 
     case kPortLsu: {
-      bool poisoned = false;
+      step.access = warp.accesses++;
+      step.aimed_poison = find_poison_aim(workload, warp_index, step.access) != nullptr;
+      bool poisoned = step.aimed_poison;
       for (int lane = 0; lane < kLanes; ++lane) {
         if (!(mask >> lane & 1u)) continue;
         if (!address_ok(warp_index, step.operand[0][lane] + sign_extend16(inst.imm))) poisoned = true;
@@ -287,10 +313,18 @@ Step Model::step(uint32_t warp_index) {
         if (!(mask >> lane & 1u)) continue;
         const uint32_t addr = step.operand[0][lane] + sign_extend16(inst.imm);
         if (!address_ok(warp_index, addr)) continue;
-        if (inst.opcode == kLd)
+        if (inst.opcode == kLd) {
           step.value[lane] = read_word(addr);
-        else
-          memory[addr] = step.operand[1][lane];
+          continue;
+        }
+        const auto previous = memory.find(addr);
+        step.store_lanes |= 1u << lane;
+        step.store_addr[lane] = addr;
+        if (previous != memory.end()) {
+          step.store_existed |= 1u << lane;
+          step.store_before[lane] = previous->second;
+        }
+        memory[addr] = step.operand[1][lane];
       }
       if (inst.opcode == kLd) {
         step.reg_write = true;

@@ -57,7 +57,11 @@ struct WarpState {
   std::vector<StackBlock> blocks;
   // a trap leaves the warp's backing store undefined, so its blocks are not compared
   bool backing_store_defined = true;
+  // no load or store may use the backing store from the launch until it is released
+  bool backing_store_reserved = false;
   uint32_t barriers = 0;
+  // loads and stores stepped since the launch
+  uint32_t accesses = 0;
 };
 
 // everything one instruction did, for comparison against the design
@@ -79,6 +83,14 @@ struct Step {
   bool ended = false;
   bool barrier_wait = false;
   uint32_t stack_depth = 0;
+  // a load or store: its number among the warp's loads and stores, and whether a poison aim names it
+  uint32_t access = 0;
+  bool aimed_poison = false;
+  // the words a store overwrote, so that a store squashed before it was presented can be undone
+  uint32_t store_lanes = 0;
+  uint32_t store_existed = 0;
+  std::array<uint32_t, kLanes> store_addr{};
+  std::array<uint32_t, kLanes> store_before{};
 };
 
 class Model {
@@ -91,6 +103,9 @@ class Model {
   void release_barrier(uint32_t warp);
   // ends a warp that the model would run on, such as one that trapped in the design
   void drop(uint32_t warp);
+  // the backing store becomes memory again, at the end of the warp or at the design's lsu_warp_done
+  void release_backing_store(uint32_t warp);
+  void undo_store(const Step &step);
 
   // runs every launch to completion with its own warp scheduler
   bool run(uint64_t max_steps, std::string *error);
@@ -103,6 +118,8 @@ class Model {
   // a load or store outside the warp's memory completes instead of trapping, so that a second model can
   // follow the instructions that issue behind a poisoned load
   bool ignore_poison = false;
+  // backing stores stay reserved after the end of their warp until release_backing_store
+  bool release_on_pulse = false;
   std::map<uint32_t, uint32_t> memory;
   WarpState warps[kWarps];
   std::vector<TrapRecord> traps;
@@ -124,6 +141,7 @@ class Model {
   void pop_discarding(WarpState &warp);
   void pop(WarpState &warp);
   bool address_ok(uint32_t warp, uint32_t addr) const;
+  bool in_backing_store(uint32_t addr) const;
   uint32_t guard_mask(const WarpState &warp, const Decoded &inst) const;
 
   BarrierOwner barriers_[kBarriers];

@@ -10,6 +10,12 @@ namespace orw {
 
 uint32_t window_base(uint32_t warp) { return kWindowBase + warp * kWindowBytes; }
 
+const PoisonAim *find_poison_aim(const Workload &workload, uint32_t warp, uint32_t access) {
+  for (const auto &aim : workload.poison_aims)
+    if (aim.warp == warp && aim.access == access) return &aim;
+  return nullptr;
+}
+
 namespace {
 
 bool parse_fields(std::istringstream &line, std::map<std::string, uint32_t> *fields, std::string *error) {
@@ -129,7 +135,6 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
       if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
       workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
-      workload->check_memory = get(fields, "check_memory", workload->check_memory) != 0;
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
       workload->stack_latency = get(fields, "stack_latency", workload->stack_latency);
@@ -144,6 +149,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->serial = get(fields, "serial", workload->serial) != 0;
       workload->aim = get(fields, "aim", workload->aim);
       workload->aim_sfu = get(fields, "aim_sfu", workload->aim_sfu) != 0;
+      workload->discard_latency = get(fields, "discard_latency", workload->discard_latency);
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }
@@ -163,6 +169,17 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       expect.pc_valid = fields.count("pc") != 0;
       expect.pc = get(fields, "pc", 0);
       workload->expect_traps.push_back(expect);
+    } else if (kind == "poison") {
+      PoisonAim aim;
+      aim.warp = get(fields, "warp", 0);
+      aim.access = get(fields, "access", 0);
+      aim.half = get(fields, "half", 0);
+      aim.latency = get(fields, "latency", 0);
+      if (aim.warp >= kWarps || aim.half > 1) {
+        *error = where + "poison names no warp or half";
+        return false;
+      }
+      workload->poison_aims.push_back(aim);
     } else if (kind == "expect_mem") {
       workload->expect_mem.push_back({get(fields, "addr", 0), get(fields, "value", 0)});
     } else if (kind == "expect_exit") {

@@ -66,6 +66,17 @@ struct ExpectMem {
   uint32_t value = 0;
 };
 
+// a load or store answered with poison whatever its addresses, as for an error of the memory system. The
+// access is counted among the loads and stores of the warp's launch from 0, in program order.
+struct PoisonAim {
+  uint32_t warp = 0;
+  uint32_t access = 0;
+  // at half rate the half that is poisoned
+  uint32_t half = 0;
+  // cycles from its presentation to its result, or 0 for the harness's range
+  uint32_t latency = 0;
+};
+
 enum AimKind : uint32_t {
   kAimSsy = 1,
   kAimBra = 2,
@@ -95,8 +106,6 @@ struct Workload {
   uint32_t timing_traps = 0;
   // a shared-port wait bound that the test enforces, or -1
   int port_bound = -1;
-  // at the end, every word outside the backing stores must hold what the model wrote
-  bool check_memory = false;
   // the run must see dirty register-file cache evictions
   bool expect_evictions = false;
   // load-store latency range of the harness, narrowed by tests that time a result against an issue
@@ -127,6 +136,9 @@ struct Workload {
   // a poisoned load result is held until its warp issues an SFU instruction that cannot reach the port
   // before the fault is seen
   bool aim_sfu = false;
+  std::vector<PoisonAim> poison_aims;
+  // cycles from the presentation of a discarded access to its result, or 0 for the harness's range
+  uint32_t discard_latency = 0;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;
@@ -138,6 +150,7 @@ struct Workload {
 };
 
 uint32_t window_base(uint32_t warp);
+const PoisonAim *find_poison_aim(const Workload &workload, uint32_t warp, uint32_t access);
 bool load_image(const std::string &path, Workload *workload, std::string *error);
 bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
 bool build_containment(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
