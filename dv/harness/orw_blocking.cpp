@@ -5,8 +5,8 @@
 namespace orw {
 
 const char *const kBlockerNames[kBlockers] = {
-    "ALU or FMA result",     "SFU or media result",   "load result",          "store or BAR behind older",
-    "load behind store",     "control in stack unit", "eight entries pending", "store operand unread",
+    "ALU or FMA result",     "SFU or media result",   "load result",          "store behind older result",
+    "BAR behind older",      "control in stack unit", "eight entries pending", "store operand unread",
     "no blocker seen"};
 
 namespace {
@@ -34,7 +34,7 @@ bool reads_register(const Decoded &inst, uint8_t reg) {
 }  // namespace
 
 Block find_blocker(const Decoded &next, const std::vector<EntrySeen> &entries, uint64_t at) {
-  const bool ordered = next.opcode == kSt || next.opcode == kBar;
+  const bool barrier = next.opcode == kBar;
   int valid = 0;
   uint64_t oldest = kNoCycle;
   for (const EntrySeen &entry : entries) {
@@ -45,10 +45,10 @@ Block find_blocker(const Decoded &next, const std::vector<EntrySeen> &entries, u
     const bool control = is_control(prior.opcode);
     const bool woken = entry.port && entry.result != kNoCycle && entry.result <= at;
     const bool done = entry.port ? entry.result != kNoCycle && entry.result + kRelease <= at : !control;
-    if (ordered) return {kBlockStoreOrder, entry.issue};
+    if (barrier) return {kBlockBarrier, entry.issue};
     if (control && !done) return {kBlockControl, entry.issue};
     if (done) continue;
-    if (next.opcode == kLd && prior.opcode == kSt) return {kBlockLoadStore, entry.issue};
+    if (next.opcode == kSt && prior.port != kPortLsu) return {kBlockStoreWait, entry.issue};
 
     // raw, waw and war on registers and predicates
     bool hazard = false;

@@ -237,7 +237,7 @@ struct LatencyCheck::State {
   }
 
   // a dependent issues within the budget of its youngest producer's result, when nothing else held it; a store
-  // or BAR waits for the producer's retire instead
+  // or BAR waits for completions instead
   void check_wake(uint64_t cycle, uint32_t warp_id, const WarpState &warp, const Record &record) {
     if (record.inst.opcode == kSt || record.inst.opcode == kBar) return;
     const Record *youngest = nullptr;

@@ -17,6 +17,7 @@
 #include "orw_blocking.h"
 #include "orw_exec.h"
 #include "orw_expect.h"
+#include "orw_lsu.h"
 #include "orw_model.h"
 #include "orw_ports.h"
 #include "orw_probe.h"
@@ -34,6 +35,26 @@ namespace orw {
 namespace {
 
 constexpr int kPartitions = 2;
+
+template <typename T, typename = void>
+struct HasWarpDone : std::false_type {};
+template <typename T>
+struct HasWarpDone<T, std::void_t<decltype(std::declval<T &>().lsu_warp_done_valid)>> : std::true_type {};
+constexpr bool kWarpDonePorts = HasWarpDone<Vorw_top>::value;
+
+template <typename T>
+bool warp_done_valid(const T &top, int partition, uint32_t *local) {
+  if constexpr (HasWarpDone<T>::value) {
+    if (!(top.lsu_warp_done_valid >> partition & 1u)) return false;
+    *local = static_cast<uint32_t>(get_bits(top.lsu_warp_done, 5 * partition, 5));
+    return true;
+  } else {
+    (void)top;
+    (void)partition;
+    (void)local;
+    return false;
+  }
+}
 
 uint32_t partition_of(uint32_t warp) { return warp / kWarpsPerPartition; }
 constexpr uint32_t kApbCtrl = 0x000, kApbQuantum = 0x004, kApbCodeBase = 0x008, kApbCodeLimit = 0x00C,
@@ -78,6 +99,9 @@ constexpr uint64_t kResultToDependent = 3;
 constexpr uint64_t kResultToRelease = 2;
 constexpr uint64_t kPickToIssue = 2;
 constexpr uint64_t kIssueToPort = 3;
+// a store and a BAR wait for the completion of older instructions, which is counted by the hazard check
+// of the release cycle, R+2 at the earliest, so they issue from R+5 on
+constexpr uint64_t kResultToCompletionIssue = kResultToRelease + kPickToIssue + 1;
 constexpr uint64_t kIssueToRfcPort = 2;
 // a poisoned result needs no bank, so it waits in write-back only behind an earlier result of its bus.
 // One with no other result on its bus in this many cycles before it is taken as released at R+2.
@@ -103,6 +127,8 @@ void fail(const char *format, ...) {
 struct Inflight {
   uint32_t warp = 0;
   uint32_t seq = 0;
+  // issues of the warp before this one since its launch
+  uint64_t order = 0;
   uint32_t entry = 0;
   uint32_t pc = 0;
   uint32_t mask = 0;
@@ -132,8 +158,9 @@ struct Inflight {
   // the model traps at this instruction
   bool faulting = false;
   uint32_t barrier_generation = 0;
-  // presentation of each half
+  // presentation of each half, and whether the load-store unit discarded it
   uint64_t present_cycle[2] = {kNever, kNever};
+  bool discarded = false;
   bool present_checked[2] = {false, false};
   bool issue_checked = false;
   // second model around this instruction
@@ -166,6 +193,12 @@ EntrySeen entry_seen(const Inflight &record, uint64_t retire) {
 struct WarpTrack {
   bool resident = false;
   uint32_t next_seq = 0;
+  uint64_t issued = 0;
+  // last load or store access presented, as twice its issue order plus its half
+  uint64_t last_access = kNever;
+  uint32_t last_access_seq = 0;
+  // model stores squashed without being presented, undone in reverse at the exit record
+  std::vector<Step> unperformed_stores;
   std::deque<Inflight> inflight;
   bool squashing = false;
   bool unexplained_squash = false;
@@ -205,16 +238,11 @@ struct WarpTrack {
 struct PendingResult {
   uint64_t ready_cycle = 0;
   std::vector<uint32_t> result;  // packed result_t words
-  bool lsu = false;
-  // load-store work done when the result is first offered
-  bool store = false;
-  bool simt = false;
   uint32_t warp = 0;
-  uint32_t mask = 0;
-  int lane_offset = 0;
-  uint32_t addr[kLanes] = {};
-  uint32_t data[kLanes] = {};
-  bool applied = false;
+  // access of the load-store unit, performed when the result is first offered
+  uint64_t access = 0;
+  bool spill = false;
+  bool offered = false;
   // aimed or held poisoned result
   bool aimed = false;
   bool sfu_hold = false;
@@ -231,7 +259,12 @@ struct ApbRequestView {
 class Harness {
  public:
   Harness(Vorw_top *top, Workload &workload)
-      : top_(top), workload_(workload), model_(new Model(workload)), random_(options.seed), memory_(workload.memory) {
+      : top_(top),
+        workload_(workload),
+        model_(new Model(workload)),
+        random_(options.seed),
+        memory_(workload.memory),
+        lsu_(memory_, options.half_rate) {
     for (const auto &launch : workload.launches) template_[launch.warp] = launch;
   }
 
@@ -262,6 +295,11 @@ class Harness {
   void sample_apb();
   void sample_trace();
   void check_handshakes();
+  void sample_warp_done();
+  void on_warp_done(uint32_t warp);
+  void check_access_order(WarpTrack &track, const Inflight &record, int half);
+  void present_access(PendingResult &pending, LsuRequest &request, const Inflight *record, int half);
+  void offer_access(PendingResult &pending);
   // latest possible fault cycle
   uint64_t fault_bound(const WarpTrack &track) const {
     return track.fault_seen != kNever ? track.fault_seen : track.seen_high;
@@ -285,8 +323,7 @@ class Harness {
   void report_ports();
   void report_containment();
 
-  ResultWords execute(const uint32_t *payload, PendingResult *pending);
-  void apply_lsu(PendingResult &pending);
+  ResultWords execute(const uint32_t *payload, PendingResult *pending, LsuRequest *request);
   void on_issue(uint32_t partition, uint64_t record);
   void on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_t pc, uint32_t mask, uint32_t opcode);
   void on_retire(uint32_t warp, uint32_t seq, bool squashed);
@@ -305,7 +342,17 @@ class Harness {
   std::unique_ptr<Model> ghost_;
   std::mt19937 random_;
   std::map<uint32_t, uint32_t> memory_;
+  LoadStoreUnit lsu_;
   WarpTrack warps_[kWarps];
+  // backing stores from the launch to the warp's lsu_warp_done
+  bool backing_reserved_[kWarps] = {};
+  Launch backing_[kWarps];
+  bool pulse_expected_ = false;
+  uint32_t pulse_warp_ = 0;
+  uint64_t pulse_cycle_ = 0;
+  uint64_t pulses_ = 0;
+  uint64_t spill_answered_[kWarps] = {};
+  uint64_t loads_past_stores_ = 0, stores_past_accesses_ = 0, aimed_poisons_ = 0;
 
   // fetch
   struct Burst {
@@ -459,6 +506,9 @@ void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb
 
 bool Harness::address_ok(uint32_t warp, uint32_t addr) const {
   if (addr & 3u) return false;
+  for (uint32_t other = 0; other < kWarps; ++other)
+    if (backing_reserved_[other] && addr >= backing_[other].stack_base && addr < backing_[other].stack_limit)
+      return false;
   for (const auto &window : workload_.windows[warp])
     if (addr >= window.base && addr < window.limit) return true;
   return false;
@@ -479,6 +529,9 @@ void Harness::reset(int cycles) {
         top_->fma_result_ready || top_->sfu_result_ready || top_->lsu_result_ready || top_->media_result_ready ||
         top_->exit_valid || top_->trace_issue_valid)
       fail("a ready or valid output is high in reset");
+    uint32_t local = 0;
+    if (warp_done_valid(*top_, 0, &local) || warp_done_valid(*top_, 1, &local))
+      fail("lsu_warp_done_valid is high in reset");
     top_->clk = 1;
     top_->eval();
     ++cycle;
@@ -523,7 +576,12 @@ void Harness::restart() {
   model_.reset(new Model(workload_));
   ghost_.reset(new Model(workload_));
   ghost_->ignore_poison = true;
+  model_->release_on_pulse = ghost_->release_on_pulse = true;
   memory_ = workload_.memory;
+  lsu_.reset();
+  std::fill(std::begin(backing_reserved_), std::end(backing_reserved_), false);
+  std::fill(std::begin(spill_answered_), std::end(spill_answered_), 0);
+  pulse_expected_ = false;
   for (auto &warp : warps_) warp = WarpTrack();
   for (int partition = 0; partition < kPartitions; ++partition) {
     bursts_[partition].clear();
@@ -636,7 +694,7 @@ void Harness::sample_axi() {
 
 // execution units
 
-ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending) {
+ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending, LsuRequest *request) {
   using namespace dispatch_bits;
   auto field = [&](int lsb, int width) {
     uint64_t value = 0;
@@ -675,30 +733,26 @@ ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending) {
   put(result_bits::kMask, 32, mask);
 
   pending->warp = warp;
-  pending->mask = mask;
-  pending->lane_offset = lane_offset;
-  pending->simt = tag >> tag_bits::kSimt & 1u;
+  request->warp = warp;
   if (opcode == kLd || opcode == kSt) {
-    pending->lsu = true;
-    pending->store = opcode == kSt;
-    bool poison = false;
+    request->simt = tag >> tag_bits::kSimt & 1u;
+    request->store = opcode == kSt;
+    request->half = half;
     for (int lane = 0; lane < lanes; ++lane) {
       if (!(mask >> lane & 1u)) continue;
+      const int target = lane + lane_offset;
       const uint32_t base = static_cast<uint32_t>(field(kOperand + 32 * lane, 32));
-      const uint32_t addr = pending->simt ? base : base + sign_extend16(static_cast<uint16_t>(imm));
-      pending->addr[lane] = addr;
-      pending->data[lane] = static_cast<uint32_t>(field(kOperand + kOperandWidth + 32 * lane, 32));
-      if (pending->simt) {
+      const uint32_t addr = request->simt ? base : base + sign_extend16(static_cast<uint16_t>(imm));
+      request->lanes |= 1u << target;
+      request->addr[target] = addr;
+      request->data[target] = static_cast<uint32_t>(field(kOperand + kOperandWidth + 32 * lane, 32));
+      if (request->simt) {
         const Launch &launch = warps_[warp].launch;
         if (addr < launch.stack_base || addr + 4 > launch.stack_limit || (addr & 3u))
-          fail("warp %u: stack %s at %08x outside its backing store", warp, pending->store ? "spill" : "fill", addr);
+          fail("warp %u: stack %s at %08x outside its backing store", warp, request->store ? "spill" : "fill", addr);
       } else if (!address_ok(warp, addr)) {
-        poison = true;
+        request->bad = true;
       }
-    }
-    if (poison) {
-      put(result_bits::kPoison, 1, 1);
-      pending->mask = 0;
     }
     return words;
   }
@@ -724,28 +778,18 @@ ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending) {
   return words;
 }
 
-void Harness::apply_lsu(PendingResult &pending) {
-  if (pending.applied || !pending.lsu) return;
-  pending.applied = true;
+// a load's words are taken when its result is first offered, after every older access of its warp
+void Harness::offer_access(PendingResult &pending) {
+  if (!pending.access || pending.offered) return;
+  pending.offered = true;
+  std::array<uint32_t, kLanes> words{};
+  lsu_.perform(pending.access, &words);
+  if (lsu_.poisoned(pending.access)) return;
   const int lanes = options.half_rate ? 16 : 32;
-  for (int lane = 0; lane < lanes; ++lane) {
-    if (!(pending.mask >> lane & 1u)) continue;
-    if (pending.store) {
-      memory_[pending.addr[lane]] = pending.data[lane];
-    } else {
-      const auto found = memory_.find(pending.addr[lane]);
-      const uint32_t value = found == memory_.end() ? 0u : found->second;
-      const int lsb = result_bits::kData + 32 * lane;
-      for (int bit = 0; bit < 32; ++bit) {
-        const int position = lsb + bit;
-        const uint32_t one = 1u << (position % 32);
-        if (value >> bit & 1u)
-          pending.result[position / 32] |= one;
-        else
-          pending.result[position / 32] &= ~one;
-      }
-    }
-  }
+  const uint32_t mask = static_cast<uint32_t>(get_bits(pending.result.data(), result_bits::kMask, 32));
+  const int offset = static_cast<int>(get_bits(pending.result.data(), result_bits::kTag + tag_bits::kHalf, 1)) * 16;
+  for (int lane = 0; lane < lanes; ++lane)
+    if (mask >> lane & 1u) set_bits(pending.result, result_bits::kData + 32 * lane, 32, words[lane + offset]);
 }
 
 template <typename T>
@@ -781,9 +825,9 @@ void Harness::drive_units() {
     if (unit == 5 && unit_offer_[unit] < 0) {
       for (size_t index = 0; index < queue.size(); ++index) {
         if (!queue[index].aimed) continue;
-        if (queue[index].ready_cycle <= cycle) {
+        if (queue[index].ready_cycle <= cycle && lsu_.answerable(queue[index].access)) {
           unit_offer_[unit] = static_cast<int>(index);
-          apply_lsu(queue[index]);
+          offer_access(queue[index]);
           break;
         }
         if (queue[index].ready_cycle <= cycle + kQuietBus + 1) hold_bus = true;
@@ -793,12 +837,13 @@ void Harness::drive_units() {
       if (unit == 5) {
         std::vector<int> ready;
         for (size_t index = 0; index < queue.size(); ++index)
-          if (queue[index].ready_cycle <= cycle) ready.push_back(static_cast<int>(index));
+          if (queue[index].ready_cycle <= cycle && lsu_.answerable(queue[index].access))
+            ready.push_back(static_cast<int>(index));
         if (!ready.empty()) unit_offer_[unit] = ready[between(0, static_cast<uint32_t>(ready.size() - 1))];
       } else if (queue.front().ready_cycle <= cycle) {
         unit_offer_[unit] = 0;
       }
-      if (unit_offer_[unit] >= 0) apply_lsu(queue[unit_offer_[unit]]);
+      if (unit_offer_[unit] >= 0) offer_access(queue[unit_offer_[unit]]);
     }
     if (unit_offer_[unit] < 0) continue;
     const ResultWords &words = queue[unit_offer_[unit]].result;
@@ -874,7 +919,8 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   const uint32_t warp = tag_partition * kWarpsPerPartition + local;
 
   PendingResult pending;
-  pending.result = execute(words, &pending);
+  LsuRequest request;
+  pending.result = execute(words, &pending, &request);
   uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : 4;
   if (unit == 5)
     latency = simt && workload_.stack_latency ? workload_.stack_latency : between(workload_.lsu_min, workload_.lsu_max);
@@ -887,10 +933,21 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   }
 
   if (simt) {
-    if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu)
+    if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu) {
       fail("warp %u: malformed stack spill or fill dispatch (unit %d opcode %02x mask %08x)", warp, unit, opcode, mask);
-    else
-      check_stack_block(warp, opcode == kLd, words);
+      if (unit == 5) present_access(unit_queue_[unit].back(), request, nullptr, half);
+      return;
+    }
+
+    // a fill follows the results of every spill of its warp, and no spill goes out beside a fill
+    const bool fill = opcode == kLd;
+    const size_t spills = lsu_.outstanding_stack(warp, true);
+    if (fill && (spills || valid_since_[unit] <= spill_answered_[warp]))
+      fail("warp %u: fill presented in cycle %llu, %s", warp, static_cast<unsigned long long>(valid_since_[unit]),
+           spills ? "while a spill store of the warp is unanswered" : "before the result of its last spill store");
+    if (!fill && lsu_.outstanding_stack(warp, false)) fail("warp %u: spill presented while a fill is outstanding", warp);
+    present_access(unit_queue_[unit].back(), request, nullptr, half);
+    check_stack_block(warp, fill, words);
     return;
   }
 
@@ -902,6 +959,11 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
       record = &candidate;
       break;
     }
+  }
+  if (unit == 5) {
+    if (record) check_access_order(track, *record, half);
+    present_access(unit_queue_[unit].back(), request, record, half);
+    if (record && lsu_.discarded(unit_queue_[unit].back().access)) record->discarded = true;
   }
   if (!record) {
     const bool twice = std::any_of(track.inflight.begin(), track.inflight.end(), [&](const Inflight &candidate) {
@@ -982,6 +1044,85 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   check_operands(*record, half, words);
 }
 
+// poison comes from the addresses, a poison aim of the test or a discard, and an aimed or discarded result
+// may be held as the test asks
+void Harness::present_access(PendingResult &pending, LsuRequest &request, const Inflight *record, int half) {
+  const PoisonAim *aim = nullptr;
+  if (record && record->step.valid && record->step.aimed_poison) {
+    aim = find_poison_aim(workload_, record->warp, record->step.access);
+    if (aim && options.half_rate && aim->half != static_cast<uint32_t>(half)) aim = nullptr;
+  }
+  if (aim) request.bad = true;
+  pending.access = lsu_.present(request);
+  pending.spill = request.simt && request.store;
+  if (lsu_.poisoned(pending.access)) set_bits(pending.result, result_bits::kPoison, 1, 1);
+  if (aim) {
+    ++aimed_poisons_;
+    if (aim->latency) pending.ready_cycle = cycle + aim->latency;
+  } else if (lsu_.discarded(pending.access) && workload_.discard_latency) {
+    pending.ready_cycle = cycle + workload_.discard_latency;
+  }
+}
+
+// the loads and stores of a warp reach the port in program order, at half rate with the high half of each
+// right after its low half
+void Harness::check_access_order(WarpTrack &track, const Inflight &record, int half) {
+  const uint64_t position = 2 * record.order + static_cast<uint64_t>(half);
+  const uint64_t last = track.last_access;
+  const char *name = opcode_name(static_cast<uint8_t>(record.opcode));
+  if (options.half_rate && last != kNever && last % 2 == 0) {
+    if (position != last + 1)
+      fail("warp %u: %s seq %u (half %d) presented between the two halves of seq %u", record.warp, name, record.seq,
+           half, track.last_access_seq);
+  } else if (half != 0) {
+    fail("warp %u: high half of %s seq %u presented without its low half just before it", record.warp, name,
+         record.seq);
+  } else if (last != kNever && position <= last) {
+    fail("warp %u: %s seq %u presented after seq %u, which is younger", record.warp, name, record.seq,
+         track.last_access_seq);
+  }
+  track.last_access = position;
+  track.last_access_seq = record.seq;
+}
+
+// lsu_warp_done comes in the cycle after the exit record is accepted, with the slot free and every access
+// of the warp answered, and ends the warp's discard
+void Harness::sample_warp_done() {
+  int seen = 0;
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    uint32_t local = 0;
+    if (!warp_done_valid(*top_, partition, &local)) continue;
+    ++seen;
+    if (local >= kWarpsPerPartition)
+      fail("lsu_warp_done names warp %u of partition %d", local, partition);
+    else
+      on_warp_done(static_cast<uint32_t>(partition) * kWarpsPerPartition + local);
+  }
+  if (seen > 1) fail("lsu_warp_done_valid is high in both partitions");
+
+  // a top without the ports is taken to pulse in the cycle that the interface gives
+  if (!kWarpDonePorts && pulse_expected_ && pulse_cycle_ == cycle) on_warp_done(pulse_warp_);
+  if (pulse_expected_ && pulse_cycle_ <= cycle) {
+    fail("no lsu_warp_done for warp %u in the cycle after its exit record was accepted", pulse_warp_);
+    pulse_expected_ = false;
+  }
+}
+
+void Harness::on_warp_done(uint32_t warp) {
+  if (pulse_expected_ && pulse_cycle_ == cycle && pulse_warp_ == warp)
+    pulse_expected_ = false;
+  else
+    fail("lsu_warp_done for warp %u, whose exit record was not accepted in the cycle before", warp);
+  if (!(top_->warp_free >> warp & 1u)) fail("lsu_warp_done for warp %u while its warp_free bit is low", warp);
+  const size_t open = lsu_.outstanding(warp);
+  if (open) fail("lsu_warp_done for warp %u with %zu of its load-store accesses unanswered", warp, open);
+  lsu_.warp_done(warp);
+  backing_reserved_[warp] = false;
+  model_->release_backing_store(warp);
+  ghost_->release_backing_store(warp);
+  ++pulses_;
+}
+
 // an operand read returns the last write before the instruction in program order, so a younger write
 // that landed early (WAR) or an older one that had not landed (RAW) shows at the dispatch
 void Harness::check_operands(const Inflight &record, int half, const uint32_t *words) {
@@ -1058,6 +1199,10 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
     return value;
   };
   const uint32_t tag = static_cast<uint32_t>(field(result_bits::kTag, tag_bits::kWidth));
+  if (unit == 5) {
+    lsu_.answered(pending.access);
+    if (pending.spill) spill_answered_[pending.warp] = cycle;
+  }
   const int bus = unit < 2 ? 0 : unit < 4 ? 1 : unit == 5 ? 3 : 2;
   BusHistory &history = bus_result_[tag >> tag_bits::kPartition & 1u][bus];
   const uint32_t instruction_tag = tag & ~(1u << tag_bits::kHalf);
@@ -1090,10 +1235,15 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   record->half_result[half] = true;
   ++record->results;
   record->result_cycle = cycle;
+  if (field(result_bits::kPoison, 1)) {
+    record->poison = true;
+    poison_cycle_ = cycle;
+  }
+
   // the poisoned entry is released two cycles after its last result, unless that result waited in
-  // write-back behind an earlier one of its bus
-  if (record->faulting && record->step.cause == kCausePoison && record->results == record->transfers &&
-      track.seen_low == kNever) {
+  // write-back behind an earlier one of its bus. A discarded younger access can stop the warp first.
+  const bool stops = (record->faulting && record->step.cause == kCausePoison) || (record->younger && record->poison);
+  if (stops && record->results == record->transfers && track.seen_low == kNever) {
     track.seen_low = cycle + kResultToRelease;
     if (quiet) track.fault_seen = track.seen_low;
   }
@@ -1102,10 +1252,6 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   for (int lane = 0; lane < lanes; ++lane) {
     record->value[lane + offset] = static_cast<uint32_t>(field(result_bits::kData + 32 * lane, 32));
     if (field(result_bits::kPredValue + lane, 1)) record->pred_value |= 1u << (lane + offset);
-  }
-  if (field(result_bits::kPoison, 1)) {
-    record->poison = true;
-    poison_cycle_ = cycle;
   }
 
   // write after read is checked through the operand values at dispatch, because a collector
@@ -1124,6 +1270,7 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   Inflight record;
   record.warp = warp;
   record.seq = seq;
+  record.order = track.issued++;
   record.entry = entry;
   record.pc = pc;
   record.mask = mask;
@@ -1224,24 +1371,31 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
 }
 
 // an issue is checked against each older result by the cycle in which that result was accepted, since
-// no hazard clears before the third cycle after it, so an issue that is early by a cycle is seen
+// no register hazard clears before the third cycle after it and no completion is counted before the fifth,
+// so an issue that is early by a cycle is seen
 void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
   const Decoded &inst = record.inst;
+  bool past_store = false, past_access = false;
   for (const auto &older : track.inflight) {
     if (!older.port) continue;
     const Decoded &prior = older.inst;
-    const bool pending = older.results < older.transfers || cycle < older.result_cycle + kResultToDependent;
-    if (!pending) continue;
     const std::string when = older.results < older.transfers
                                  ? std::string("before its result")
                                  : std::to_string(cycle - older.result_cycle) + " cycles after its result";
-    if (inst.opcode == kSt || inst.opcode == kBar)
-      fail("warp %u: %s seq %u issued while older seq %u is pending (%s)", record.warp, opcode_name(inst.opcode),
-           record.seq, older.seq, when.c_str());
-    if (inst.opcode == kLd && prior.opcode == kSt)
-      fail("warp %u: LD seq %u issued while store seq %u is pending (%s)", record.warp, record.seq, older.seq,
-           when.c_str());
-    if (!prior.dst_valid) continue;
+
+    // a store waits for older instructions whose faults the block sees, a BAR for every older one, and
+    // neither waits behind loads and stores only through the load-store unit
+    const bool completing =
+        older.results < older.transfers || cycle < older.result_cycle + kResultToCompletionIssue;
+    const bool memory = opcode_port(prior.opcode) == kPortLsu;
+    if (completing && (inst.opcode == kBar || (inst.opcode == kSt && !memory)))
+      fail("warp %u: %s seq %u issued before older %s seq %u completed (%s)", record.warp, opcode_name(inst.opcode),
+           record.seq, opcode_name(prior.opcode), older.seq, when.c_str());
+    if (older.results < older.transfers && memory && prior.opcode == kSt && inst.opcode == kLd) past_store = true;
+    if (older.results < older.transfers && memory && inst.opcode == kSt) past_access = true;
+
+    const bool pending = older.results < older.transfers || cycle < older.result_cycle + kResultToDependent;
+    if (!pending || !prior.dst_valid) continue;
     bool hazard = false;
     if (prior.dst_predicate) {
       hazard = inst.guard == prior.dst || (inst.pred_src_valid && inst.pred_src == prior.dst) ||
@@ -1255,6 +1409,8 @@ void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
       fail("warp %u: seq %u (%s) issued over pending %c%u of seq %u (%s)", record.warp, record.seq,
            opcode_name(inst.opcode), prior.dst_predicate ? 'P' : 'r', prior.dst, older.seq, when.c_str());
   }
+  loads_past_stores_ += past_store;
+  stores_past_accesses_ += past_access;
 }
 
 // no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended
@@ -1530,6 +1686,12 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
          record.dispatched);
   if (options.half_rate && record.port && record.half_dispatched[0] != record.half_dispatched[1])
     fail("warp %u seq %u: retired with only its %s half sent", warp, seq, record.half_dispatched[0] ? "low" : "high");
+
+  // the model stepped this store at its issue. Squashed by a trap that the model does not keep, it still
+  // takes effect if it was presented and not discarded, and is undone otherwise.
+  if (squashed && !record.younger && !record.faulting && record.step.valid && record.step.store_lanes &&
+      (!record.half_dispatched[0] || record.discarded))
+    track.unperformed_stores.push_back(record.step);
   if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu) {
     --sfu_open_[partition_of(warp)];
     sfu_done_[partition_of(warp)] = cycle;
@@ -1622,6 +1784,8 @@ void Harness::sample_launch_exit() {
       track = WarpTrack();
       track.resident = true;
       track.launch = launch;
+      backing_reserved_[launch.warp] = true;
+      backing_[launch.warp] = launch;
       ++expected_exits_;
     }
     ++launched_;
@@ -1644,6 +1808,10 @@ void Harness::sample_launch_exit() {
     const uint32_t cause = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kCause, 4));
     last_progress_ = cycle;
     ++exits_;
+    if (pulse_expected_) fail("exit record of warp %u accepted in the cycle of the previous one", warp);
+    pulse_expected_ = true;
+    pulse_warp_ = warp;
+    pulse_cycle_ = cycle + 1;
     if (warp >= kWarps || !slot_busy_[warp]) {
       fail("exit record for warp %u, which is not running", warp);
       return;
@@ -1651,6 +1819,9 @@ void Harness::sample_launch_exit() {
     slot_busy_[warp] = false;
     ghost_->drop(warp);
     WarpTrack &track = warps_[warp];
+    for (auto store = track.unperformed_stores.rbegin(); store != track.unperformed_stores.rend(); ++store)
+      model_->undo_store(*store);
+    track.unperformed_stores.clear();
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
     const WarpState &state = model_->warps[warp];
     const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
@@ -2129,6 +2300,7 @@ void Harness::drive() {
 void Harness::sample() {
   probes_.sample(*top_, cycle);
   check_handshakes();
+  sample_warp_done();
   if (blocking_.counting()) sample_window();
   sample_trace();
   sample_axi();
@@ -2225,7 +2397,12 @@ void Harness::final_checks() {
     if (value != expect.value) fail("memory %08x holds %08x, expected %08x", expect.addr, value, expect.value);
   }
   if (check_expectations(workload_, *model_)) fail("the test's own expectations do not hold in the model");
-  if (workload_.check_memory) check_memory();
+  for (auto &track : warps_) {
+    for (auto store = track.unperformed_stores.rbegin(); store != track.unperformed_stores.rend(); ++store)
+      model_->undo_store(*store);
+    track.unperformed_stores.clear();
+  }
+  check_memory();
 }
 
 // stack blocks are compared as they move, so the backing stores are left out here
@@ -2377,6 +2554,15 @@ int Harness::run() {
               static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
               static_cast<unsigned long long>(spills_seen_ + fills_seen_),
               static_cast<unsigned long long>(trapped_blocks_));
+  std::printf("checks: %llu lsu_warp_done pulses%s, %llu load-store accesses discarded after a poisoned one, %llu "
+              "half-rate stores with a bad lane in one half, %llu accesses poisoned by the test's aims\n",
+              static_cast<unsigned long long>(pulses_), kWarpDonePorts ? "" : " (taken from the exit records)",
+              static_cast<unsigned long long>(lsu_.discards), static_cast<unsigned long long>(lsu_.split_faults),
+              static_cast<unsigned long long>(aimed_poisons_));
+  std::printf("corner: %llu loads issued before the result of an older store, %llu stores before the result of an "
+              "older load or store\n",
+              static_cast<unsigned long long>(loads_past_stores_), static_cast<unsigned long long>(stores_past_accesses_));
+  if (!workload_.poison_aims.empty() && aimed_poisons_ == 0) fail("no access named by a poison aim was presented");
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
   std::printf("corner: %llu SFU instructions issued after such a withdrawal, %llu half-rate faults seen as the "

@@ -427,7 +427,7 @@ class Generator:
         self.program()
         order = self.launches()
         out.write(f"# random program, seed {self.seed}, {self.profile} profile, {len(self.data)} data registers\n")
-        out.write(f".config check_memory=1 stall={self.stall}\n")
+        out.write(f".config stall={self.stall}\n")
         out.write(".org 0x100\n")
         out.write("\n".join(self.lines) + "\n")
         placed = set()
