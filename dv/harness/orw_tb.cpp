@@ -36,24 +36,10 @@ namespace {
 
 constexpr int kPartitions = 2;
 
-template <typename T, typename = void>
-struct HasWarpDone : std::false_type {};
-template <typename T>
-struct HasWarpDone<T, std::void_t<decltype(std::declval<T &>().lsu_warp_done_valid)>> : std::true_type {};
-constexpr bool kWarpDonePorts = HasWarpDone<Vorw_top>::value;
-
-template <typename T>
-bool warp_done_valid(const T &top, int partition, uint32_t *local) {
-  if constexpr (HasWarpDone<T>::value) {
-    if (!(top.lsu_warp_done_valid >> partition & 1u)) return false;
-    *local = static_cast<uint32_t>(get_bits(top.lsu_warp_done, 5 * partition, 5));
-    return true;
-  } else {
-    (void)top;
-    (void)partition;
-    (void)local;
-    return false;
-  }
+bool warp_done_valid(const Vorw_top &top, int partition, uint32_t *local) {
+  if (!(top.lsu_warp_done_valid >> partition & 1u)) return false;
+  *local = static_cast<uint32_t>(get_bits(top.lsu_warp_done, 5 * partition, 5));
+  return true;
 }
 
 uint32_t partition_of(uint32_t warp) { return warp / kWarpsPerPartition; }
@@ -347,6 +333,7 @@ class Harness {
   // backing stores from the launch to the warp's lsu_warp_done
   bool backing_reserved_[kWarps] = {};
   Launch backing_[kWarps];
+  bool exit_shown_[kWarps] = {};
   bool pulse_expected_ = false;
   uint32_t pulse_warp_ = 0;
   uint64_t pulse_cycle_ = 0;
@@ -580,6 +567,7 @@ void Harness::restart() {
   memory_ = workload_.memory;
   lsu_.reset();
   std::fill(std::begin(backing_reserved_), std::end(backing_reserved_), false);
+  std::fill(std::begin(exit_shown_), std::end(exit_shown_), false);
   std::fill(std::begin(spill_answered_), std::end(spill_answered_), 0);
   pulse_expected_ = false;
   for (auto &warp : warps_) warp = WarpTrack();
@@ -1099,9 +1087,6 @@ void Harness::sample_warp_done() {
       on_warp_done(static_cast<uint32_t>(partition) * kWarpsPerPartition + local);
   }
   if (seen > 1) fail("lsu_warp_done_valid is high in both partitions");
-
-  // a top without the ports is taken to pulse in the cycle that the interface gives
-  if (!kWarpDonePorts && pulse_expected_ && pulse_cycle_ == cycle) on_warp_done(pulse_warp_);
   if (pulse_expected_ && pulse_cycle_ <= cycle) {
     fail("no lsu_warp_done for warp %u in the cycle after its exit record was accepted", pulse_warp_);
     pulse_expected_ = false;
@@ -1383,8 +1368,8 @@ void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
                                  ? std::string("before its result")
                                  : std::to_string(cycle - older.result_cycle) + " cycles after its result";
 
-    // a store waits for older instructions whose faults the block sees, a BAR for every older one, and
-    // neither waits behind loads and stores only through the load-store unit
+    // a store waits for the older instructions whose faults the block sees and a BAR for every older one,
+    // while loads and stores are kept in order by the load-store unit
     const bool completing =
         older.results < older.transfers || cycle < older.result_cycle + kResultToCompletionIssue;
     const bool memory = opcode_port(prior.opcode) == kPortLsu;
@@ -1413,7 +1398,8 @@ void Harness::check_hazards(const WarpTrack &track, const Inflight &record) {
   stores_past_accesses_ += past_access;
 }
 
-// no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended
+// no warp of a CTA leaves a barrier before every warp of the CTA has arrived at it or ended. A warp that the
+// model runs on has ended once the design shows its exit record, as after a watchdog trap.
 void Harness::check_barrier_release(const Inflight &record) {
   ++checked_barriers_;
   const WarpState &self = model_->warps[record.warp];
@@ -1422,7 +1408,7 @@ void Harness::check_barrier_release(const Inflight &record) {
   for (uint32_t other = 0; other < kWarps; ++other) {
     const WarpState &state = model_->warps[other];
     if (!state.resident || state.launch.cta != self.launch.cta || state.launch.barrier != self.launch.barrier) continue;
-    if (other == record.warp || state.ended || state.barriers >= record.barrier_generation)
+    if (other == record.warp || state.ended || exit_shown_[other] || state.barriers >= record.barrier_generation)
       ++arrived;
     else
       missing = static_cast<int>(other);
@@ -1786,6 +1772,7 @@ void Harness::sample_launch_exit() {
       track.launch = launch;
       backing_reserved_[launch.warp] = true;
       backing_[launch.warp] = launch;
+      exit_shown_[launch.warp] = false;
       ++expected_exits_;
     }
     ++launched_;
@@ -1800,6 +1787,10 @@ void Harness::sample_launch_exit() {
       blocking_.start();
       snapshot_window(kApbWindowStart);
     }
+  }
+  if (top_->exit_valid) {
+    const uint32_t shown = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kWarp, 6));
+    if (shown < kWarps) exit_shown_[shown] = true;
   }
   if (top_->exit_valid && exit_ready_) {
     const uint32_t warp = static_cast<uint32_t>(get_bits(top_->exit, exit_bits::kWarp, 6));
@@ -1825,7 +1816,8 @@ void Harness::sample_launch_exit() {
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
     const WarpState &state = model_->warps[warp];
     const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
-    if (workload_.expect_timing && !timing)
+    const bool clean = std::count(workload_.expect_clean_exit.begin(), workload_.expect_clean_exit.end(), warp) != 0;
+    if (workload_.expect_timing && !timing && !clean)
       fail("warp %u: exit record trapped %d cause %u, the test expects a timing trap", warp, trapped, cause);
     if (timing) {
       track.timing_trap = true;
@@ -2554,9 +2546,9 @@ int Harness::run() {
               static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
               static_cast<unsigned long long>(spills_seen_ + fills_seen_),
               static_cast<unsigned long long>(trapped_blocks_));
-  std::printf("checks: %llu lsu_warp_done pulses%s, %llu load-store accesses discarded after a poisoned one, %llu "
+  std::printf("checks: %llu lsu_warp_done pulses, %llu load-store accesses discarded after a poisoned one, %llu "
               "half-rate stores with a bad lane in one half, %llu accesses poisoned by the test's aims\n",
-              static_cast<unsigned long long>(pulses_), kWarpDonePorts ? "" : " (taken from the exit records)",
+              static_cast<unsigned long long>(pulses_),
               static_cast<unsigned long long>(lsu_.discards), static_cast<unsigned long long>(lsu_.split_faults),
               static_cast<unsigned long long>(aimed_poisons_));
   std::printf("corner: %llu loads issued before the result of an older store, %llu stores before the result of an "

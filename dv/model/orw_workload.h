@@ -118,7 +118,7 @@ struct Workload {
   // at half rate, the run must see a fault in the cycle its warp's SFU instruction issues, with the other
   // partition's SFU instruction issued next
   bool expect_sfu_corner_half = false;
-  // every warp must end in one of the timing traps
+  // every warp that is not expected to exit cleanly must end in one of the timing traps
   bool expect_timing = false;
   // at half rate the run must withdraw a squashed SFU instruction after it reached its collector
   bool expect_sfu_drop = false;
