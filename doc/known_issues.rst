@@ -59,13 +59,7 @@ two such rows.
        access and the ``lsu_warp_done`` pulse. The RTL still holds a store until every older
        instruction of its warp has retired and a load until every older store has completed, and
        ``orw_top`` has no ``lsu_warp_done`` ports. The checker assertions named for the new rules
-       do not exist yet. The harness's LSU model performs an access when its result is offered, not
-       in the order of presentation, and at half rate performs each half of a store alone, so a
-       store that faults in one half writes the lanes of the other. The misaligned store of
-       ``dv-top-trap_poison-half`` faults in its low half, and its high half is written. The test
-       passes because only ``dv-top-exit_discard`` and the random programs compare the whole memory
-       with the reference model. Its program with that comparison turned on fails at seed 5
-       (memory 0x101e0000 holds 0x1f, lane 31 of the high half, where the model wrote nothing).
+       do not exist yet.
    * - Poisoned spill store
      - A poisoned spill store faults the next control operation of its warp to reach the Execute
        stage, not the push that spilled, so the record depends on the latency of the spill and
@@ -117,9 +111,20 @@ two such rows.
        loads, because a fill waits for the warp's spill stores. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
-       the pc and lane mask of the next issue record after each BRX. The five invariants are
+       the pc and lane mask of the next issue record after each BRX. A store and a BAR are checked
+       to issue no earlier than the fifth cycle after the last result of each older instruction that
+       they wait for, the earliest completion that the Architecture manual allows, and their wait for
+       older control instructions is not seen at the ports. The discarded result of a younger load
+       or store bounds the fault cycle from below in the same way as the poisoned result of the
+       faulting one, whichever completes its entry first. The five invariants are
        also asserted inside the units, by the checkers listed under Invariant checkers in the
        Architecture manual.
+   * - Load-store model of the harness
+     - The harness performs each load and store at the first offer of its result, after the older
+       accesses of its warp. That is the latest point that the Interface specification allows, and
+       earlier points are not exercised. Poison
+       aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
+       never poisoned (see Poisoned spill store).
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 8 cycles after reset
        (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per
