@@ -201,7 +201,7 @@ dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(D
 TESTS += dv-top-issue-cases
 
 # trap precision and squashed dispatches, at both rates
-DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store \
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store lsu_discard \
   trap_seen_aim sfu_corner
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
@@ -211,10 +211,12 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
-# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others
+# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, and DV_RAND_POISON=1
+# answers a few loads and stores of some warps with poison
 DV_RAND_SEEDS ?= 1 2 3
 DV_RAND_HALF_SEEDS ?= 4 5 6
-DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py
+DV_RAND_POISON ?=
+DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py $(if $(DV_RAND_POISON),--poison)
 
 define dv_rand_rule
 $(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py

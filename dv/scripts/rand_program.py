@@ -68,9 +68,11 @@ NESTED = {"if", "loop", "switch", "deep"}
 
 
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, poison=False):
         self.random = random.Random(seed)
         self.seed = seed
+        self.poison = poison
+        self.prologue_loads = 1
         self.profile = list(PROFILES)[seed % len(PROFILES)]
         self.weights = {kind: weight * self.random.uniform(0.5, 1.5)
                         for kind, weight in PROFILES[self.profile].items()}
@@ -363,6 +365,7 @@ class Generator:
             kind = self.random.random()
             if kind < 0.35:
                 self.emit(f"LD r{register}, [r{LANE_BASE} + {SLOT_BYTES * self.random.randrange(PRIVATE_FILLED)}]")
+                self.prologue_loads += 1
             elif kind < 0.65:
                 self.emit(f"IADDI r{register}, r{LANE4}, {self.imm()}")
             else:
@@ -423,11 +426,27 @@ class Generator:
                 launch["mask"] = self.random.getrandbits(32) or 1
         return order
 
+    def poison_aims(self, order):
+        # a separate stream, so that the program of a seed is the same with or without aims. The first aim
+        # lies in the prologue, which every warp runs, and the others may lie past the end of a warp.
+        if not self.poison:
+            return {}
+        choice = random.Random(self.seed * 7919 + 1)
+        warps = sorted({launch["warp"] for launch in order})
+        aims = {}
+        for index, warp in enumerate(choice.sample(warps, choice.randint(1, 4))):
+            limit = self.prologue_loads if index == 0 else self.prologue_loads + 3 * len(self.data)
+            aims[warp] = (choice.randrange(limit), choice.randint(0, 1))
+        return aims
+
     def write(self, out):
         self.program()
         order = self.launches()
+        aims = self.poison_aims(order)
         out.write(f"# random program, seed {self.seed}, {self.profile} profile, {len(self.data)} data registers\n")
         out.write(f".config stall={self.stall}\n")
+        for warp, (access, half) in sorted(aims.items()):
+            out.write(f".poison warp={warp} access={access} half={half}\n")
         out.write(".org 0x100\n")
         out.write("\n".join(self.lines) + "\n")
         placed = set()
@@ -462,15 +481,18 @@ class Generator:
             out.write(f".window warp={warp} base={window:#x} limit={window + WINDOW_BYTES:#x}\n")
             shared = SHARED_BASE + launch["cta"] * SHARED_BYTES
             out.write(f".window warp={warp} base={shared:#x} limit={shared + SHARED_BYTES:#x}\n")
-            out.write(f".expect_exit warp={warp}\n")
+            if warp not in aims:
+                out.write(f".expect_exit warp={warp}\n")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--poison", action="store_true",
+                        help="answer a few loads and stores of some warps with poison")
     args = parser.parse_args()
-    generator = Generator(args.seed)
+    generator = Generator(args.seed, args.poison)
     with open(args.output, "w", encoding="utf-8") as out:
         generator.write(out)
     return 0
