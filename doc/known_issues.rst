@@ -52,14 +52,6 @@ two such rows.
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
        block stores in flight.
-   * - Store path not built
-     - The Interface specification and the Architecture manual describe stores that wait only for
-       older ALU, FMA, SFU, media and control instructions, loads that do not wait for stores, the
-       program order of a warp's loads and stores at the LSU port, the discard after a poisoned
-       access and the ``lsu_warp_done`` pulse. The RTL still holds a store until every older
-       instruction of its warp has retired and a load until every older store has completed, and
-       ``orw_top`` has no ``lsu_warp_done`` ports. The checker assertions named for the new rules
-       do not exist yet.
    * - Poisoned spill store
      - A poisoned spill store faults the next control operation of its warp to reach the Execute
        stage, not the push that spilled, so the record depends on the latency of the spill and
