@@ -34,3 +34,4 @@ second:
 .expect_mem addr=0x1800007c value=0x71f
 .expect_mem addr=0x18000100 value=0x500
 .expect_mem addr=0x1800017c value=0x51f
+.expect_exit warp=29
