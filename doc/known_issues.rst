@@ -52,56 +52,6 @@ two such rows.
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
        block stores in flight.
-   * - Harness behind the store path
-     - The RTL keeps the store path of the Interface specification, but the top-level harness
-       still follows the earlier contract. Its issue check fails a store issued while an older
-       load or store of its warp is pending and a load issued while an older store is pending, and
-       its LSU model performs an access when its result is offered, not in the order of
-       presentation, discards nothing after a poisoned access, ignores ``lsu_warp_done`` and at
-       half rate performs each half of a store alone, so a store that faults in one half writes
-       the lanes of the other. With this harness every top-level test whose program issues a load
-       or store behind a pending load or store of its warp fails. At full rate these are
-       ``dv-top-mix``, ``dv-top-mix-rfc-off``, ``dv-top-reset``, ``dv-top-rand-init``,
-       ``dv-top-alu_ops``, ``dv-top-exit_loads``, ``dv-top-spill_load``, ``dv-top-containment``,
-       ``dv-top-reset-eager``, ``dv-top-rand`` and ``dv-top-trap_watchdog_store``, whose program
-       now presents its store ahead of the load that the watchdog waits on. They are not waived
-       here and pass only once the harness follows the Load-store port section. The misaligned
-       store of ``dv-top-trap_poison-half`` faults in its low half, and its high half is written.
-       That test passes because it does not compare the whole memory with the reference model, and
-       its program with that comparison turned on fails at seed 5 (memory 0x101e0000 holds 0x1f,
-       lane 31 of the high half, where the model wrote nothing). The reference model has no launch
-       check of the backing-store alignment.
-   * - ``dv-top-store_load_order``
-     - A load presented after a store of its warp to the same word reads the stored word only in an
-       LSU model that performs accesses in the order of presentation, which the harness does not
-       have yet (see Harness behind the store path).
-   * - ``dv-top-store_load_order-half``
-     - As ``dv-top-store_load_order``, at half rate.
-   * - ``dv-top-trap_load_stores``
-     - The two stores behind the poisoned load are discarded only by an LSU model with the discard
-       of the Load-store port section, which the harness does not have yet.
-   * - ``dv-top-trap_load_stores-half``
-     - As ``dv-top-trap_load_stores``, at half rate.
-   * - ``dv-top-trap_store_load``
-     - As ``dv-top-trap_load_stores``, for a load and a store behind a poisoned store.
-   * - ``dv-top-trap_store_load-half``
-     - As ``dv-top-trap_store_load``. The harness also performs the good half of the faulting store
-       alone.
-   * - ``dv-top-poison_store_halves-half``
-     - The harness performs the good half of a store that faults in its other half, where the
-       specification writes neither half.
-   * - ``dv-top-spill_store_order``
-     - The stores and loads around the spill need the harness's LSU model in the order of
-       presentation.
-   * - ``dv-top-spill_store_order-half``
-     - As ``dv-top-spill_store_order``, at half rate.
-   * - ``dv-top-trap_kill_stores``
-     - The harness's barrier check takes a warp as ended only in the reference model, which does not
-       end a warp on a watchdog trap, and the test's timing-trap expectation applies to every warp,
-       so warp 29 fails both. The harness needs a per-warp timing-trap expectation and must count a
-       timing-trapped warp as ended once its exit record is sent.
-   * - ``dv-top-trap_kill_stores-half``
-     - As ``dv-top-trap_kill_stores``, at half rate.
    * - Poisoned spill store
      - A poisoned spill store faults the next control operation of its warp to reach the Execute
        stage, not the push that spilled, so the record depends on the latency of the spill and
@@ -161,9 +111,20 @@ two such rows.
        loads, because a fill waits for the warp's spill stores. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
-       the pc and lane mask of the next issue record after each BRX. The five invariants are
+       the pc and lane mask of the next issue record after each BRX. A store and a BAR are checked
+       to issue no earlier than the fifth cycle after the last result of each older instruction that
+       they wait for, the earliest completion that the Architecture manual allows, and their wait for
+       older control instructions is not seen at the ports. The discarded result of a younger load
+       or store bounds the fault cycle from below in the same way as the poisoned result of the
+       faulting one, whichever completes its entry first. The five invariants are
        also asserted inside the units, by the checkers listed under Invariant checkers in the
        Architecture manual.
+   * - Load-store model of the harness
+     - The harness performs each load and store at the first offer of its result, after the older
+       accesses of its warp. That is the latest point that the Interface specification allows, and
+       earlier points are not exercised. Poison
+       aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
+       never poisoned (see Poisoned spill store).
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 8 cycles after reset
        (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per
