@@ -1,7 +1,7 @@
-# Murphi models of the RFC protocol, run outside CI
+# Murphi models of the RFC and LSU port protocols, run outside CI
 
 MODEL_DIR := build/model
-MODEL_NAMES := rfc_msg rfc_pipe
+MODEL_NAMES := rfc_msg rfc_pipe lsu_order
 MODEL_RUMUR := rumur
 MODEL_RUMUR_FLAGS := --threads 2 --deadlock-detection stuck
 MODEL_CC := gcc
@@ -23,7 +23,25 @@ MODEL_VARIANTS := \
   rfc_msg:msg_flush_dirty:FIX_FLUSH_DIRTY \
   rfc_msg:msg_flush_lock:FIX_FLUSH_LOCK \
   rfc_msg:msg_stage_flush:FIX_STAGE_FLUSH \
-  rfc_msg:msg_stage_match:FIX_STAGE_MATCH
+  rfc_msg:msg_stage_match:FIX_STAGE_MATCH \
+  lsu_order:lsu_port_order:FIX_PORT_ORDER \
+  lsu_order:lsu_half_together:FIX_HALF_TOGETHER \
+  lsu_order:lsu_store_ack:FIX_STORE_ACK \
+  lsu_order:lsu_discard:FIX_DISCARD \
+  lsu_order:lsu_discard_order:FIX_DISCARD_ORDER \
+  lsu_order:lsu_discard_no_wait:FIX_DISCARD_NO_WAIT \
+  lsu_order:lsu_discard_warp:FIX_DISCARD_WARP \
+  lsu_order:lsu_reset_discard:FIX_RESET_DISCARD \
+  lsu_order:lsu_reset_answers:FIX_RESET_ANSWERS \
+  lsu_order:lsu_reset_accesses:FIX_RESET_ACCESSES \
+  lsu_order:lsu_present_order:FIX_PRESENT_ORDER \
+  lsu_order:lsu_half_adjacent:FIX_HALF_ADJACENT \
+  lsu_order:lsu_send_high:FIX_SEND_HIGH \
+  lsu_order:lsu_withdraw:FIX_WITHDRAW \
+  lsu_order:lsu_store_wait:FIX_STORE_WAIT \
+  lsu_order:lsu_bar_wait:FIX_BAR_WAIT \
+  lsu_order:lsu_done_after_drain:FIX_DONE_AFTER_DRAIN \
+  lsu_order:lsu_done_before_launch:FIX_DONE_BEFORE_LAUNCH
 
 .PHONY: model model-cex
 
@@ -60,8 +78,8 @@ model-cex:
 	    && $(MODEL_CC) $(MODEL_CFLAGS) -o $$out $$out.c -lpthread \
 	    || { echo "model-cex $$name: build failed"; status=1; continue; }; \
 	  timeout $(MODEL_SECONDS) $$out > $$out.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 1 ] && grep -q "error trace" $$out.log; then \
-	    echo "model-cex $$name: counterexample, $$(awk '/error trace for the error/ {f = 1; next} f && NF {sub(/^[ \t]+/, ""); print; exit}' $$out.log)"; \
+	  if [ $$rc -eq 1 ] && grep -q -e "error trace" -e "liveness property .* violated" $$out.log; then \
+	    echo "model-cex $$name: counterexample, $$(awk '/error trace for the error/ {f = 1; next} /liveness property .* violated/ {sub(/^[ \t]+/, ""); print; exit} f && NF {sub(/^[ \t]+/, ""); print; exit}' $$out.log)"; \
 	  else \
 	    echo "model-cex $$name: FAIL, no counterexample (exit $$rc)"; status=1; \
 	  fi; \
