@@ -280,6 +280,211 @@ The pulse is low while ``rst_n`` is low. A reset discards every warp without a
 pulse, so the load-store unit must end every discard while ``rst_n`` is low, in
 the same way as it drops the results of accesses presented before the reset.
 
+Protocol model
+^^^^^^^^^^^^^^
+
+The rules of this subsection are checked by the Murphi message model
+``model/lsu_order.m``, which ``make model`` runs. One warp runs ST, LD, ALU and
+ST on one word, followed by BAR or EXIT, which is chosen at each launch. The
+first store writes 1 and the second 2 into both halves of the word, so the
+value of the load and of the word at the exit record show which stores were
+performed and in what order. The block issues under the hazard rules for
+stores, BAR and control instructions (see Scoreboard in the Architecture
+manual), presents the accesses in program order, squashes and withdraws on a
+fault, retires in order and sends the exit record after the drain. The
+load-store unit keeps the accesses in the order of presentation, performs the
+two halves of a store together, discards after a poisoned access and answers
+every access. Each answer is delivered by its own rule in any order, and a
+message that the receiving state does not expect is an error. A second warp
+presents loads of its own at any time.
+
+Any half of a load or store can have a bad address, chosen when it is
+presented, and the ALU result can be poisoned. The ALU instruction stands for
+every instruction whose fault the block sees itself. The watchdog can fire in
+any state in which the warp is not at its barrier, a reset can come once in
+any state, and the slot is launched again after each exit record. The
+properties checked are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - memory
+     - At the exit record the word holds the value of the last store older than
+       the oldest instruction without effect. That is the oldest faulting
+       instruction, or under the watchdog the oldest store not yet presented
+       when it fired, if that is older.
+   * - load data
+     - A load that retires unsquashed returns the value of the last older
+       store in both halves.
+   * - precise trap
+     - The trap record names the oldest faulting instruction, and no
+       instruction younger than a fault retires unsquashed.
+   * - barrier
+     - Every older store has been performed when the warp leaves its barrier.
+   * - order
+     - The load-store unit receives the accesses of the warp in program order,
+       half by half.
+   * - one answer
+     - No access is answered twice, no answer arrives for an access that is not
+       outstanding, no access is presented while the unit holds one with the
+       same tag, and the unit holds nothing of the warp at its exit record.
+   * - other warps
+     - No load of the second warp is discarded.
+   * - deadlock
+     - From every reachable state, a state is reachable in which the slot is
+       free, no ``lsu_warp_done`` pulse is pending and the unit holds nothing.
+
+Each rule that the model needs has a switch, a Murphi constant near the top of
+the model that is true in the protocol as specified. ``make model-cex`` sets
+each switch to false in a copy and requires the checker to report an error.
+The failing case given for each is the shortest trace the checker reports, and
+each is to become a directed test. ST1, LD, ALU and ST2 name the instructions
+of the program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - switch
+     - rule
+     - failing case with the switch false
+   * - ``FIX_PORT_ORDER``
+     - The unit performs the accesses of a warp in the order of presentation.
+     - Both halves of ST1 and LD are presented. The unit performs the low half
+       of LD first, and LD retires with 0 in that half.
+   * - ``FIX_HALF_TOGETHER``
+     - The two halves of a store are performed together, and neither when
+       either faults.
+     - The high half of ST1 is bad. The unit writes the low half alone, so the
+       faulting store changes memory.
+   * - ``FIX_STORE_ACK``
+     - A store is answered only once it has been performed or is known not to
+       be performed.
+     - ST1 is presented and the watchdog fires. The unit answers both halves
+       before performing them, and the exit record is sent before ST1 is
+       performed.
+   * - ``FIX_DISCARD``
+     - After a poisoned answer the unit performs no later access of the warp.
+     - The high half of LD is bad and ST2 is presented after it. ST2 is
+       performed and the word holds 2.
+   * - ``FIX_DISCARD_ORDER``
+     - The discard starts at the poisoned access in the order of presentation,
+       not when its answer is returned.
+     - The low half of ST1 is bad. LD and ST2 are presented before the
+       poisoned answer is delivered, so ST2 escapes the discard and writes the
+       word.
+   * - ``FIX_DISCARD_NO_WAIT``
+     - Discarded accesses are answered without waiting for the pulse.
+     - The low half of LD is bad. The unit holds the discarded high half until
+       the pulse, the exit record waits for its answer, and the slot is never
+       freed.
+   * - ``FIX_DISCARD_WARP``
+     - The discard holds for the warp of the poisoned access only.
+     - The high half of ST1 is bad, and a load of the second warp that the
+       unit holds at that time is answered with poison.
+   * - ``FIX_RESET_DISCARD``
+     - A reset ends every discard.
+     - The high half of ST1 is bad and a reset follows. In the next launch ST1
+       is discarded, and the trap names ST1 although it has no bad lane.
+   * - ``FIX_RESET_ANSWERS``
+     - No answer for an access presented before a reset is returned after it.
+     - The unit answers ST1 and a reset follows. The answers are delivered
+       after the reset, for a warp that no longer exists.
+   * - ``FIX_RESET_ACCESSES``
+     - An access presented before a reset and not performed by then is never
+       performed.
+     - ST1 is presented and a reset follows. The next launch presents ST1 with
+       the same tag while the unit still holds the old one. Without that check,
+       the old ST1 is performed after the next launch and writes its word.
+   * - ``FIX_PRESENT_ORDER``
+     - The collectors present the loads and stores of a warp in program order.
+     - The low half of LD is presented before ST1. If it is bad, ST1 is
+       discarded and the trap names ST1, which did not fault.
+   * - ``FIX_HALF_ADJACENT``
+     - No access of the warp comes between the two halves of an access.
+     - The low half of LD, the low half of ST2 and the high half of LD are
+       presented in that order. LD returns 1 in its low half and 2 in its high
+       half.
+   * - ``FIX_SEND_HIGH``
+     - The high half of a squashed access whose low half was presented is
+       still sent.
+     - The watchdog fires after the low half of ST2 was presented. The high
+       half is withdrawn, the unit waits for it, and the warp never drains.
+   * - ``FIX_WITHDRAW``
+     - A squashed access that was not presented is withdrawn.
+     - The watchdog fires after ST1 issues and before it is presented. ST1 is
+       presented later and performed.
+   * - ``FIX_STORE_WAIT``
+     - A store issues only after every older ALU, FMA, SFU, media and control
+       instruction has completed.
+     - ST2 is presented while the ALU instruction is in flight, and the ALU
+       result is poisoned. Nothing discards ST2, and the word holds 2.
+   * - ``FIX_BAR_WAIT``
+     - BAR issues only when the warp has no valid entry.
+     - BAR issues with both stores in flight, and the warp leaves the barrier
+       before they are performed.
+   * - ``FIX_DONE_AFTER_DRAIN``
+     - The pulse follows the exit record, which follows the drain.
+     - The high half of LD is bad and ST2 is queued behind it. The pulse comes
+       when the trap ends the warp, and the unit then performs ST2.
+   * - ``FIX_DONE_BEFORE_LAUNCH``
+     - The unit has taken the pulse before the next launch into the slot.
+     - ST1 faults and the slot is launched again before the pulse arrives. The
+       new ST1 is discarded and the trap names it.
+
+The following points were left open by the rules above and were decided for
+the model.
+
+* The unit drops every access that it holds and has not performed when a reset
+  comes. The rules above only say that no result is returned for it, and
+  ``FIX_RESET_ACCESSES`` shows that a store performed after the next launch
+  changes the memory of the new program.
+* A store that is presented and not discarded counts as performed under the
+  watchdog, as in Traps and squashed instructions. A store presented after a
+  poisoned access of its warp is discarded, even when the watchdog fires
+  before the poisoned result is released.
+* The unit answers a store whose low half is bad once the high half has
+  arrived. The rules allow an earlier answer. It changes nothing that the block
+  sees, because no access of the warp comes between the halves and the entry
+  completes with its second half.
+* Load data are checked at retire. A half that arrives clean before the
+  poisoned other half of a faulting load can be written, and a trapped warp
+  never reads that register again.
+* A fault is seen, and the younger instructions are squashed, in the step that
+  releases the poisoned result or the ALU result.
+
+The model leaves out the following.
+
+* Spill and fill accesses and the stack unit, since they are outside the order
+  rules.
+* Register hazards, the limit of eight pending entries, collector and credit
+  limits and the port arbiter. Only the hazard rules of stores, BAR and
+  control instructions are kept.
+* Cycle timing. The watchdog fires in any state rather than at its limit, and
+  neither an instruction that issues in the cycle a fault is seen nor the
+  barrier timeout is modelled.
+* Faults, stores and the discard of the second warp, a second partition, and a
+  barrier of more than one warp.
+* The name in the watchdog's trap record, which is not checked.
+* More than one word of memory.
+
+The figures below are from ``make model`` on two threads of a shared machine.
+Setting ``HALF_COUNT`` to 1 gives the full-rate port. That configuration was
+run once by hand and passed with 17,016 states in 1 s. The half-rate switches
+give no counterexample at full rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - time
+   * - lsu_order
+     - 190,932
+     - 12 s
+
 Register block
 --------------
 
