@@ -16,10 +16,26 @@ DV_SEEDS := 1 2 3
 # build counts lines, branches and cover points.
 DV_VERILATE ?= $(VERILATOR)
 DV_COVERAGE ?= --coverage-line --coverage-user
-# the generated model is large, so only its per-cycle code is optimized, and it is compiled in parallel
+# The generated model is large, so only its per-cycle code is optimized, and it is compiled in
+# parallel. Its functions are cut at DV_SPLIT_STATEMENTS statements, because the compiler takes
+# far longer over the longest uncut ones (51,000 lines) than over the same code in pieces.
 DV_JOBS ?= $(shell nproc)
-DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --assert -Wno-fatal --x-assign unique --x-initial unique \
+DV_SPLIT_STATEMENTS := 500
+DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --build-jobs $(DV_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  --output-split-cfuncs $(DV_SPLIT_STATEMENTS) --assert -Wno-fatal --x-assign unique --x-initial unique \
   -O3 --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_F) -f $(CHK_F)
+
+# Every C++ build of a simulator goes through the compiler cache when one is installed. The cache
+# and its base folder are taken from the environment first, so that the mutant copies below this
+# build folder share the cache of the repository and recompile only what their line changes.
+DV_CCACHE ?= $(shell command -v ccache)
+ifneq ($(DV_CCACHE),)
+export OBJCACHE ?= $(DV_CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 DV_SIM_FULL := $(DV_BUILD)/full/Vorw_top
 DV_SIM_HALF := $(DV_BUILD)/half/Vorw_top
 DV_COV = --coverage $(call cov_file,$@$${seed:+.$$seed})

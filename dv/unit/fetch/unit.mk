@@ -10,7 +10,7 @@ FETCH_SOURCES := rtl/orw_pkg.sv rtl/orw_front_pkg.sv rtl/ram/orw_ram_sp.sv \
 
 $(FETCH_BUILD)/tb_front: $(FETCH_SOURCES) $(FETCH_TB_DIR)/unit.mk
 	mkdir -p $(FETCH_BUILD)
-	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 --build-jobs 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_front -Mdir $(FETCH_BUILD) -o tb_front $(FETCH_SOURCES)
 
 test-fetch: $(FETCH_BUILD)/tb_front

@@ -15,7 +15,7 @@ test-simt: $(SIMT_BUILD)/Vtb_simt
 	done
 
 $(SIMT_BUILD)/Vtb_simt: $(SIMT_RTL) $(SIMT_TB) dv/unit/simt/unit.mk
-	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -Irtl --top-module tb_simt \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -O0 -Irtl --top-module tb_simt \
 	  -Mdir $(SIMT_BUILD) -o Vtb_simt $(SIMT_RTL) $(SIMT_TB)
 
 TESTS += test-simt
