@@ -251,23 +251,27 @@ def equivalent(build, name, root, log):
     return "survived, proved equivalent by " + " and ".join(sorted({proof.suffix[1:] for proof in proofs}))
 
 
-def trial(build, name, row, arguments):
-    """Copy the repository, apply the row if any, build and run its tests."""
+def copy(build, name):
     root, log = build / name, build / f"{name}.log"
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(REPO, root, ignore=lambda folder, entries: {"build", ".git"} & set(entries))
     log.write_text("")
+    return root, log
+
+
+def trial(build, name, row, arguments):
+    """Copy the repository, apply the row, build and run its tests."""
+    root, log = copy(build, name)
     try:
-        if row:
-            path = root / row["file"]
-            lines = path.read_text().splitlines(keepends=True)
-            index = find_line(lines, row)
-            if index is None:
-                return "line gone"
-            indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-            lines[index] = indent + row["new"] + "\n"
-            path.write_text("".join(lines))
-        for test in row["tests"] if row else [name.split("-", 2)[2]]:
+        path = root / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        index = find_line(lines, row)
+        if index is None:
+            return "line gone"
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        path.write_text("".join(lines))
+        for test in row["tests"]:
             binaries = simulators(root, test, arguments[test])
             if binaries is None:
                 return f"no test {test}"
@@ -277,9 +281,40 @@ def trial(build, name, row, arguments):
             code = execute(make(root, [test], arguments[test]), log)
             if code is None or code:
                 return f"time-out in {test}, no kill" if code is None else f"killed by {test}"
-        return equivalent(build, name, root, log) if row else "survived"
+        return equivalent(build, name, root, log)
     finally:
         shutil.rmtree(root, ignore_errors=True)
+
+
+def baseline(build, name, tests, arguments):
+    """Outcome of each test on an unmodified copy, in which each simulator is built once."""
+    root, log = copy(build, name)
+    outcomes = {}
+    try:
+        for test in tests:
+            binaries = simulators(root, test, arguments)
+            if binaries is None:
+                outcomes[test] = f"no test {test}"
+                continue
+            code = execute(make(root, binaries, arguments), log) if binaries else 0
+            if code is None or code:
+                outcomes[test] = f"{'time-out building' if code is None else 'build error in'} {test}"
+                continue
+            code = execute(make(root, [test], arguments), log)
+            outcomes[test] = "passes" if code == 0 else f"{'time-out in' if code is None else 'fails'} {test}"
+        return outcomes
+    finally:
+        shutil.rmtree(root, ignore_errors=True)
+
+
+def groups(tests):
+    """Tests that share a prerequisite in the build folder, so that one copy builds it once."""
+    needs = {test: set(simulators(REPO, test, MAKE_ARGS) or ()) for test in tests}
+    joined = []
+    for test in tests:
+        linked = [group for group in joined if any(needs[test] & needs[other] for other in group)]
+        joined = [group for group in joined if group not in linked] + [sum(linked, []) + [test]]
+    return joined
 
 
 def run(build, jobs, selected):
@@ -291,14 +326,19 @@ def run(build, jobs, selected):
     arguments = {test: MAKE_ARGS for test in tests}
 
     # a test that fails unmodified under the first simulator gets the fallback build
-    def baseline(test):
-        outcome = trial(build, f"base-first-{test}", None, {test: MAKE_ARGS})
-        if outcome != "survived" and FALLBACK_ARGS:
-            print(f"baseline {test}: {outcome} with {shlex.join(MAKE_ARGS)}, trying {shlex.join(FALLBACK_ARGS)}", flush=True)
-            arguments[test] = FALLBACK_ARGS
-            outcome = trial(build, f"base-fallback-{test}", None, {test: FALLBACK_ARGS})
-        print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome}", flush=True)
-        return outcome
+    def check(index_group):
+        index, group = index_group
+        outcomes = baseline(build, f"base-first-{index}", group, MAKE_ARGS)
+        failed = [test for test in group if outcomes[test] != "passes"]
+        if failed and FALLBACK_ARGS:
+            for test in failed:
+                print(f"baseline {test}: {outcomes[test]} with {shlex.join(MAKE_ARGS)}, trying {shlex.join(FALLBACK_ARGS)}",
+                      flush=True)
+                arguments[test] = FALLBACK_ARGS
+            outcomes.update(baseline(build, f"base-fallback-{index}", failed, FALLBACK_ARGS))
+        for test in group:
+            print(f"baseline {test}: {outcomes[test]}", flush=True)
+        return outcomes
 
     def mutant(identifier):
         outcome = trial(build, identifier, rows[identifier], arguments)
@@ -306,8 +346,10 @@ def run(build, jobs, selected):
         return outcome
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        passing = dict(zip(tests, pool.map(baseline, tests)))
-        runnable = [identifier for identifier, row in rows.items() if all(passing[test] == "survived" for test in row["tests"])]
+        passing = {}
+        for outcomes in pool.map(check, enumerate(groups(tests))):
+            passing.update(outcomes)
+        runnable = [identifier for identifier, row in rows.items() if all(passing[test] == "passes" for test in row["tests"])]
         results = dict(zip(runnable, pool.map(mutant, runnable)))
 
     failing, report = [], []
