@@ -7,7 +7,7 @@ SCHED_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_sched_pkg.sv rtl/or
 
 $(SCHED_BUILD)/orw_sched_tb: $(SCHED_SOURCES) dv/unit/sched/unit.mk
 	mkdir -p $(SCHED_BUILD)
-	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 --build-jobs 2 -Irtl --top-module orw_sched_tb \
+	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert -j 2 --build-jobs 2 -CFLAGS -O0 -Irtl --top-module orw_sched_tb \
 	  -Mdir $(SCHED_BUILD) -o orw_sched_tb $(SCHED_SOURCES)
 
 test-sched: $(SCHED_BUILD)/orw_sched_tb
