@@ -29,11 +29,11 @@ two such rows.
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
    * - Run time on two cores
-     - The whole test command passed in 103 minutes held to two cores by ``taskset``, on a machine
-       whose other cores were busy, against the limit of 120 minutes for a two-core CI machine.
-       That run was made before the aimed trap tests, the completion and operand checkers and the
-       miters of ``m10``, ``m11`` and ``m12`` (about 3 minutes each) were added, and has not been
-       repeated since, so the margin left on two cores is not known.
+     - ``.ci/run`` passed in 39.6 minutes held to two cores by ``taskset``, on a machine whose
+       other cores were busy, against the limit of 120 minutes for a two-core CI machine. The
+       figure was measured once and moves with the load of the machine. Every test, proof and
+       mutant added later adds to it, and a deeper bound of the stack or RFC proof can add many
+       minutes, because each step of the bounded proofs takes longer than the one before.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
