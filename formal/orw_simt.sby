@@ -1,13 +1,13 @@
-# bounded: the prove task checks every property in the first 20 cycles after reset, and the
+# unbounded: k-induction over 8 steps proves every property in every reachable state, and the
 # cover task reaches a spill, a fill and a pop after each within 50 cycles
 [tasks]
 prove
 cover
 
 [options]
-prove: mode bmc
+prove: mode prove
 cover: mode cover
-prove: depth 20
+prove: depth 8
 cover: depth 50
 
 [engines]

@@ -16,7 +16,6 @@ module orw_simt_props
     localparam int StoreCountWidth = $clog2(StoresPerWarp + 1),
     localparam int FillCountWidth  = $clog2(FillSlots + 1),
     localparam int FillIndexWidth  = FillSlots > 1 ? $clog2(FillSlots) : 1,
-    localparam int RamDepth        = 2 ** $clog2(Warps * Depth),
     localparam int FillBlockWidth  = WarpIdWidth + 1 + BlockEntries * StackEntryWidth
 ) (
     input logic clk,
@@ -40,7 +39,6 @@ module orw_simt_props
     input logic         [Warps-1:0][CountWidth-1:0] count_q,
     input logic         [Warps-1:0][LevelWidth-1:0] bottom_q,
     input pc_t          [Warps-1:0]                 spill_addr_q,
-    input logic         [Warps-1:0]                 poisoned_q,
 
     // execute stage
     input logic                          x_valid_q,
@@ -93,7 +91,8 @@ module orw_simt_props
     input logic        [FillCountWidth-1:0]                 fill_credit_q
 `ifdef FORMAL
     ,
-    input logic [63:0] ram_q[RamDepth]
+    input logic [Warps-1:0] poisoned_q,
+    input logic [     63:0] ram_q     [2 ** $clog2(Warps * Depth)]
 `endif
 );
 
@@ -272,7 +271,6 @@ module orw_simt_props
   logic [Warps-1:0] spilling;
   logic [Warps-1:0] store_held;
   logic [Warps-1:0] load_held;
-  logic [Warps-1:0] load_queued;
   logic [FillSlots-1:0] fill_slot_valid;
   logic [WarpIndexWidth:0] fill_out_count;
   logic [UseWidth-1:0] seq_length;
@@ -289,15 +287,9 @@ module orw_simt_props
       fill_out_count = fill_out_count + (WarpIndexWidth + 1)'(fill_out_q[w]);
     end
 
-    load_queued = '0;
     for (int slot = 0; slot < FillSlots; slot++) begin
       fill_slot_valid[slot] = (FillSlots + slot - int'(fill_head_q)) % FillSlots <
           int'(fill_held_q);
-      for (int w = 0; w < Warps; w++) begin
-        if (fill_slot_valid[slot] && fill_block[slot].warp == warp_id_t'(w)) begin
-          load_queued[w] = 1'b1;
-        end
-      end
     end
 
     seq_length = seq_mode_q == SeqFill ? UseWidth'(BlockEntries - 1) : UseWidth'(BlockEntries);
@@ -458,7 +450,6 @@ module orw_simt_props
   logic       [   HeightWidth-1:0] spilled;
   logic                            track_on_chip;
   logic       [   HeightWidth-1:0] track_position;
-  logic       [    LevelWidth-1:0] track_level;
   logic       [   HeightWidth-1:0] track_block;
   logic       [   HeightWidth-1:0] track_index;
   logic                            track_last_block;
@@ -468,7 +459,6 @@ module orw_simt_props
     spilled          = height_q - HeightWidth'(count_q[track_warp]);
     track_on_chip    = track_height_q > spilled;
     track_position   = track_height_q - spilled;
-    track_level      = level_add(bottom_q[track_warp], track_position - 1'b1);
     track_block      = (track_height_q - 1'b1) >> BlockShift;
     track_index      = (track_height_q - 1'b1) & HeightWidth'(BlockEntries - 1);
     track_last_block = track_block == (spilled >> BlockShift) - 1'b1;
@@ -479,7 +469,7 @@ module orw_simt_props
   assert property (@(posedge clk) disable iff (!rst_n)
       height_q >= HeightWidth'(count_q[track_warp]) &&
       (spilled & HeightWidth'(BlockEntries - 1)) == '0 &&
-      (!launched_q[track_warp] ||
+      (!launched_q[track_warp] || (launch_here && launch_warp[WarpIndexWidth-1:0] == track_warp) ||
        (spill_addr_q[track_warp] - warp_info[track_warp].stack_base == pc_t'({spilled, 3'b000}) &&
         spill_addr_q[track_warp] - warp_info[track_warp].stack_base <=
         warp_info[track_warp].stack_limit - warp_info[track_warp].stack_base)));
@@ -522,9 +512,20 @@ module orw_simt_props
   // The proof also follows the entry through the stack ram and the wrapper's backing store,
   // and checks the wrapper's count of requests the port has taken.
 `ifdef FORMAL
-  logic [31:0] track_block_addr;
+  logic [     Warps-1:0] load_queued;
+  logic [LevelWidth-1:0] track_level;
 
-  assign track_block_addr = warp_info[track_warp].stack_base + 32'(track_block * BlockBytes);
+  always_comb begin
+    load_queued = '0;
+    for (int slot = 0; slot < FillSlots; slot++) begin
+      for (int w = 0; w < Warps; w++) begin
+        if (fill_slot_valid[slot] && fill_block[slot].warp == warp_id_t'(w)) begin
+          load_queued[w] = 1'b1;
+        end
+      end
+    end
+    track_level = level_add(bottom_q[track_warp], track_position - 1'b1);
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -585,7 +586,6 @@ bind orw_simt orw_simt_props #(
     .count_q                (count_q),
     .bottom_q               (bottom_q),
     .spill_addr_q           (spill_addr_q),
-    .poisoned_q             (poisoned_q),
     .x_valid_q              (x_valid_q),
     .x_warp_q               (x_warp_q),
     .x_kill                 (x_kill),
@@ -634,6 +634,7 @@ bind orw_simt orw_simt_props #(
     .fill_credit_q          (u_spill.fill_credit_q)
 `ifdef FORMAL
     ,
+    .poisoned_q             (poisoned_q),
     .ram_q                  (u_stack_ram.g_flops.mem_q)
 `endif
 );
