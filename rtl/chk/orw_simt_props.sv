@@ -39,6 +39,10 @@ module orw_simt_props
     input logic         [Warps-1:0][CountWidth-1:0] count_q,
     input logic         [Warps-1:0][LevelWidth-1:0] bottom_q,
     input pc_t          [Warps-1:0]                 spill_addr_q,
+`ifdef FORMAL
+    input logic         [Warps-1:0]                 poisoned_q,
+    input logic         [     63:0]                 ram_q       [2 ** $clog2(Warps * Depth)],
+`endif
 
     // execute stage
     input logic                          x_valid_q,
@@ -60,41 +64,44 @@ module orw_simt_props
     input logic         [     Warps-1:0] fill_busy,
 
     // spill unit
-    input logic        [    Warps-1:0]                      spill_want_q,
-    input logic        [    Warps-1:0]                      fill_want_q,
-    input logic        [    Warps-1:0]                      fill_out_q,
-    input logic        [    Warps-1:0][StoreCountWidth-1:0] store_count_q,
-    input logic                                             req_valid_q,
-    input logic                                             req_reserved_q,
-    input logic                                             req_fill_q,
-    input warp_id_t                                         req_warp_q,
-    input pc_t                                              req_addr_q,
-    input logic        [LevelWidth-1:0]                     req_bottom_q,
-    input logic        [BlockWords-1:0][              31:0] req_lane_addr_q,
-    input logic        [BlockWords-1:0][              31:0] req_word_q,
-    input logic        [           1:0]                     seq_mode_q,
-    input warp_id_t                                         seq_warp_q,
-    input logic        [LevelWidth-1:0]                     seq_bottom_q,
-    input pc_t                                              seq_addr_q,
-    input logic        [  UseWidth-1:0]                     seq_claims_q,
-    input logic                                             use_valid_q,
-    input logic        [  UseWidth-1:0]                     use_index_q,
-    input logic                                             capture_valid_q,
-    input logic        [  UseWidth-1:0]                     capture_index_q,
-    input logic        [ FillSlots-1:0][FillBlockWidth-1:0] fill_fifo_q,
-    input logic        [FillIndexWidth-1:0]                 fill_head_q,
-    input logic        [BlockEntries-1:0][FillIndexWidth-1:0] fill_head_copy_entry_q,
-    input logic        [FillIndexWidth-1:0]                 fill_head_copy_top_q,
-    input logic        [BlockWords-1:0]                     req_fill_copy_word_q,
-    input logic        [FillIndexWidth-1:0]                 fill_tail_q,
-    input logic        [FillCountWidth-1:0]                 fill_held_q,
-    input logic        [FillCountWidth-1:0]                 fill_credit_q
-`ifdef FORMAL
-    ,
-    input logic [Warps-1:0] poisoned_q,
-    input logic [     63:0] ram_q     [2 ** $clog2(Warps * Depth)]
-`endif
+    input logic     [         Warps-1:0]                      spill_want_q,
+    input logic     [         Warps-1:0]                      fill_want_q,
+    input logic     [         Warps-1:0]                      fill_out_q,
+    input logic     [         Warps-1:0][StoreCountWidth-1:0] store_count_q,
+    input logic                                               req_valid_q,
+    input logic                                               req_reserved_q,
+    input logic                                               req_fill_q,
+    input warp_id_t                                           req_warp_q,
+    input pc_t                                                req_addr_q,
+    input logic     [    LevelWidth-1:0]                      req_bottom_q,
+    input logic     [    BlockWords-1:0][               31:0] req_lane_addr_q,
+    input logic     [    BlockWords-1:0][               31:0] req_word_q,
+    input logic     [               1:0]                      seq_mode_q,
+    input warp_id_t                                           seq_warp_q,
+    input logic     [    LevelWidth-1:0]                      seq_bottom_q,
+    input pc_t                                                seq_addr_q,
+    input logic     [      UseWidth-1:0]                      seq_claims_q,
+    input logic                                               use_valid_q,
+    input logic     [      UseWidth-1:0]                      use_index_q,
+    input logic                                               capture_valid_q,
+    input logic     [      UseWidth-1:0]                      capture_index_q,
+    input logic     [     FillSlots-1:0][ FillBlockWidth-1:0] fill_fifo_q,
+    input logic     [FillIndexWidth-1:0]                      fill_head_q,
+    input logic     [  BlockEntries-1:0][ FillIndexWidth-1:0] fill_head_copy_entry_q,
+    input logic     [FillIndexWidth-1:0]                      fill_head_copy_top_q,
+    input logic     [    BlockWords-1:0]                      req_fill_copy_word_q,
+    input logic     [FillIndexWidth-1:0]                      fill_tail_q,
+    input logic     [FillCountWidth-1:0]                      fill_held_q,
+    input logic     [FillCountWidth-1:0]                      fill_credit_q
 );
+
+  localparam int HeightWidth = 8;
+  localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
+  localparam int BlockShift = $clog2(BlockEntries);
+  localparam int BlockBytes = 8 * BlockEntries;
+  localparam logic [1:0] SeqIdle = 2'd0;
+  localparam logic [1:0] SeqSpill = 2'd1;
+  localparam logic [1:0] SeqFill = 2'd2;
 
   typedef struct packed {
     warp_id_t warp;
@@ -105,14 +112,6 @@ module orw_simt_props
   fill_block_t [FillSlots-1:0] fill_block;
 
   assign fill_block = fill_fifo_q;
-
-  localparam int HeightWidth = 8;
-  localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
-  localparam int BlockShift = $clog2(BlockEntries);
-  localparam int BlockBytes = 8 * BlockEntries;
-  localparam logic [1:0] SeqIdle = 2'd0;
-  localparam logic [1:0] SeqSpill = 2'd1;
-  localparam logic [1:0] SeqFill = 2'd2;
 
   function automatic logic [LevelWidth-1:0] level_add(logic [LevelWidth-1:0] base,
                                                       logic [HeightWidth-1:0] offset);
@@ -264,22 +263,24 @@ module orw_simt_props
         simt_sched_active[w] != '0);
   end
 
-  // Invariants. They hold in every reachable state and let k-induction close the proof of the
-  // properties above, so each one is checked in simulation as well.
+  // The invariants below hold in every reachable state. They let k-induction close the proof
+  // of the properties above, and run in simulation like them.
 
   // spill unit bookkeeping
   logic [Warps-1:0] spilling;
   logic [Warps-1:0] store_held;
   logic [Warps-1:0] load_held;
+  logic [Warps-1:0][LevelWidth-1:0] spill_bottom;
   logic [FillSlots-1:0] fill_slot_valid;
   logic [WarpIndexWidth:0] fill_out_count;
   logic [UseWidth-1:0] seq_length;
 
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
-      spilling[w]   = req_reserved_q && req_warp_q == warp_id_t'(w);
+      spilling[w] = req_reserved_q && req_warp_q == warp_id_t'(w);
       store_held[w] = req_valid_q && !req_fill_q && req_warp_q == warp_id_t'(w);
-      load_held[w]  = req_valid_q && req_fill_q && req_warp_q == warp_id_t'(w);
+      load_held[w] = req_valid_q && req_fill_q && req_warp_q == warp_id_t'(w);
+      spill_bottom[w] = level_add(bottom_q[w], HeightWidth'(BlockEntries));
     end
 
     fill_out_count = '0;
@@ -397,8 +398,7 @@ module orw_simt_props
     simt_spilling_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !spilling[w] ||
-        (spill_want_q[w] && req_addr_q == spill_addr_q[w] &&
-         req_bottom_q == level_add(bottom_q[w], HeightWidth'(BlockEntries))));
+        (spill_want_q[w] && req_addr_q == spill_addr_q[w] && req_bottom_q == spill_bottom[w]));
 
     // a fill waits on an empty stack with a block spilled
     simt_fill_want_a :
@@ -447,13 +447,13 @@ module orw_simt_props
 
   // The followed warp's height is its on-chip count plus the entries of its spilled blocks,
   // whose count the spill address gives, 8 bytes an entry.
-  logic       [   HeightWidth-1:0] spilled;
-  logic                            track_on_chip;
-  logic       [   HeightWidth-1:0] track_position;
-  logic       [   HeightWidth-1:0] track_block;
-  logic       [   HeightWidth-1:0] track_index;
-  logic                            track_last_block;
-  logic       [              63:0] track_word_pair;
+  logic [HeightWidth-1:0] spilled;
+  logic                   track_on_chip;
+  logic [HeightWidth-1:0] track_position;
+  logic [HeightWidth-1:0] track_block;
+  logic [HeightWidth-1:0] track_index;
+  logic                   track_last_block;
+  logic [           63:0] track_word_pair;
 
   always_comb begin
     spilled          = height_q - HeightWidth'(count_q[track_warp]);
@@ -586,6 +586,10 @@ bind orw_simt orw_simt_props #(
     .count_q                (count_q),
     .bottom_q               (bottom_q),
     .spill_addr_q           (spill_addr_q),
+`ifdef FORMAL
+    .poisoned_q             (poisoned_q),
+    .ram_q                  (u_stack_ram.g_flops.mem_q),
+`endif
     .x_valid_q              (x_valid_q),
     .x_warp_q               (x_warp_q),
     .x_kill                 (x_kill),
@@ -632,9 +636,4 @@ bind orw_simt orw_simt_props #(
     .fill_tail_q            (u_spill.fill_tail_q),
     .fill_held_q            (u_spill.fill_held_q),
     .fill_credit_q          (u_spill.fill_credit_q)
-`ifdef FORMAL
-    ,
-    .poisoned_q             (poisoned_q),
-    .ram_q                  (u_stack_ram.g_flops.mem_q)
-`endif
 );
