@@ -3,7 +3,7 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of each check; a bounded proof gives its depth in its .sby file
 FORMAL_CHECKS := orw_port_arb-full orw_port_arb-half orw_simt-prove orw_simt-cover orw_rfc-bmc \
-  orw_rfc-cover
+  orw_rfc-cover orw_rfc-halfbmc orw_rfc-halfcover
 FORMAL_STATUS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_CHECKS)))
 
 .PHONY: formal $(FORMAL_STATUS)

@@ -1,19 +1,25 @@
-# bounded: the bmc task checks every property in the first 8 cycles after reset, and the cover
-# task reaches every cover within the same 8 cycles
+# bounded: the bmc tasks check every property in the first 9 cycles after reset at full rate and
+# the first 8 at half rate, and each cover task reaches every cover within the depth of its bmc
 [tasks]
-bmc
-cover
+bmc full
+cover full
+halfbmc half
+halfcover half
 
 [options]
 bmc: mode bmc
+halfbmc: mode bmc
 cover: mode cover
-depth 8
+halfcover: mode cover
+full: depth 9
+half: depth 8
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL orw_pkg.sv orw_rfcwb_pkg.sv orw_skid.sv orw_rfc.sv orw_wb.sv orw_rfc_props.sv orw_rfcwb_props.sv orw_rfc_formal.sv --top orw_rfc_formal
+full: read_slang -D FORMAL -G HalfRate=0 orw_pkg.sv orw_rfcwb_pkg.sv orw_skid.sv orw_rfc.sv orw_wb.sv orw_rfc_props.sv orw_rfcwb_props.sv orw_rfc_formal.sv --top orw_rfc_formal
+half: read_slang -D FORMAL -G HalfRate=1 orw_pkg.sv orw_rfcwb_pkg.sv orw_skid.sv orw_rfc.sv orw_wb.sv orw_rfc_props.sv orw_rfcwb_props.sv orw_rfc_formal.sv --top orw_rfc_formal
 prep -top orw_rfc_formal
 
 [files]

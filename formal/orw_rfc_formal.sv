@@ -51,6 +51,7 @@ module orw_rfc_formal
     input logic [Ports-1:0][WarpBits-1:0]               result_warp,
     input logic [Ports-1:0][ TagBits-1:0]               result_entry,
     input logic [Ports-1:0]                             result_simt,
+    input logic [Ports-1:0]                             result_half,
     input logic [Ports-1:0]                             result_poison,
     input logic [Ports-1:0][   Lanes-1:0]               result_mask,
     input logic [Ports-1:0][   Lanes-1:0][DataBits-1:0] result_data,
@@ -123,6 +124,9 @@ module orw_rfc_formal
 
   // scoreboard model: each pending tag keeps its destination until released
   logic             [      Warps-1:0][          Tags-1:0]              pending_q;
+  logic             [      Ports-1:0]                                  result_side;
+  logic             [      Warps-1:0][          Tags-1:0][        1:0] halves_q;
+  logic             [      Warps-1:0][          Tags-1:0][        1:0] accept_half;
   logic             [      Warps-1:0][          Tags-1:0]              dst_valid_q;
   logic             [      Warps-1:0][          Tags-1:0]              dst_predicate_q;
   logic             [      Warps-1:0][          Tags-1:0][RegBits-1:0] dst_q;
@@ -168,6 +172,8 @@ module orw_rfc_formal
       result[port].tag.simt  = result_simt[port];
       result[port].tag.warp  = warp_id_t'(result_warp[port]);
       result[port].tag.entry = entry_id_t'(result_entry[port]);
+      result_side[port]      = HalfRate && result_half[port];
+      result[port].tag.half  = result_side[port];
       result[port].mask      = lane_mask_t'(result_mask[port]);
       for (int lane = 0; lane < Lanes; lane++) begin
         result[port].data[lane*DataWidth+:DataWidth] = DataWidth'(result_data[port][lane]);
@@ -307,9 +313,11 @@ module orw_rfc_formal
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
 
+  // the units move each lane whole, so the checks compare only the bits the proof drives
   orw_rfcwb_props #(
       .Lanes(Lanes),
-      .Slots(Slots)
+      .Slots(Slots),
+      .CompareBits(DataBits)
   ) u_orw_rfcwb_props (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -340,11 +348,13 @@ module orw_rfc_formal
   // scoreboard bookkeeping
   always_comb begin
     accept          = '0;
+    accept_half     = '0;
     release_tag     = '0;
     writes_register = dst_valid_q & ~dst_predicate_q;
     for (int port = 0; port < Ports; port++) begin
       if (result_valid[port] && result_ready[port] && !result_simt[port]) begin
         accept[result_warp[port]][result_entry[port]] = 1'b1;
+        accept_half[result_warp[port]][result_entry[port]][result_side[port]] = 1'b1;
       end
     end
     for (int bus = 0; bus < ResultBuses; bus++) begin
@@ -361,8 +371,15 @@ module orw_rfc_formal
     track_reg_q  <= track_reg;
     if (!rst_n) begin
       pending_q <= '0;
+      halves_q  <= '0;
     end else begin
       pending_q <= (pending_q | accept) & ~release_tag;
+      for (int warp = 0; warp < Warps; warp++) begin
+        for (int tag = 0; tag < Tags; tag++) begin
+          halves_q[warp][tag] <= release_tag[warp][tag] ? 2'b00 :
+              halves_q[warp][tag] | accept_half[warp][tag];
+        end
+      end
     end
     for (int warp = 0; warp < Warps; warp++) begin
       for (int tag = 0; tag < Tags; tag++) begin
@@ -372,6 +389,13 @@ module orw_rfc_formal
           dst_q[warp][tag]           <= next_dst[warp][tag];
         end
       end
+    end
+  end
+
+  // a flush copy in the cycle of a stage-2 write into the same entry (F2)
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      cover ((u_rfc.flush_clear & (u_rfc.write_hit | u_rfc.write_alloc)) != '0);
     end
   end
 
@@ -389,10 +413,11 @@ module orw_rfc_formal
         end
       end
 
-      // a result belongs to an issued instruction and is produced once, and fills use the LSU port
+      // a result belongs to an issued instruction and each of its halves is produced once, and
+      // fills use the LSU port
       for (int port = 0; port < Ports; port++) begin
         if (result_valid[port] && !result_simt[port]) begin
-          assume (!pending_q[result_warp[port]][result_entry[port]]);
+          assume (!halves_q[result_warp[port]][result_entry[port]][result_side[port]]);
           for (int other = 0; other < Ports; other++) begin
             if (other != port) begin
               assume (!(result_valid[other] && !result_simt[other] &&

@@ -2,10 +2,11 @@ module orw_rfcwb_props
   import orw_pkg::*;
   import orw_rfcwb_pkg::*;
 #(
-    parameter  int Lanes   = NumLanes,
-    parameter  int Slots   = ActiveSlots,
-    parameter  int Tracks  = 1,
-    localparam int RowBits = Lanes * DataWidth
+    parameter  int Lanes       = NumLanes,
+    parameter  int Slots       = ActiveSlots,
+    parameter  int Tracks      = 1,
+    parameter  int CompareBits = DataWidth,
+    localparam int RowBits     = Lanes * DataWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,14 +43,14 @@ module orw_rfcwb_props
 );
 
   for (genvar track = 0; track < Tracks; track++) begin : g_track
-    logic [  Lanes-1:0]                update_mask;
-    logic [RowBits-1:0]                update_data;
-    logic [  Lanes-1:0]                pending_mask_q;
-    logic [RowBits-1:0]                pending_data_q;
-    logic [  Lanes-1:0]                known_q;
-    logic [  Lanes-1:0][DataWidth-1:0] value_q;
-    logic                              lookup_all_lanes;
-    logic                              evict_track;
+    logic [  Lanes-1:0]                  update_mask;
+    logic [RowBits-1:0]                  update_data;
+    logic [  Lanes-1:0]                  pending_mask_q;
+    logic [RowBits-1:0]                  pending_data_q;
+    logic [  Lanes-1:0]                  known_q;
+    logic [  Lanes-1:0][CompareBits-1:0] value_q;
+    logic                                lookup_all_lanes;
+    logic                                evict_track;
 
     // lanes of the followed register written by results leaving stage 1
     always_comb begin
@@ -81,7 +82,7 @@ module orw_rfcwb_props
       pending_data_q <= update_data;
       for (int lane = 0; lane < Lanes; lane++) begin
         if (pending_mask_q[lane]) begin
-          value_q[lane] <= pending_data_q[lane*DataWidth+:DataWidth];
+          value_q[lane] <= pending_data_q[lane*DataWidth+:CompareBits];
         end
       end
     end
@@ -96,7 +97,7 @@ module orw_rfcwb_props
               rfc_wb_slot_warp[collect_rfc_lookup_slot[source]] == track_warp &&
               collect_rfc_lookup_reg[source] == track_reg[track] &&
               rfc_collect_hit_mask[source][lane]) ||
-            (known_q[lane] && rfc_collect_data[source][lane*DataWidth+:DataWidth] == value_q[lane]));
+            (known_q[lane] && rfc_collect_data[source][lane*DataWidth+:CompareBits] == value_q[lane]));
       end
     end
 
@@ -110,8 +111,8 @@ module orw_rfcwb_props
             track_row[track]
         ) && BankWidth'(bank) == row_bank(
             track_row[track]
-        ) && wb_rf_write_mask[bank][lane]) ||
-            (known_q[lane] && wb_rf_write_data[bank][lane*DataWidth+:DataWidth] == value_q[lane]));
+        ) && wb_rf_write_mask[bank][lane]) || (
+            known_q[lane] && wb_rf_write_data[bank][lane*DataWidth+:CompareBits] == value_q[lane]));
       end
     end
 
