@@ -39,15 +39,16 @@ quotes.
      - A hit during a flush sets dirty and wins over the clear. No allocation
        into a flushing slot. The flush ends only when nothing is dirty and no
        replacement into the slot is in progress.
-     - ``test-rfc`` (directed case at delays 0 to 4), ``model`` and ``model-cex``
+     - ``test-rfc`` (directed case at delays 0 to 4), ``model`` and ``model-cex``, ``formal``
+       (RFC with write-back, bounded, its cover reaches the case)
    * - 3
      - A pop starts a fill, and a push of the same warp lands before the fill
        returns, so the filled block ends above newer entries.
      - high
      - Every control instruction of a warp waits while its fill is
        outstanding.
-     - ``test-simt`` (deep nesting with random load-store latency), ``formal`` (stack, bounded;
-       its cover reaches a fill, see the known issues)
+     - ``test-simt`` (deep nesting with random load-store latency), ``formal`` (stack, by
+       k-induction)
    * - 4
      - All lanes of a RECONV entry exit early, and the pop leaves the warp
        running with an empty mask.

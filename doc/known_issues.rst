@@ -86,42 +86,42 @@ two such rows.
        also asserted inside the units, by the checkers listed under Invariant checkers in the
        Architecture manual.
    * - RFC proof bounded at reduced sizes
-     - The RFC and write-back are proved together for the first 8 cycles after reset
-       (``formal-orw_rfc-bmc``), at 4 lanes, 4 warps, 2 slots of 2 entries, 4 pending writes per
-       warp, 4 registers and 2 data bits in each lane. The units move data without looking at
-       it, so 2 bits tell the last write from any older one. Within those 8 cycles the cover task
-       reaches a read of every lane from the cache, the replacement of a dirty entry, an eviction
-       of the followed register and a flush that drops its entries. A flush copy in the cycle of
-       a stage-2 write into the same entry (F2) takes 9 cycles and lies beyond that bound. With
-       the bound raised to 10 cycles the bmc task passed in 14 minutes on a shared machine (8
-       minutes of processor time), which is too long for CI. The half-rate variant (the proof
-       wrapper's ``HalfRate`` set to 1) passed the bmc task at 8 cycles in 2.3 minutes, but its
-       cover task does not reach a read of every lane from the cache within 8 or 10 cycles, so
-       that variant is not part of ``make formal``. At 4 slots of 6 entries with 32-bit lanes a
-       run had not finished step 8 after 6 minutes. Assumptions stand for the scheduler and
-       the scoreboard: a slot is bound when free and clean, to a warp that holds no other slot, a
-       warp has at most one pending write of a register and reads none while it is pending, and
-       the slot of an exited warp is not read.
-   * - Stack proof bounded
-     - The stack proof checks every property for the first 20 cycles after reset
-       (``formal-orw_simt-prove``, 158 seconds), at 4 warps, 4 lanes and a stack depth of 3.
-       Its cover task (``formal-orw_simt-cover``) drives one warp through four SSY and then SYNC
-       against a port that answers at once, and reaches a spill request at step 21, a fill
-       request and a pop after a spill at step 38 and a pop after a fill at step 49. These covers
-       lie beyond the 20 proved cycles, so the stack properties are not proved across a spill or
-       a fill, and the rule that a bounded proof reaches each of its covers is not met.
-       ``test-simt`` and ``formal-sim-simt-0`` check the properties there in simulation.
-       The covers cannot come sooner at these sizes, because the warp issues its next control
-       instruction only after the previous one has left the stack pipeline. A bound of 50 cycles
-       does not fit the run time. With the depth raised to 50 on a shared machine, the SMT check
-       of ``formal-orw_simt-prove`` took 47 seconds for step 19 and 68 seconds for step 20, and
-       each step of the bit-level BMC engine took 1.5 to 2 times as long as the one before from
-       step 17 on (38 seconds for step 20). PDR proved one assertion in 17 minutes and did not
-       decide ``simt_no_lost_entry_a`` alone in 15 minutes. k-induction fails on
-       ``simt_no_lost_entry_a`` from unreachable states. The invariants it needs relate the
-       height of the followed stack to the warp's on-chip count, its spilled blocks and the spill
-       or fill in flight, through the request register, the RAM sequencer and the fill queue of
-       the spill unit, and they have not been written.
+     - The RFC and write-back are proved together for the first 9 cycles after reset at full
+       rate (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
+       (``formal-orw_rfc-halfbmc``, 217 seconds), at 4 lanes, 4 warps, 2 slots of 2 entries, 4
+       pending writes per warp, 4 registers and 2 data bits in each lane. The units move each
+       lane whole without looking at it, so 2 bits tell the last write from any older one, and
+       the data properties compare only those bits. Within the bound the cover tasks
+       (``formal-orw_rfc-cover``, ``formal-orw_rfc-halfcover``) reach a read of every lane from
+       the cache, the replacement of a dirty entry, an eviction of the followed register, a flush
+       that drops its entries and a flush copy in the cycle of a stage-2 write into the same
+       entry (F2). At full rate F2 needs 9 cycles, because a register is written again only
+       after its previous write was released, so it falls in the last cycle of the bound and its
+       outcome is not checked there. A copy of the RFC whose flush clear wins over the stage-2
+       write fails ``rfc_write_lands_a`` at step 7 of the half-rate proof, and at full rate only
+       at step 9, one step beyond the bound. With the full-rate bound raised to 10 cycles the bmc
+       task passed in 19 minutes of processor time, which is too long for CI. At 4 slots of 6
+       entries with 32-bit lanes a run had not finished step 8 after 6 minutes. Assumptions
+       stand for the scheduler and the scoreboard: a slot is bound when free and clean, to a
+       warp that holds no other slot, a warp has at most one pending write of a register and
+       reads none while it is pending, each half of a result is produced once, and the slot of
+       an exited warp is not read.
+   * - Stack proof environment
+     - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 50
+       seconds of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2
+       entries, with room for two blocks a warp. The proof follows one warp and one of its
+       pushes, both free constants. Its environment holds a kill until the warp's next launch,
+       launches only into a drained slot, issues only within the active mask, and answers only
+       requests the port has taken, from a backing store that returns what was stored. The port
+       never returns poison, so poisoned spills and fills are checked only in simulation. Some
+       invariants are asserted in the proof only, because they read the stack RAM, which is a
+       macro at full size, or the wrapper's own records: the followed entry in the RAM and in the
+       backing store, and the wrapper's count of requests the port holds, branch targets owed
+       and live warps against the unit's state. The other invariants are properties of the
+       module and run in simulation too. The cover task (``formal-orw_simt-cover``, 129 seconds)
+       reaches a spill request at step 21, a fill request and a pop after a spill at step 38 and
+       a pop after a fill at step 49, because the warp issues its next control instruction only
+       after the previous one has left the stack pipeline.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
