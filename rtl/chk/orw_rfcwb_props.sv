@@ -43,14 +43,15 @@ module orw_rfcwb_props
 );
 
   for (genvar track = 0; track < Tracks; track++) begin : g_track
-    logic [  Lanes-1:0]                  update_mask;
-    logic [RowBits-1:0]                  update_data;
-    logic [  Lanes-1:0]                  pending_mask_q;
-    logic [RowBits-1:0]                  pending_data_q;
-    logic [  Lanes-1:0]                  known_q;
-    logic [  Lanes-1:0][CompareBits-1:0] value_q;
-    logic                                lookup_all_lanes;
-    logic                                evict_track;
+    logic [   Lanes-1:0]                  update_mask;
+    logic [ RowBits-1:0]                  update_data;
+    logic [   Lanes-1:0]                  pending_mask_q;
+    logic [ RowBits-1:0]                  pending_data_q;
+    logic [   Lanes-1:0]                  known_q;
+    logic [   Lanes-1:0][CompareBits-1:0] value_q;
+    logic                                 lookup_all_lanes;
+    logic [NumBanks-1:0]                  evict_row;
+    logic                                 evict_track;
 
     // lanes of the followed register written by results leaving stage 1
     always_comb begin
@@ -97,22 +98,27 @@ module orw_rfcwb_props
               rfc_wb_slot_warp[collect_rfc_lookup_slot[source]] == track_warp &&
               collect_rfc_lookup_reg[source] == track_reg[track] &&
               rfc_collect_hit_mask[source][lane]) ||
-            (known_q[lane] && rfc_collect_data[source][lane*DataWidth+:CompareBits] == value_q[lane]));
+            (known_q[lane] &&
+             rfc_collect_data[source][lane*DataWidth+:CompareBits] == value_q[lane]));
       end
     end
 
     // an eviction carries the last write of every lane it writes
+    always_comb begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        evict_row[bank] = wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
+            wb_rf_write_row[bank][0] == row_in_bank(track_row[track]) &&
+            BankWidth'(bank) == row_bank(track_row[track]);
+      end
+    end
+
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
         rfc_evict_last_a :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !(track_owned[track] && wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
-              wb_rf_write_row[bank][0] == row_in_bank(
-            track_row[track]
-        ) && BankWidth'(bank) == row_bank(
-            track_row[track]
-        ) && wb_rf_write_mask[bank][lane]) || (
-            known_q[lane] && wb_rf_write_data[bank][lane*DataWidth+:CompareBits] == value_q[lane]));
+            !(track_owned[track] && evict_row[bank] && wb_rf_write_mask[bank][lane]) ||
+            (known_q[lane] &&
+             wb_rf_write_data[bank][lane*DataWidth+:CompareBits] == value_q[lane]));
       end
     end
 
@@ -126,12 +132,7 @@ module orw_rfcwb_props
             collect_rfc_lookup_reg[source] == track_reg[track] &&
             &rfc_collect_hit_mask[source][Lanes-1:0];
       end
-      evict_track = 1'b0;
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        evict_track |= wb_rf_write_valid[bank][0] && wb_bank_evict_q[bank] &&
-            wb_rf_write_row[bank][0] == row_in_bank(track_row[track]) &&
-            BankWidth'(bank) == row_bank(track_row[track]);
-      end
+      evict_track = |evict_row;
     end
 
     rfc_lookup_all_lanes_c :

@@ -307,8 +307,8 @@ module orw_simt_props
   // register copies hold the value of their source
   simt_copies_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_head_copy_entry_q == {BlockEntries{fill_head_q}} && fill_head_copy_top_q == fill_head_q &&
-      req_fill_copy_word_q == {BlockWords{req_fill_q}});
+      fill_head_copy_entry_q == {BlockEntries{fill_head_q}} &&
+      fill_head_copy_top_q == fill_head_q && req_fill_copy_word_q == {BlockWords{req_fill_q}});
 
   // fill queue
   simt_fill_credit_a :
@@ -509,8 +509,8 @@ module orw_simt_props
         fill_block[slot].entry[track_index] == track_entry_q);
   end
 
-  // The proof also follows the entry through the stack ram and the wrapper's backing store,
-  // and checks the wrapper's count of requests the port has taken.
+  // The proof also follows the entry through the stack RAM and the wrapper's backing store, and
+  // checks the wrapper's own records against the unit. Its port never returns poison.
 `ifdef FORMAL
   logic [     Warps-1:0] load_queued;
   logic [LevelWidth-1:0] track_level;
@@ -529,7 +529,8 @@ module orw_simt_props
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (track_valid_q && track_on_chip && track_position < HeightWidth'(count_q[track_warp])) begin
+      if (track_valid_q && track_on_chip &&
+          track_position < HeightWidth'(count_q[track_warp])) begin
         assert (ram_q[int'(track_warp)*Depth+int'(track_level)] == 64'(track_entry_q));
       end
       if (track_valid_q && !track_on_chip && !(track_last_block && store_held[track_warp])) begin
