@@ -309,7 +309,7 @@ quotes.
        after that result reads it. Only spills and fills outstanding together may be
        reordered, and the stack unit never has a spill and a fill of one warp outstanding.
      - ``test-simt`` (``fill_after_stores_a``), ``dv-top-spill_store_order`` and its half-rate
-       run, the harness's LSU model (planned)
+       run, whose LSU model performs a spill only when its result is offered
    * - S2
      - The watchdog traps a warp whose misaligned load was presented before a good store. The
        Instruction set specification had the squashed store write memory, while the
@@ -319,7 +319,7 @@ quotes.
        after a poisoned access of its warp, is performed. The case is a row of both ordering
        tables.
      - ``dv-top-trap_watchdog_store`` and its half-rate run; the case with an older poisoned
-       access is planned, as it needs the harness's discard
+       access is planned
    * - S3
      - A poisoned spill is charged to whichever control instruction next reaches Execute, so
        the record and the stores performed before it depend on the latency of the spill.
@@ -354,7 +354,8 @@ quotes.
      - low
      - The unit must accept the high half of a store whose low half it holds, and its ready
        must not wait for the performance of such a store.
-     - the harness's LSU model (planned)
+     - none in the block, which relies on it; the harness's LSU model holds a low store half
+       without lowering ready
    * - S7
      - The order checker keeps a withdrawn load as the oldest of its warp, and its window
        after the pulse had no defined end.
