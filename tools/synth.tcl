@@ -30,6 +30,11 @@ foreach parameter $parameters {
 foreach box $boxes {
   lappend read_args -blackbox $box
 }
+# modules kept in place for a diagnostic run, so that paths can be followed through their pins
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && [string trim $::env(SYNTH_KEEP_MODULES)] ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_MODULES)
+}
+
 read_rtl -top $top {*}$read_args -ignore_assertions {*}$files
 
 # Registers named *_copy_*_q are copies that split the load of one value between groups of

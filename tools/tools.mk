@@ -35,3 +35,17 @@ $(addprefix pnr-eqcheck-,$(PNR_UNITS)): pnr-eqcheck-%:
 	SYNTH_REF="$(SYNTH_REF)" EQUIV="$(EQUIV)" PNR_EQ_BUDGET_S=$(PNR_EQ_BUDGET_S) tools/pnr_eqcheck.sh $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
 	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE) $(RTL_F) "$(MACRO_MODELS)" $(PNR_CELL_LIBS)
+
+# Diagnostic synthesis of one partition with its units kept in place, so that the worst paths can be
+# followed through the unit pins. The netlist is not joined or used by any other target.
+SYNTH_KEEP_MODULES ?= orw_fetch orw_decode orw_scoreboard orw_sched orw_simt orw_collect orw_rf orw_rfc orw_wb
+SYNTH_KEEP_PARTITION ?= 0
+SYNTH_KEEP_DIR = $(BUILD)/synth/halfrate$*/keep$(SYNTH_KEEP_PARTITION)
+
+.PHONY: $(addprefix synth-keep-,$(VARIANTS))
+$(addprefix synth-keep-,$(VARIANTS)): synth-keep-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYNTH_KEEP_DIR)
+	mkdir -p $(SYNTH_KEEP_DIR)
+	SYNTH_KEEP_MODULES="$(SYNTH_KEEP_MODULES)" $(SYNTH) $(SYNTH_KEEP_DIR) $(SYN_PARTITION) \
+	  "HalfRate=$* PartitionId=$(SYNTH_KEEP_PARTITION)" $(RTL_F) $(PNR_SDC) "$(SYN_DONT_USE)" "" $(SYN_LIBS)
