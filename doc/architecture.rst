@@ -702,9 +702,9 @@ Register-file cache
 -------------------
 
 ``orw_rfc`` is a flop array of 8 slots by 6 entries. An entry holds valid,
-lock and dirty bits, the register number and its row, a next-use distance, a
-32-bit lane-valid mask and 1024 data bits. A slot is bound to a warp by
-promotion, can be flushing, and keeps a precomputed victim way.
+dirty bit, the register number and its row, a next-use distance, a 32-bit
+lane-valid mask and 1024 data bits. A slot is bound to a warp by promotion, can
+be flushing, and keeps two precomputed victim ways.
 
 .. list-table::
    :header-rows: 1
@@ -727,19 +727,31 @@ them down (0 and 7 stay), a source read of the register sets the distance to
 that source's hint, and a write sets it to the destination hint. The victim
 order is computed in the background from the state after the current cycle. A
 free entry ranks first, then an entry whose last use has passed, then the
-largest distance. A second choice without the current victim is kept for the
-cycle in which the current victim is locked.
+largest distance. Each slot registers a first choice and a second choice that
+leaves out the current victim. The victim is the second choice in a cycle in
+which stage 2 installs into the slot, because that install took the first
+choice in the cycle before, and the first choice otherwise.
+
+The cache takes no register load from the decision of write-back stage 1. An
+entry is locked in the cycle in which its install is in write-back stage 2, and
+its dirty bit then reads as clear. Evictions are addressed by the entry that
+write-back registered at the end of stage 1. The only stage-1 signals read in
+the same cycle are the hit marks (``wb_rfc_hit_s1``), which the flush end
+needs. They are formed from registers alone (the stage-1 heads, the squash
+bits, the entries and stage 2), not from the bank grants or the allocation.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
 RFC_EN falls. When the warp was demoted because all its lanes exited
 (``sched_rfc_flush_drop``), its entries are dropped without write-back, since
-nothing reads them again. In a cycle in which write-back grants a bank to the
-flush (see Write-back), that bank selects the lowest dirty, unlocked entry of a
-flushing slot in it, registers the entry index as its eviction select and
-clears the dirty bit. The entry's data is read through that select in the
-next cycle, which is the cycle of the bank write. The eviction event counter is
-taken from a registered lock-and-dirty vector and lags the eviction by one
-cycle. The flush ends in a cycle in which the slot has no dirty or locked entry,
+nothing reads them again. Each bank offers the lowest dirty, unlocked entry of a
+flushing slot in it. In a cycle in which write-back grants the bank to the
+flush (see Write-back), write-back registers the offered entry as the bank's
+eviction, and the entry's data is read in the next cycle, which is the cycle of
+the bank write. From that cycle the entry reads as clean unless stage 2 wrote
+it in the cycle of the grant, and its dirty bit is cleared at the end of the
+bank write unless stage 2 writes it then. The eviction event counter counts the
+registered evictions and lags the bank write by one cycle. The flush ends in a
+cycle in which the slot has no dirty or locked entry,
 no stage-1 hit and no stage-2 write, and the entries are then dropped. Only a
 result of the slot's warp that is not squashed counts as a stage-1 hit. A
 demotion flush also unbinds the slot. ``rfc_sched_slot_clean`` is low while the
@@ -749,15 +761,22 @@ Write-back
 ----------
 
 ``orw_wb`` takes each result port through a two-entry skid buffer
-(``orw_skid``), whose ready is a register. The SFU and media buffers share one
-bus with SFU first, so a partition has four result buses: ALU, FMA, SFU and
-media, and LSU. Stage 2 keeps one register set per bus, which holds the
-result's data, and the bank write row and enable of each bank in four flop
-copies. A result's bank write takes its lanes and data from the stage-2
+(``orw_skid``), whose ready is a register. A buffer holds the control fields of
+a result (tag, destination, hint, row, one-hot warp and write class) apart from
+its lane mask, predicate lanes and data. It reads each four bits of them through
+a copy of its read pointer of their own, and the SFU and media bus chooses them
+by copies of the SFU valid, so the select of the 1,088 lane bits does not delay
+stage 1.
+The SFU and media buffers share one bus with SFU first, so a partition has four
+result buses: ALU, FMA, SFU and media, and LSU. Stage 2 keeps one register set
+per bus, which holds the result's data, and the bank write row and enable of
+each bank in four flop copies. The stage-2 registers of a bus load on every
+valid head and are read only while its stage-2 valid is set, so the late
+decision enables only the valid. A result's bank write takes its lanes and data from the stage-2
 registers of its bus, chosen by the grant registered at the end of stage 1, so
 the wide data select lies in stage 2. A bank write that evicts an RFC entry takes its lane mask
-and data in stage 2 from the RFC eviction port, whose entry select was
-registered at the end of stage 1. Its row is the victim's or the flushed
+and data in stage 2 from the RFC eviction port, addressed by the entry that
+write-back registered at the end of stage 1. Its row is the victim's or the flushed
 entry's, which is known in stage 1 and registered with the other bank write
 fields. The locked entry does not change until its
 install at the end of stage 2.
@@ -779,8 +798,8 @@ install at the end of stage 2.
        forwarding of a stage-2 allocation, victim check, eviction-port and
        bank claims, and the decision: predicate, release only, hit,
        allocation, bank write or fill.
-     - stage-2 registers, bank write grant, row and enable copies, RFC lock,
-       stall report
+     - stage-2 registers, bank write grant, evicted entry, row and enable
+       copies, stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
@@ -812,7 +831,9 @@ takes on its bus:
   because the SFU goes first,
 * it does not carry ``tag.simt`` (stack spill and fill traffic never wakes),
 * at half rate, the other half of the instruction has already left stage 1,
-  which write-back keeps as a registered half-done bit per entry.
+  which write-back keeps as a half-done bit per entry. The bit is written from
+  the stage-2 registers of the first half, and in its stage-2 cycle it is
+  taken from those registers.
 
 The wake-up depends only on the result port's handshake and on registered
 state of write-back, so no logic of stage 1 lies on the path into the

@@ -149,8 +149,9 @@ two such rows.
 
        The first figures with the limit were measured on the RTL before the last changes to
        write-back stage 1, the issue register copies and the stack unit's spill arbiter ("before"
-       in the table). ``synth-0`` and ``synth-1`` were run again on the current RTL ("current"),
-       and their tops gave the same netlist figures as before.
+       in the table). ``synth-0`` and ``synth-1`` were run again on the RTL before the cut of
+       write-back stage 1 across the RFC described below ("current" in the table), and their tops
+       gave the same netlist figures as before. They have not been run since that cut.
 
        .. list-table::
           :header-rows: 1
@@ -298,13 +299,38 @@ two such rows.
        row copies, 65 are registers of halves seen and poisoned and 11 are RFC victim registers. The worst path runs for 47 cells from the data-read
        flag of skid buffer 0 (``u_wb.g_queue[0].u_skid.data_read_q``) of partition 1 to
        ``u_wb.write_copy_row_q[28]`` with -204.5 ps, and no net on it has more than 34 loads.
-       Write-back alone meets with 202.9 ps to spare, so the path is taken to pass through
-       another unit of the partition within the cycle. The partition netlists are flat, and the
-       path has not been traced through them.
+       Write-back alone met with 202.9 ps to spare.
 
-       Synthesized alone with the unit constraints and the limits on the current RTL,
-       ``orw_wb`` meets with 202.9 ps to spare at full rate and 77.7 ps at half rate
-       (``synth-orw_wb``), ``orw_sched`` with 193.8 ps and 120.7 ps (``synth-orw_sched``),
+       The partition was synthesized once more with its units kept in place, so that the paths
+       could be followed through the unit pins (``synth-keep-0`` and ``synth-keep-1``, partition
+       1 at full rate and partition 0 at half rate). On the RTL of the "current" rows, partition
+       1 at full rate had -43.5 ps and 8 failing endpoints, all bank-write row copies, on a path
+       of 47 cells that stays inside ``orw_wb`` from the read pointer of the ALU skid buffer. The
+       RFC victim registers followed with +2.7 ps, on paths that entered the RFC through the lock
+       marks of write-back. Partition 0 at half rate had -20.8 ps and 4 failing endpoints, a row
+       copy and three registers of halves seen. About a third of the write-back path was the skid
+       select and the fan-out of the destination, whose compares synthesis had copied into every
+       select by slot and way (about 800 gates on each destination bit).
+
+       Write-back stage 1 was then cut across the RFC. The RFC takes no register load from the
+       decision of stage 1 (see the Register-file cache section of the architecture manual), the
+       victim order uses registered first and second choices, the evicted entry is registered in
+       write-back, and the halves seen are written from stage 2. In write-back the control fields
+       of a result are read from the skid buffers through copies of the read pointer, and the
+       compares of the destination and warp are kept as nets. The pipeline, the wake-up rules and
+       the cycle behaviour are unchanged, and ``dv-top-targets`` gave the same counters as before.
+       On this RTL, partition 1 at full rate meets with 51.6 ps to spare (``synth-keep-0``) and
+       partition 0 at half rate with 19.0 ps (``synth-keep-1``), where the worst path is now in
+       the scheduler's SFU credit and write-back's worst has 43.5 ps. The worst write-back paths
+       start at its stage-2 action register, and the worst RFC endpoint of partition 1 has
+       417.8 ps. These runs keep the units apart, so they do not replace ``synth-0`` and
+       ``synth-1``, which flatten each partition.
+
+       Synthesized alone with the unit constraints and the limits, ``orw_wb`` met with 202.9 ps
+       to spare at full rate and 77.7 ps at half rate before the cut and meets with 143.8 ps and
+       115.8 ps after it (``synth-orw_wb``). Its worst paths now start at the RFC entry
+       inputs, which the unit constraints time from 20% of the period. ``orw_sched`` meets
+       with 193.8 ps and 120.7 ps (``synth-orw_sched``),
        ``orw_collect`` with 175.1 ps and 82.9 ps (``synth-orw_collect``), ``orw_simt`` with
        409.4 ps (``synth-orw_simt``) and ``orw_scoreboard`` with 652.8 ps
        (``synth-orw_scoreboard``).
@@ -359,8 +385,9 @@ two such rows.
        variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proofs
        of ``orw_wb`` took 4.2 minutes at full rate and 3.0 minutes at half rate, in 2.6 GB. Where
        the RTL reads past the end of an array, the proof has to find the value that synthesis
-       chose there. ``orw_wb`` has one such read left at full rate (the victim entry of a slot, of six ways) and a second at half
-       rate (the halves seen of a warp, of 24). The proof of the half-rate synthesized netlist of
+       chose there. ``orw_wb`` and ``orw_rfc`` have no such read left (``make elab``), but the
+       layout proofs of ``orw_wb`` were made when it had one at full rate and two at half rate.
+       The proof of the half-rate synthesized netlist of
        an earlier version with eight, most of them warp state read by a warp number past its 24
        entries, gave no answer after 20 minutes, so a new read of this kind can stall the proof
        again.

@@ -26,8 +26,9 @@ Entry and slot state
    * - dirty
      - at least one valid lane is newer than the bank row
    * - lock
-     - the entry is being replaced, set in write-back stage 1 and cleared in
-       stage 2 of the same result
+     - the entry is being replaced, from the end of write-back stage 1 to the
+       end of stage 2 of the same result. The RTL holds it as the stage-2
+       install itself.
    * - next use
      - replacement order only, never needed for correctness
 
@@ -88,9 +89,9 @@ with the second one.
        read through the registered select, and the entry is overwritten with
        the new register, lane-valid set to the result's mask and dirty set. A
        clean or empty victim needs no bank write but is locked in the same
-       way. The RTL registers the entry select rather than a copy of the data,
-       which is equivalent because a locked entry does not change before its
-       install.
+       way. The RTL registers the entry index in write-back rather than a copy
+       of the data, which is equivalent because a locked entry does not change
+       before its install.
    * - W8
      - In stage 1 each bank grants one write for the next cycle, to a result
        that writes the bank, to the eviction of a dirty victim or to a flush
@@ -144,7 +145,9 @@ while it flushes.
      - Each cycle, each bank offers one dirty, unlocked entry of a flushing
        slot in that bank. When W8 grants the bank to the flush, the entry is
        taken into the bank's eviction register and its dirty bit is cleared.
-       The bank is written in the following cycle.
+       The bank is written in the following cycle. The RTL registers the entry
+       index, reads the entry as clean from the next cycle and clears the bit
+       at the end of the bank write.
    * - F2
      - A stage-2 write to an entry in the cycle the flush copies it sets the
        dirty bit, which wins over the flush's clear. The entry is flushed again.

@@ -41,17 +41,16 @@ module orw_rfc
     output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
     output way_t             [Slots-1:0]           rfc_wb_victim,
 
-    // eviction read ports, one per bank
-    input  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1,
+    // flush offers and eviction read ports, one per bank
     output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
-    input  logic       [NumBanks-1:0] wb_rfc_flush_take_s1,
+    output rfc_index_t [NumBanks-1:0] rfc_wb_flush_index_s1,
     output row_addr_t  [NumBanks-1:0] rfc_wb_flush_row_s1,
+    input  rfc_evict_t [NumBanks-1:0] wb_rfc_evict_s2,
     output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
     output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
 
-    // stage-1 marks and stage-2 writes from write-back
+    // stage-1 hits and stage-2 writes from write-back
     input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
     input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
     input row_data_t  [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
@@ -68,13 +67,13 @@ module orw_rfc
 
   // entry state
   logic       [   Slots-1:0][     Ways-1:0]                                 entry_valid_q;
-  logic       [   Slots-1:0][     Ways-1:0]                                 entry_lock_q;
   logic       [   Slots-1:0][     Ways-1:0]                                 entry_dirty_q;
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 entry_reg_q;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 entry_row_q;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 entry_distance_q;
   lanes_t     [   Slots-1:0][     Ways-1:0]                                 entry_lanes_q;
   logic       [   Slots-1:0][     Ways-1:0][      Lanes-1:0][DataWidth-1:0] entry_data_q;
+  logic       [   Slots-1:0][     Ways-1:0]                                 written_q;
 
   // slot state
   logic       [   Slots-1:0]                                                slot_bound_q;
@@ -82,12 +81,17 @@ module orw_rfc
   logic       [   Slots-1:0]                                                slot_flush_q;
   logic       [   Slots-1:0]                                                slot_unbind_q;
   logic       [   Slots-1:0]                                                slot_drop_q;
-  way_t       [   Slots-1:0]                                                slot_victim_q;
+  way_t       [   Slots-1:0]                                                victim_first_q;
+  way_t       [   Slots-1:0]                                                victim_second_q;
+  way_t       [   Slots-1:0]                                                slot_victim;
+  logic       [   Slots-1:0]                                                slot_install;
   way_t       [   Slots-1:0]                                                victim_all;
   way_t       [   Slots-1:0]                                                victim_other;
   logic                                                                     enable_q;
 
   // per-entry views of this cycle
+  logic       [   Slots-1:0][     Ways-1:0]                                 entry_lock;
+  logic       [   Slots-1:0][     Ways-1:0]                                 entry_dirty;
   logic       [   Slots-1:0][     Ways-1:0]                                 write_hit;
   logic       [   Slots-1:0][     Ways-1:0]                                 write_alloc;
   lanes_t     [   Slots-1:0][     Ways-1:0]                                 write_mask;
@@ -95,21 +99,17 @@ module orw_rfc
   reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 write_reg;
   row_addr_t  [   Slots-1:0][     Ways-1:0]                                 write_row;
   logic       [   Slots-1:0][     Ways-1:0][ResultBuses-1:0]                write_bus;
+  logic       [   Slots-1:0][     Ways-1:0]                                 evict_entry;
   logic       [   Slots-1:0][     Ways-1:0]                                 flush_clear;
   logic       [   Slots-1:0]                                                flush_end;
   logic       [   Slots-1:0]                                                issue_slot;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 issue_distance;
   logic                                                                     enable_fall;
 
-  // flush and eviction ports
+  // flush offers and eviction reads
   logic       [NumBanks-1:0][  Entries-1:0]                                 flush_request;
   logic       [NumBanks-1:0][  Entries-1:0]                                 flush_select;
   logic       [NumBanks-1:0][  Entries-1:0]                                 evict_select;
-  logic       [NumBanks-1:0][  Entries-1:0]                                 evict_select_q;
-
-  // eviction events
-  logic       [   Slots-1:0][     Ways-1:0]                                 evict_lock_q;
-  logic       [NumBanks-1:0]                                                evict_flush_q;
 
   // flat views for the one-hot read muxes
   logic       [ Entries-1:0]                                                flat_valid;
@@ -117,23 +117,49 @@ module orw_rfc
   logic       [ Entries-1:0]                                                flat_lock;
   logic       [ Entries-1:0]                                                flat_flush;
   logic       [ Entries-1:0][SlotWidth-1:0]                                 flat_slot;
+  rfc_index_t [ Entries-1:0]                                                flat_index;
   reg_idx_t   [ Entries-1:0]                                                flat_reg;
   row_addr_t  [ Entries-1:0]                                                flat_row;
   lanes_t     [ Entries-1:0]                                                flat_lanes;
   cache_row_t [ Entries-1:0]                                                flat_data;
 
+  // Write-back registers its installs, writes and evictions at the end of stage 1, and the cache
+  // takes them from those registers, so no register here waits on the decision of stage 1. An
+  // entry is locked in the cycle its install is in stage 2. The dirty bit of an entry that a
+  // flush takes is cleared in the cycle of its bank write, and until then it reads as clean
+  // unless stage 2 wrote the entry in the cycle of the take.
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        evict_entry[slot][way] = 1'b0;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (wb_rfc_evict_s2[bank].valid && wb_rfc_evict_s2[bank].index.slot == SlotWidth'(slot) &&
+              wb_rfc_evict_s2[bank].index.way == WayWidth'(way)) begin
+            evict_entry[slot][way] = 1'b1;
+          end
+        end
+        flush_clear[slot][way] = evict_entry[slot][way] && !written_q[slot][way];
+        entry_lock[slot][way] = write_alloc[slot][way];
+        entry_dirty[slot][way] = entry_dirty_q[slot][way] && !flush_clear[slot][way] &&
+            !entry_lock[slot][way];
+      end
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int way = 0; way < Ways; way++) begin
         flat_valid[slot*Ways+way] = entry_valid_q[slot][way];
-        flat_dirty[slot*Ways+way] = entry_dirty_q[slot][way];
-        flat_lock[slot*Ways+way]  = entry_lock_q[slot][way];
+        flat_dirty[slot*Ways+way] = entry_dirty[slot][way];
+        flat_lock[slot*Ways+way] = entry_lock[slot][way];
         flat_flush[slot*Ways+way] = slot_flush_q[slot] && !slot_drop_q[slot];
-        flat_slot[slot*Ways+way]  = SlotWidth'(slot);
-        flat_reg[slot*Ways+way]   = entry_reg_q[slot][way];
-        flat_row[slot*Ways+way]   = entry_row_q[slot][way];
+        flat_slot[slot*Ways+way] = SlotWidth'(slot);
+        flat_index[slot*Ways+way].slot = SlotWidth'(slot);
+        flat_index[slot*Ways+way].way = WayWidth'(way);
+        flat_reg[slot*Ways+way] = entry_reg_q[slot][way];
+        flat_row[slot*Ways+way] = entry_row_q[slot][way];
         flat_lanes[slot*Ways+way] = entry_lanes_q[slot][way];
-        flat_data[slot*Ways+way]  = entry_data_q[slot][way];
+        flat_data[slot*Ways+way] = entry_data_q[slot][way];
       end
     end
   end
@@ -171,33 +197,26 @@ module orw_rfc
     end
   end
 
-  // eviction reads, selected in stage 1 and read in stage 2
+  // the entry and row of each offer, so write-back registers the eviction and bank address
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
+      rfc_wb_flush_index_s1[bank] = '0;
+      rfc_wb_flush_row_s1[bank]   = '0;
       for (int entry = 0; entry < Entries; entry++) begin
-        evict_select[bank][entry] = wb_rfc_flush_take_s1[bank] ? flush_select[bank][entry] :
-            (wb_rfc_evict_index_s1[bank].slot == SlotWidth'(entry / Ways) &&
-             wb_rfc_evict_index_s1[bank].way == WayWidth'(entry % Ways));
+        if (flush_select[bank][entry]) begin
+          rfc_wb_flush_index_s1[bank] = rfc_wb_flush_index_s1[bank] | flat_index[entry];
+          rfc_wb_flush_row_s1[bank]   = rfc_wb_flush_row_s1[bank] | flat_row[entry];
+        end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_select_q <= '0;
-    end else begin
-      evict_select_q <= evict_select;
-    end
-  end
-
-  // the row of the offered flush entry, so write-back registers the bank address in stage 1
+  // eviction reads through the entry that write-back registered in stage 1
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      rfc_wb_flush_row_s1[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
-        if (flush_select[bank][entry]) begin
-          rfc_wb_flush_row_s1[bank] = rfc_wb_flush_row_s1[bank] | flat_row[entry];
-        end
+        evict_select[bank][entry] = wb_rfc_evict_s2[bank].valid &&
+            wb_rfc_evict_s2[bank].index == flat_index[entry];
       end
     end
   end
@@ -207,7 +226,7 @@ module orw_rfc
       rfc_wb_evict_mask_s2[bank] = '0;
       rfc_wb_evict_data_s2[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
-        if (evict_select_q[bank][entry]) begin
+        if (evict_select[bank][entry]) begin
           rfc_wb_evict_mask_s2[bank] = rfc_wb_evict_mask_s2[bank] | lane_mask_t'(flat_lanes[entry]);
           rfc_wb_evict_data_s2[bank] = rfc_wb_evict_data_s2[bank] | row_data_t'(flat_data[entry]);
         end
@@ -238,11 +257,6 @@ module orw_rfc
             write_row[slot][way]      = write_row[slot][way] | wb_rfc_write_s2[bus].row;
           end
         end
-        flush_clear[slot][way] = 1'b0;
-        for (int bank = 0; bank < NumBanks; bank++) begin
-          flush_clear[slot][way] = flush_clear[slot][way] |
-              (wb_rfc_flush_take_s1[bank] && flush_select[bank][slot*Ways+way]);
-        end
       end
     end
   end
@@ -252,9 +266,8 @@ module orw_rfc
     for (int slot = 0; slot < Slots; slot++) begin
       flush_end[slot] = slot_flush_q[slot];
       for (int way = 0; way < Ways; way++) begin
-        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way] && !slot_drop_q[slot]) ||
-            entry_lock_q[slot][way] || wb_rfc_hit_s1[slot][way] || write_hit[slot][way] ||
-            write_alloc[slot][way]) begin
+        if ((entry_valid_q[slot][way] && entry_dirty[slot][way] && !slot_drop_q[slot]) ||
+            wb_rfc_hit_s1[slot][way] || write_hit[slot][way] || write_alloc[slot][way]) begin
           flush_end[slot] = 1'b0;
         end
       end
@@ -289,22 +302,21 @@ module orw_rfc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q    <= '0;
-      entry_lock_q     <= '0;
       entry_dirty_q    <= '0;
       entry_reg_q      <= '0;
       entry_row_q      <= '0;
       entry_distance_q <= '0;
       entry_lanes_q    <= '0;
+      written_q        <= '0;
     end else begin
+      written_q <= write_hit | write_alloc;
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           if (flush_end[slot]) begin
             entry_valid_q[slot][way] <= 1'b0;
-            entry_lock_q[slot][way]  <= 1'b0;
             entry_dirty_q[slot][way] <= 1'b0;
           end else if (write_alloc[slot][way]) begin
             entry_valid_q[slot][way]    <= 1'b1;
-            entry_lock_q[slot][way]     <= 1'b0;
             entry_dirty_q[slot][way]    <= 1'b1;
             entry_reg_q[slot][way]      <= write_reg[slot][way];
             entry_row_q[slot][way]      <= write_row[slot][way];
@@ -315,10 +327,7 @@ module orw_rfc
             entry_distance_q[slot][way] <= write_hint[slot][way];
             entry_lanes_q[slot][way]    <= entry_lanes_q[slot][way] | write_mask[slot][way];
           end else begin
-            if (wb_rfc_lock_s1[slot][way]) begin
-              entry_lock_q[slot][way]  <= 1'b1;
-              entry_dirty_q[slot][way] <= 1'b0;
-            end else if (flush_clear[slot][way]) begin
+            if (flush_clear[slot][way]) begin
               entry_dirty_q[slot][way] <= 1'b0;
             end
             if (issue_slot[slot]) begin
@@ -396,9 +405,17 @@ module orw_rfc
     end
   end
 
+  // The victim of a slot is its first choice, or the second choice while stage 2 installs into
+  // the slot, because the install is the allocation that took the first choice in stage 1.
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_install[slot] = |write_alloc[slot];
+      slot_victim[slot]  = slot_install[slot] ? victim_second_q[slot] : victim_first_q[slot];
+    end
+  end
+
   // replacement order from the state after this cycle, the farthest next use first and free
-  // entries before all. The current victim is locked late in the cycle by an allocation, so a
-  // second choice without it is kept ready.
+  // entries before all, and a second choice without the current victim
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       logic [Ways-1:0][3:0] rank;
@@ -425,17 +442,17 @@ module orw_rfc
       // the lowest way of the highest rank, compared in pairs
       for (int way = 0; way < Ways; way++) begin
         best[way]  = 1'b1;
-        other[way] = WayWidth'(way) != slot_victim_q[slot];
+        other[way] = WayWidth'(way) != slot_victim[slot];
         for (int rival = 0; rival < Ways; rival++) begin
           if (rival < way && rank[rival] >= rank[way]) begin
             best[way] = 1'b0;
-            if (WayWidth'(rival) != slot_victim_q[slot]) begin
+            if (WayWidth'(rival) != slot_victim[slot]) begin
               other[way] = 1'b0;
             end
           end
           if (rival > way && rank[rival] > rank[way]) begin
             best[way] = 1'b0;
-            if (WayWidth'(rival) != slot_victim_q[slot]) begin
+            if (WayWidth'(rival) != slot_victim[slot]) begin
               other[way] = 1'b0;
             end
           end
@@ -455,33 +472,17 @@ module orw_rfc
     end
   end
 
-  // An allocation locks only its slot's victim, so any lock in the slot is taken as the victim's.
-  // This keeps the late lock off the index by the victim.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_victim_q <= '0;
+      victim_first_q  <= '0;
+      victim_second_q <= '0;
     end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (|wb_rfc_lock_s1[slot]) begin
-          slot_victim_q[slot] <= victim_other[slot];
-        end else begin
-          slot_victim_q[slot] <= victim_all[slot];
-        end
-      end
+      victim_first_q  <= victim_all;
+      victim_second_q <= victim_other;
     end
   end
 
-  // events, counted a cycle late from at most one eviction per bank
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_lock_q  <= '0;
-      evict_flush_q <= '0;
-    end else begin
-      evict_lock_q  <= wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q;
-      evict_flush_q <= wb_rfc_flush_take_s1;
-    end
-  end
-
+  // events of the stage-2 writes and evictions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rfc_event_allocation <= '0;
@@ -489,7 +490,6 @@ module orw_rfc
     end else begin
       logic [2:0] allocations;
       logic [2:0] evictions;
-      logic [NumBanks-1:0] bank_evicted;
       allocations = '0;
       evictions   = '0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
@@ -497,16 +497,8 @@ module orw_rfc
           allocations = allocations + 1'b1;
         end
       end
-      bank_evicted = evict_flush_q;
-      for (int slot = 0; slot < Slots; slot++) begin
-        for (int way = 0; way < Ways; way++) begin
-          if (evict_lock_q[slot][way]) begin
-            bank_evicted[row_bank(entry_row_q[slot][way])] = 1'b1;
-          end
-        end
-      end
       for (int bank = 0; bank < NumBanks; bank++) begin
-        evictions = evictions + 3'(bank_evicted[bank]);
+        evictions = evictions + 3'(wb_rfc_evict_s2[bank].valid);
       end
       rfc_event_allocation <= allocations;
       rfc_event_evictions  <= evictions;
@@ -520,17 +512,16 @@ module orw_rfc
       rfc_wb_slot_warp[slot] = slot_warp_q[slot];
       rfc_wb_slot_alloc_ok[slot] = slot_bound_q[slot] && !slot_flush_q[slot] && ctrl.rfc_enable &&
           sched_slot_valid[slot] && sched_slot_warp[slot] == slot_warp_q[slot];
-      rfc_wb_victim[slot] = slot_victim_q[slot];
+      rfc_wb_victim[slot] = slot_victim[slot];
       rfc_sched_slot_clean[slot] = !slot_flush_q[slot];
       rfc_sched_slot_flushing[slot] = slot_flush_q[slot];
       for (int way = 0; way < Ways; way++) begin
         rfc_wb_entry[slot][way].valid = entry_valid_q[slot][way];
-        rfc_wb_entry[slot][way].lock = entry_lock_q[slot][way];
-        rfc_wb_entry[slot][way].dirty = entry_dirty_q[slot][way];
+        rfc_wb_entry[slot][way].dirty = entry_dirty[slot][way];
         rfc_wb_entry[slot][way].register_index = entry_reg_q[slot][way];
         rfc_wb_entry[slot][way].row = entry_row_q[slot][way];
         rfc_wb_entry[slot][way].distance = entry_distance_q[slot][way];
-        if ((entry_valid_q[slot][way] && entry_dirty_q[slot][way]) || entry_lock_q[slot][way]) begin
+        if ((entry_valid_q[slot][way] && entry_dirty[slot][way]) || entry_lock[slot][way]) begin
           rfc_sched_slot_clean[slot] = 1'b0;
         end
       end

@@ -44,7 +44,6 @@ package orw_rfcwb_pkg;
   // control state of one entry, exported to write-back
   typedef struct packed {
     logic valid;
-    logic lock;
     logic dirty;
     reg_idx_t register_index;
     row_addr_t row;
@@ -61,6 +60,12 @@ package orw_rfcwb_pkg;
     hint_t hint;
     lane_mask_t mask;
   } rfc_write_t;
+
+  // eviction registered at the end of stage 1 and read in stage 2
+  typedef struct packed {
+    logic valid;
+    rfc_index_t index;
+  } rfc_evict_t;
 
   // bank write loaded in stage 1 and performed in stage 2
   typedef struct packed {

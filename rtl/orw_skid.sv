@@ -1,6 +1,7 @@
 module orw_skid #(
     parameter type payload_t = logic,
-    parameter type data_t = logic
+    parameter type data_t = logic,
+    parameter int PayloadCopies = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,27 +11,34 @@ module orw_skid #(
     input  payload_t in_payload,
     input  data_t    in_data,
 
-    output logic     out_valid,
-    input  logic     out_ready,
-    output payload_t out_payload,
-    output data_t    out_data
+    output logic                         out_valid,
+    output logic     [PayloadCopies-1:0] out_valid_copy,
+    input  logic                         out_ready,
+    output payload_t                     out_payload,
+    output data_t                        out_data
 );
 
-  logic     main_valid_q;
-  logic     skid_valid_q;
-  logic     ready_q;
-  payload_t payload_q       [2];
-  data_t    data_q          [2];
-  logic     data_write_q;
-  logic     data_read_q;
+  localparam int PayloadBits = $bits(payload_t);
+  localparam int SliceBits = (PayloadBits + PayloadCopies - 1) / PayloadCopies;
 
-  logic     accept;
-  logic     pop;
-  logic     main_load_input;
-  logic     main_load_skid;
-  logic     skid_load;
-  logic     main_valid_d;
-  logic     skid_valid_d;
+  logic                      main_valid_q;
+  logic                      skid_valid_q;
+  logic  [PayloadCopies-1:0] out_copy_valid_q;
+  logic                      ready_q;
+  logic  [  PayloadBits-1:0] payload_q           [2];
+  data_t                     data_q              [2];
+  logic                      data_write_q;
+  logic                      data_read_q;
+  logic  [PayloadCopies-1:0] read_copy_pointer_q;
+  logic  [  PayloadBits-1:0] payload_bits;
+
+  logic                      accept;
+  logic                      pop;
+  logic                      main_load_input;
+  logic                      main_load_skid;
+  logic                      skid_load;
+  logic                      main_valid_d;
+  logic                      skid_valid_d;
 
   assign accept = in_valid && ready_q;
   assign pop = out_ready && main_valid_q;
@@ -57,28 +65,35 @@ module orw_skid #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      main_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
+      main_valid_q     <= 1'b0;
+      out_copy_valid_q <= '0;
+      skid_valid_q     <= 1'b0;
+      ready_q          <= 1'b0;
     end else begin
-      main_valid_q <= main_valid_d;
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= !skid_valid_d;
+      main_valid_q     <= main_valid_d;
+      out_copy_valid_q <= {PayloadCopies{main_valid_d}};
+      skid_valid_q     <= skid_valid_d;
+      ready_q          <= !skid_valid_d;
     end
   end
 
   // Payload and data are held in two entries in arrival order and read through a registered
-  // pointer, so a late out_ready steers the pointer only and never the load of the entries.
+  // pointer, so a late out_ready steers the pointer only and never the load of the entries. The
+  // payload is read through copies of the pointer, each for a slice of its bits, which keeps the
+  // wide data select off the payload. The valid has a copy for each slice too, for a select of
+  // the payload behind the buffer.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_write_q <= 1'b0;
-      data_read_q  <= 1'b0;
+      data_write_q        <= 1'b0;
+      data_read_q         <= 1'b0;
+      read_copy_pointer_q <= '0;
     end else begin
       if (accept) begin
         data_write_q <= !data_write_q;
       end
       if (pop) begin
-        data_read_q <= !data_read_q;
+        data_read_q         <= !data_read_q;
+        read_copy_pointer_q <= ~read_copy_pointer_q;
       end
     end
   end
@@ -90,9 +105,16 @@ module orw_skid #(
     end
   end
 
-  assign in_ready    = ready_q;
-  assign out_valid   = main_valid_q;
-  assign out_payload = payload_q[data_read_q];
-  assign out_data    = data_q[data_read_q];
+  always_comb begin
+    for (int bit_index = 0; bit_index < PayloadBits; bit_index++) begin
+      payload_bits[bit_index] = payload_q[read_copy_pointer_q[bit_index/SliceBits]][bit_index];
+    end
+  end
+
+  assign in_ready       = ready_q;
+  assign out_valid      = main_valid_q;
+  assign out_valid_copy = out_copy_valid_q;
+  assign out_payload    = payload_t'(payload_bits);
+  assign out_data       = data_q[data_read_q];
 
 endmodule

@@ -54,14 +54,13 @@ module orw_wb
     input  logic             [      Slots-1:0]           rfc_wb_slot_alloc_ok,
     input  rfc_entry_state_t [      Slots-1:0][Ways-1:0] rfc_wb_entry,
     input  way_t             [      Slots-1:0]           rfc_wb_victim,
-    output rfc_index_t       [   NumBanks-1:0]           wb_rfc_evict_index_s1,
     input  logic             [   NumBanks-1:0]           rfc_wb_flush_valid_s1,
-    output logic             [   NumBanks-1:0]           wb_rfc_flush_take_s1,
+    input  rfc_index_t       [   NumBanks-1:0]           rfc_wb_flush_index_s1,
     input  row_addr_t        [   NumBanks-1:0]           rfc_wb_flush_row_s1,
+    output rfc_evict_t       [   NumBanks-1:0]           wb_rfc_evict_s2,
     input  lane_mask_t       [   NumBanks-1:0]           rfc_wb_evict_mask_s2,
     input  row_data_t        [   NumBanks-1:0]           rfc_wb_evict_data_s2,
     output logic             [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    output logic             [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
     output rfc_write_t       [ResultBuses-1:0]           wb_rfc_write_s2,
     output row_data_t        [ResultBuses-1:0]           wb_rfc_write_data_s2,
 
@@ -89,13 +88,11 @@ module orw_wb
 
   typedef logic [Ways-1:0] way_mask_t;
 
-  // Control fields of a result, held apart from its data in the skid buffers. The destination
+  // Control fields of a result, held apart from its lanes in the skid buffers. The destination
   // is looked up in the scoreboard as the result is accepted, which is safe because an entry keeps
   // its destination until its release, so stage 1 starts from registers.
   typedef struct packed {
     tag_t             tag;
-    lane_mask_t       mask;
-    lane_mask_t       pred_value;
     logic             poison;
     logic [Warps-1:0] warp_onehot;
     logic             dst_valid;
@@ -106,6 +103,17 @@ module orw_wb
     logic             writes_register;
     logic             writes_predicate;
   } result_control_t;
+
+  // lanes of a result, read from the skid buffers in stage 1 only for stage 2
+  typedef struct packed {
+    lane_mask_t               mask;
+    lane_mask_t               pred_value;
+    logic [PortDataWidth-1:0] data;
+  } result_lanes_t;
+
+  // copies of the skid read pointer for the control fields
+  localparam int ControlCopies = 16;
+  localparam int ControlSlice = ($bits(result_control_t) + ControlCopies - 1) / ControlCopies;
 
   // input queues, the sfu and media queues share one bus
   localparam int Queues = ResultPorts;
@@ -119,17 +127,23 @@ module orw_wb
   logic             [     Queues-1:0]                     queue_in_ready;
   result_t          [     Queues-1:0]                     queue_in;
   logic             [     Queues-1:0]                     queue_out_valid;
+  logic             [     Queues-1:0][ ControlCopies-1:0] queue_out_valid_copy;
   logic             [     Queues-1:0]                     queue_accept;
   logic             [     Queues-1:0]                     queue_wake;
   logic             [     Queues-1:0]                     queue_completes;
   logic             [     Queues-1:0]                     queue_pop;
-  result_t          [     Queues-1:0]                     queue_out;
   result_control_t  [     Queues-1:0]                     queue_control;
+  result_lanes_t    [     Queues-1:0]                     queue_lanes;
 
   // stage 1
   logic             [ResultBuses-1:0]                     head_valid_s1;
   result_t          [ResultBuses-1:0]                     head_s1;
+  // the head control fields, kept as nets so that the skid selects are not copied into the logic
+  // behind them
+  (* keep *)
   result_control_t  [ResultBuses-1:0]                     control_s1;
+  result_lanes_t    [ResultBuses-1:0]                     lanes_s1;
+  result_control_t                                        control_sfu_media;
   logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
   logic             [ResultBuses-1:0]                     dst_valid_s1;
   logic             [ResultBuses-1:0]                     dst_predicate_s1;
@@ -147,8 +161,6 @@ module orw_wb
   logic             [ResultBuses-1:0]                     register_s1;
   logic             [ResultBuses-1:0]                     candidate_s1;
   logic             [ResultBuses-1:0]                     writing_s1;
-  logic             [ResultBuses-1:0][         Slots-1:0] slot_match_s1;
-  logic             [ResultBuses-1:0]                     slot_found_s1;
   slot_id_t         [ResultBuses-1:0]                     slot_s1;
   row_addr_t        [ResultBuses-1:0]                     row_s1;
   logic             [ResultBuses-1:0][          Ways-1:0] hit_way_s1;
@@ -160,7 +172,7 @@ module orw_wb
   logic             [ResultBuses-1:0][     BankWidth-1:0] victim_bank_s1;
   logic             [ResultBuses-1:0]                     alloc_ready_s1;
   logic             [      Slots-1:0][          Ways-1:0] hit_entries_s1;
-  rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
+  logic             [      Slots-1:0][          Ways-1:0] lock_s1;
   logic             [ResultBuses-1:0]                     victim_open_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] same_warp_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] ahead_s1;
@@ -172,6 +184,7 @@ module orw_wb
   wb_action_e       [ResultBuses-1:0]                     action_s1;
   rfc_index_t       [ResultBuses-1:0]                     target_s1;
   logic             [   NumBanks-1:0]                     evict_load_s1;
+  rfc_index_t       [   NumBanks-1:0]                     evict_index_s1;
   logic             [   NumBanks-1:0][   ResultBuses-1:0] bank_bus_s1;
   logic             [ResultBuses-1:0]                     release_s1;
   logic             [ResultBuses-1:0]                     poison_s1;
@@ -184,8 +197,21 @@ module orw_wb
 
   // terms of each slot, formed before the slot of a result is known
   way_mask_t        [      Slots-1:0]                     slot_victim_way;
+  rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
   way_mask_t        [      Slots-1:0]                     slot_written_s2;
-  way_mask_t        [ResultBuses-1:0][         Slots-1:0] slot_hit_way_s1;
+  way_mask_t        [      Slots-1:0]                     slot_install_s2;
+  way_mask_t        [ResultBuses-1:0][         Slots-1:0] install_bus_s2;
+
+  // Compares of the destination with the tags and of the warp with the slots, kept as nets so
+  // that synthesis does not copy them into every select behind them, which loaded each
+  // destination bit with some 800 gates.
+  (* keep *)
+  way_mask_t        [ResultBuses-1:0][         Slots-1:0] entry_hit_way_s1;
+  (* keep *)
+  logic             [ResultBuses-1:0][   ResultBuses-1:0] install_match_s1;
+  (* keep *)
+  logic             [ResultBuses-1:0][         Slots-1:0] slot_match_s1;
+  logic             [ResultBuses-1:0][   ResultBuses-1:0] forward_s1;
   logic             [ResultBuses-1:0][         Slots-1:0] slot_hit_s1;
   logic             [ResultBuses-1:0][         Slots-1:0] slot_alloc_open_s1;
 
@@ -208,6 +234,7 @@ module orw_wb
   logic             [   NumBanks-1:0][    BankGroups-1:0] write_copy_valid_q;
   bank_row_t        [   NumBanks-1:0][    BankGroups-1:0] write_copy_row_q;
   logic             [   NumBanks-1:0]                     bank_evict_q;
+  rfc_index_t       [   NumBanks-1:0]                     evict_index_q;
   row_data_t        [ResultBuses-1:0]                     data_s2;
 
   // skid buffers
@@ -217,9 +244,8 @@ module orw_wb
   assign queue_in = {lsu_result, media_result, sfu_result, fma_result, alu_result};
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
-    result_control_t                     in_control;
-    result_control_t                     out_control;
-    logic            [PortDataWidth-1:0] out_data;
+    result_control_t in_control;
+    result_lanes_t   in_lanes;
 
     assign wb_sb_lookup_tag[queue] = queue_in[queue].tag;
 
@@ -231,9 +257,10 @@ module orw_wb
       fill = queue == QueueLsu && queue_in[queue].tag.simt;
       lanes = HalfRate ? |queue_in[queue].mask[HalfLanes-1:0] : |queue_in[queue].mask;
       in_control.tag = queue_in[queue].tag;
-      in_control.mask = queue_in[queue].mask;
-      in_control.pred_value = queue_in[queue].pred_value;
       in_control.poison = queue_in[queue].poison;
+      in_lanes.mask = queue_in[queue].mask;
+      in_lanes.pred_value = queue_in[queue].pred_value;
+      in_lanes.data = queue_in[queue].data;
       in_control.warp_onehot = Warps'(1) << queue_in[queue].tag.warp;
       in_control.dst_valid = sb_wb_lookup_dst_valid[queue];
       in_control.dst_predicate = sb_wb_lookup_dst_predicate[queue];
@@ -254,30 +281,22 @@ module orw_wb
     end
 
     orw_skid #(
-        .payload_t(result_control_t),
-        .data_t   (logic [PortDataWidth-1:0])
+        .payload_t    (result_control_t),
+        .data_t       (result_lanes_t),
+        .PayloadCopies(ControlCopies)
     ) u_skid (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (queue_in_valid[queue]),
-        .in_ready   (queue_in_ready[queue]),
-        .in_payload (in_control),
-        .in_data    (queue_in[queue].data),
-        .out_valid  (queue_out_valid[queue]),
-        .out_ready  (queue_pop[queue]),
-        .out_payload(out_control),
-        .out_data   (out_data)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_valid      (queue_in_valid[queue]),
+        .in_ready      (queue_in_ready[queue]),
+        .in_payload    (in_control),
+        .in_data       (in_lanes),
+        .out_valid     (queue_out_valid[queue]),
+        .out_valid_copy(queue_out_valid_copy[queue]),
+        .out_ready     (queue_pop[queue]),
+        .out_payload   (queue_control[queue]),
+        .out_data      (queue_lanes[queue])
     );
-
-    always_comb begin
-      queue_out[queue].tag        = out_control.tag;
-      queue_out[queue].mask       = out_control.mask;
-      queue_out[queue].data       = out_data;
-      queue_out[queue].pred_value = out_control.pred_value;
-      queue_out[queue].poison     = out_control.poison;
-    end
-
-    assign queue_control[queue] = out_control;
   end
 
   assign alu_result_ready   = queue_in_ready[QueueAlu];
@@ -286,27 +305,49 @@ module orw_wb
   assign media_result_ready = queue_in_ready[QueueMedia];
   assign lsu_result_ready   = queue_in_ready[QueueLsu];
 
-  // bus heads
+  // Bus heads. Each slice of the SFU and media control fields is chosen by its own copy of the
+  // SFU valid, so the select of the lanes does not load it.
+  always_comb begin
+    logic [$bits(result_control_t)-1:0] sfu_bits;
+    logic [$bits(result_control_t)-1:0] media_bits;
+    logic [$bits(result_control_t)-1:0] chosen_bits;
+    sfu_bits   = queue_control[QueueSfu];
+    media_bits = queue_control[QueueMedia];
+    for (int bit_index = 0; bit_index < $bits(result_control_t); bit_index++) begin
+      chosen_bits[bit_index] = queue_out_valid_copy[QueueSfu][bit_index/ControlSlice] ?
+          sfu_bits[bit_index] : media_bits[bit_index];
+    end
+    control_sfu_media = result_control_t'(chosen_bits);
+  end
+
   always_comb begin
     head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
-    head_s1[BusAlu] = queue_out[QueueAlu];
     control_s1[BusAlu] = queue_control[QueueAlu];
+    lanes_s1[BusAlu] = queue_lanes[QueueAlu];
     head_valid_s1[BusFma] = queue_out_valid[QueueFma];
-    head_s1[BusFma] = queue_out[QueueFma];
     control_s1[BusFma] = queue_control[QueueFma];
+    lanes_s1[BusFma] = queue_lanes[QueueFma];
     head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
-    head_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_out[QueueSfu] : queue_out[QueueMedia];
-    control_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_control[QueueSfu] :
-        queue_control[QueueMedia];
+    control_s1[BusSfuMedia] = control_sfu_media;
+    lanes_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_lanes[QueueSfu] :
+        queue_lanes[QueueMedia];
     head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
-    head_s1[BusLsu] = queue_out[QueueLsu];
     control_s1[BusLsu] = queue_control[QueueLsu];
+    lanes_s1[BusLsu] = queue_lanes[QueueLsu];
 
-    queue_pop[QueueAlu] = go_s1[BusAlu];
-    queue_pop[QueueFma] = go_s1[BusFma];
-    queue_pop[QueueSfu] = go_s1[BusSfuMedia] && queue_out_valid[QueueSfu];
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      head_s1[bus].tag        = control_s1[bus].tag;
+      head_s1[bus].mask       = lanes_s1[bus].mask;
+      head_s1[bus].data       = lanes_s1[bus].data;
+      head_s1[bus].pred_value = lanes_s1[bus].pred_value;
+      head_s1[bus].poison     = control_s1[bus].poison;
+    end
+
+    queue_pop[QueueAlu]   = go_s1[BusAlu];
+    queue_pop[QueueFma]   = go_s1[BusFma];
+    queue_pop[QueueSfu]   = go_s1[BusSfuMedia] && queue_out_valid[QueueSfu];
     queue_pop[QueueMedia] = go_s1[BusSfuMedia] && !queue_out_valid[QueueSfu];
-    queue_pop[QueueLsu] = go_s1[BusLsu];
+    queue_pop[QueueLsu]   = go_s1[BusLsu];
   end
 
   always_comb begin
@@ -352,9 +393,10 @@ module orw_wb
     end
   end
 
+  // the tag is read only with a stall, so it loads on every head
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (head_valid_s1[bus] && !go_s1[bus]) begin
+      if (head_valid_s1[bus]) begin
         stall_tag_q[bus] <= head_s1[bus].tag;
       end
     end
@@ -414,47 +456,84 @@ module orw_wb
     end
   end
 
-  // victim of each slot, and the entries that stage 2 writes
+  // entries that stage 2 writes or installs
   always_comb begin
     slot_written_s2 = '0;
+    slot_install_s2 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          logic target;
+          target = valid_s2_q[bus] && target_s2_q[bus].slot == SlotWidth'(slot) &&
+              target_s2_q[bus].way == WayWidth'(way);
+          install_bus_s2[bus][slot][way] = target && action_s2_q[bus] == ActionAlloc;
+          if (target && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc)) begin
+            slot_written_s2[slot][way] = 1'b1;
+          end
+        end
+      end
+      slot_install_s2 = slot_install_s2 | install_bus_s2[bus];
+    end
+  end
+
+  // victim of each slot from the background order, selected one-hot
+  always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      slot_victim_state[slot] = rfc_wb_entry[slot][rfc_wb_victim[slot]];
+      slot_victim_state[slot] = '0;
       for (int way = 0; way < Ways; way++) begin
         slot_victim_way[slot][way] = rfc_wb_victim[slot] == WayWidth'(way);
-      end
-    end
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (valid_s2_q[bus] && (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc)) begin
-        slot_written_s2[target_s2_q[bus].slot][target_s2_q[bus].way] = 1'b1;
+        if (slot_victim_way[slot][way]) begin
+          slot_victim_state[slot] = slot_victim_state[slot] | rfc_wb_entry[slot][way];
+        end
       end
     end
   end
 
   // Every entry of every slot is compared with each destination before the slot of the result is
   // known, and the allocation checks are made per slot as well, so the slot match only selects.
+  // An entry installed in stage 2 matches its new register only, which is compared once per bus.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int other = 0; other < ResultBuses; other++) begin
+        install_match_s1[bus][other] = dst_s2_q[other] == dst_s1[bus];
+      end
+    end
+  end
+
+  // Hits of the entries, and of an install in stage 2 into the slot of the result. The victim
+  // checks take the hits of the entries only, because an entry installed in stage 2 is refused
+  // as written whatever matches it.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
-          slot_hit_way_s1[bus][slot][way] = rfc_wb_entry[slot][way].valid &&
-              !rfc_wb_entry[slot][way].lock && rfc_wb_entry[slot][way].register_index == dst_s1[bus];
-          for (int other = 0; other < ResultBuses; other++) begin
-            if (valid_s2_q[other] && action_s2_q[other] == ActionAlloc &&
-                target_s2_q[other].slot == SlotWidth'(slot) &&
-                target_s2_q[other].way == WayWidth'(way) && dst_s2_q[other] == dst_s1[bus]) begin
-              slot_hit_way_s1[bus][slot][way] = 1'b1;
-            end
-          end
+          entry_hit_way_s1[bus][slot][way] = rfc_wb_entry[slot][way].valid &&
+              !slot_install_s2[slot][way] &&
+              rfc_wb_entry[slot][way].register_index == dst_s1[bus];
         end
-        slot_hit_s1[bus][slot] = |slot_hit_way_s1[bus][slot];
+        slot_hit_s1[bus][slot] = |entry_hit_way_s1[bus][slot];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int other = 0; other < ResultBuses; other++) begin
+        logic same_slot;
+        same_slot = 1'b0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          same_slot = same_slot || (slot_match_s1[bus][slot] && |install_bus_s2[other][slot]);
+        end
+        forward_s1[bus][other] = same_slot && install_match_s1[bus][other];
       end
     end
   end
 
   // Each way is checked as a victim and the victim index selects last. A victim must not be
-  // locked, written in stage 2 or hit by a result of the warp on any bus. The hits of the other
-  // buses are taken before the squash check, which keeps the late squash off this wide fan-out
-  // and only refuses a victim that a squashed result would have hit.
+  // locked, written in stage 2 or hit by a result of the warp on any bus. An installed entry is
+  // refused as written. The hits of the other buses are taken before the squash check, which keeps
+  // the late squash off this wide fan-out and only refuses a victim that a squashed result would
+  // have hit.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
@@ -468,11 +547,11 @@ module orw_wb
           end else begin
             distance = {1'b0, rfc_wb_entry[slot][way].distance};
           end
-          way_open = !rfc_wb_entry[slot][way].lock && !slot_written_s2[slot][way] &&
+          way_open = !slot_written_s2[slot][way] &&
               (!rfc_wb_entry[slot][way].valid || {1'b0, hint_s1[bus]} <= distance);
           for (int other = 0; other < ResultBuses; other++) begin
             if (same_warp_s1[bus][other] && writing_s1[other] &&
-                slot_hit_way_s1[other][slot][way]) begin
+                entry_hit_way_s1[other][slot][way]) begin
               way_open = 1'b0;
             end
           end
@@ -487,17 +566,21 @@ module orw_wb
   // slot of the result warp, bound from promotion to the end of its flush
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      warp_id_t warp;
-      warp = head_s1[bus].tag.warp;
-      slot_found_s1[bus] = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] &&
+            rfc_wb_slot_warp[slot] == head_s1[bus].tag.warp;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
       slot_s1[bus] = '0;
       victim_s1[bus] = '0;
       victim_state_s1[bus] = '0;
       victim_open_s1[bus] = 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
-        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] && rfc_wb_slot_warp[slot] == warp;
         if (slot_match_s1[bus][slot]) begin
-          slot_found_s1[bus] = 1'b1;
           slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
           victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
           victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
@@ -510,8 +593,20 @@ module orw_wb
   // hits, including an allocation of the same register still in stage 2
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      hit_s1[bus] = candidate_s1[bus] && slot_found_s1[bus] && slot_hit_s1[bus][slot_s1[bus]];
-      hit_way_s1[bus] = slot_hit_way_s1[bus][slot_s1[bus]] & {Ways{hit_s1[bus]}};
+      hit_s1[bus] = candidate_s1[bus] && (|(slot_match_s1[bus] & slot_hit_s1[bus]) ||
+          |forward_s1[bus]);
+      hit_way_s1[bus] = '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slot_match_s1[bus][slot]) begin
+          hit_way_s1[bus] = hit_way_s1[bus] | entry_hit_way_s1[bus][slot];
+        end
+        for (int other = 0; other < ResultBuses; other++) begin
+          if (forward_s1[bus][other]) begin
+            hit_way_s1[bus] = hit_way_s1[bus] | install_bus_s2[other][slot];
+          end
+        end
+      end
+      hit_way_s1[bus]   = hit_way_s1[bus] & {Ways{hit_s1[bus]}};
       hit_index_s1[bus] = '0;
       for (int way = 0; way < Ways; way++) begin
         if (hit_way_s1[bus][way]) begin
@@ -535,7 +630,12 @@ module orw_wb
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
         if (candidate_s1[bus] && slot_match_s1[bus][slot]) begin
-          hit_entries_s1[slot] = hit_entries_s1[slot] | slot_hit_way_s1[bus][slot];
+          hit_entries_s1[slot] = hit_entries_s1[slot] | entry_hit_way_s1[bus][slot];
+        end
+        for (int other = 0; other < ResultBuses; other++) begin
+          if (candidate_s1[bus] && forward_s1[bus][other]) begin
+            hit_entries_s1[slot] = hit_entries_s1[slot] | install_bus_s2[other][slot];
+          end
         end
       end
     end
@@ -548,8 +648,8 @@ module orw_wb
     for (int bus = 0; bus < ResultBuses; bus++) begin
       victim_dirty_s1[bus] = victim_state_s1[bus].valid && victim_state_s1[bus].dirty;
       victim_bank_s1[bus] = row_bank(victim_state_s1[bus].row);
-      alloc_ready_s1[bus] = candidate_s1[bus] && victim_open_s1[bus] && warp_active_s1[bus] &&
-          hint_s1[bus] != HintDead;
+      alloc_ready_s1[bus] = candidate_s1[bus] && victim_open_s1[bus] && !(|forward_s1[bus]) &&
+          warp_active_s1[bus] && hint_s1[bus] != HintDead;
     end
   end
 
@@ -623,8 +723,6 @@ module orw_wb
     end
   end
 
-  assign wb_rfc_flush_take_s1 = flush_take_s1;
-
   // per-bank grant in bus turn
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -639,17 +737,21 @@ module orw_wb
     end
   end
 
+  // the eviction of each bank, a taken flush offer or the dirty victim of the granted bus
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      evict_load_s1[bank] = 1'b0;
-      wb_rfc_evict_index_s1[bank] = '0;
+      evict_load_s1[bank]  = 1'b0;
+      evict_index_s1[bank] = '0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
         bank_bus_s1[bank][bus] = bank_grant_s1[bank][bus] && !evict_request_s1[bus];
         if (bank_grant_s1[bank][bus] && evict_request_s1[bus]) begin
           evict_load_s1[bank] = 1'b1;
-          wb_rfc_evict_index_s1[bank].slot = wb_rfc_evict_index_s1[bank].slot | slot_s1[bus];
-          wb_rfc_evict_index_s1[bank].way = wb_rfc_evict_index_s1[bank].way | victim_s1[bus];
+          evict_index_s1[bank].slot = evict_index_s1[bank].slot | slot_s1[bus];
+          evict_index_s1[bank].way = evict_index_s1[bank].way | victim_s1[bus];
         end
+      end
+      if (flush_take_s1[bank]) begin
+        evict_index_s1[bank] = rfc_wb_flush_index_s1[bank];
       end
     end
   end
@@ -692,27 +794,50 @@ module orw_wb
     end
   end
 
-  // the lock of an allocation, decoded from the slot match and the victim of each slot
+  // the entry that an allocation locks, for the checkers, since the cache takes the lock from
+  // the stage-2 install
   always_comb begin
-    wb_rfc_lock_s1 = '0;
+    lock_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
         if (go_s1[bus] && action_s1[bus] == ActionAlloc && slot_match_s1[bus][slot]) begin
-          wb_rfc_lock_s1[slot][rfc_wb_victim[slot]] = 1'b1;
+          lock_s1[slot] = lock_s1[slot] | slot_victim_way[slot];
         end
       end
     end
   end
 
-  // release after both halves in half rate
+  // Release after both halves in half rate. A half that leaves stage 1 is recorded from its
+  // stage-2 registers, and a record still in stage 2 is forwarded to the readers, so no register
+  // of the record loads from the decision of stage 1.
   if (HalfRate) begin : g_half
-    logic [Warps-1:0][PendingEntries-1:0] half_seen_q;
-    logic [Warps-1:0][PendingEntries-1:0] half_poison_q;
+    logic [      Warps-1:0][PendingEntries-1:0] half_seen_q;
+    logic [      Warps-1:0][PendingEntries-1:0] half_poison_q;
+    logic [ResultBuses-1:0]                     half_record_s2;
+
+    always_comb begin
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        half_record_s2[bus] = valid_s2_q[bus] && action_s2_q[bus] != ActionFill;
+      end
+    end
 
     // a half completes its entry when the other half has already left stage 1
     always_comb begin
       for (int queue = 0; queue < Queues; queue++) begin
-        queue_completes[queue] = half_seen_q[queue_in[queue].tag.warp][queue_in[queue].tag.entry];
+        logic [PendingEntries-1:0] seen_row;
+        seen_row = '0;
+        for (int warp = 0; warp < Warps; warp++) begin
+          if (queue_in[queue].tag.warp == WarpIdWidth'(warp)) begin
+            seen_row = seen_row | half_seen_q[warp];
+          end
+        end
+        queue_completes[queue] = seen_row[queue_in[queue].tag.entry];
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          if (half_record_s2[bus] && tag_s2_q[bus].warp == queue_in[queue].tag.warp &&
+              tag_s2_q[bus].entry == queue_in[queue].tag.entry) begin
+            queue_completes[queue] = !release_s2_q[bus];
+          end
+        end
       end
     end
 
@@ -720,6 +845,8 @@ module orw_wb
       for (int bus = 0; bus < ResultBuses; bus++) begin
         logic [PendingEntries-1:0] seen_row;
         logic [PendingEntries-1:0] poison_row;
+        logic seen;
+        logic poison;
         entry_id_t entry;
         entry = head_s1[bus].tag.entry;
         seen_row = '0;
@@ -730,8 +857,17 @@ module orw_wb
             poison_row = poison_row | half_poison_q[warp];
           end
         end
-        release_s1[bus] = !fill_s1[bus] && seen_row[entry];
-        poison_s1[bus]  = !drop_s1[bus] && (head_s1[bus].poison || poison_row[entry]);
+        seen   = seen_row[entry];
+        poison = poison_row[entry];
+        for (int other = 0; other < ResultBuses; other++) begin
+          if (half_record_s2[other] && tag_s2_q[other].warp == head_s1[bus].tag.warp &&
+              tag_s2_q[other].entry == entry) begin
+            seen   = !release_s2_q[other];
+            poison = !release_s2_q[other] && poison_s2_q[other];
+          end
+        end
+        release_s1[bus] = !fill_s1[bus] && seen;
+        poison_s1[bus]  = !drop_s1[bus] && (head_s1[bus].poison || poison);
       end
     end
 
@@ -741,10 +877,11 @@ module orw_wb
         half_poison_q <= '0;
       end else begin
         for (int bus = 0; bus < ResultBuses; bus++) begin
-          if (go_s1[bus] && !fill_s1[bus]) begin
-            half_seen_q[head_s1[bus].tag.warp][head_s1[bus].tag.entry] <= !release_s1[bus];
-            half_poison_q[head_s1[bus].tag.warp][head_s1[bus].tag.entry] <=
-                !release_s1[bus] && !drop_s1[bus] && head_s1[bus].poison;
+          for (int warp = 0; warp < Warps; warp++) begin
+            if (half_record_s2[bus] && tag_s2_q[bus].warp == WarpIdWidth'(warp)) begin
+              half_seen_q[warp][tag_s2_q[bus].entry]   <= !release_s2_q[bus];
+              half_poison_q[warp][tag_s2_q[bus].entry] <= !release_s2_q[bus] && poison_s2_q[bus];
+            end
           end
         end
       end
@@ -779,7 +916,7 @@ module orw_wb
       rotate_q   <= rotate_q + 1'b1;
       valid_s2_q <= go_s1;
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (go_s1[bus]) begin
+        if (head_valid_s1[bus]) begin
           action_s2_q[bus]  <= action_s1[bus];
           release_s2_q[bus] <= release_s1[bus];
           poison_s2_q[bus]  <= poison_s1[bus];
@@ -795,8 +932,8 @@ module orw_wb
     end
   end
 
-  // Stage-2 data loads on a valid head rather than on go_s1, which is too late in the cycle to
-  // enable a thousand flops. It is read only when its stage-2 entry is valid.
+  // Stage 2 loads on a valid head rather than on go_s1, which is too late in the cycle to enable
+  // its flops. A stage-2 register is read only while its valid is set.
   always_ff @(posedge clk) begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       if (head_valid_s1[bus]) begin
@@ -832,15 +969,24 @@ module orw_wb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_busy_q  <= '0;
-      bank_bus_q   <= '0;
-      bank_evict_q <= '0;
+      bank_busy_q   <= '0;
+      bank_bus_q    <= '0;
+      bank_evict_q  <= '0;
+      evict_index_q <= '0;
     end else begin
-      bank_bus_q <= bank_bus_s1;
+      bank_bus_q    <= bank_bus_s1;
+      evict_index_q <= evict_index_s1;
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_busy_q[bank]  <= bank_write_s1[bank].valid;
         bank_evict_q[bank] <= flush_take_s1[bank] || evict_load_s1[bank];
       end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      wb_rfc_evict_s2[bank].valid = bank_evict_q[bank];
+      wb_rfc_evict_s2[bank].index = evict_index_q[bank];
     end
   end
 
@@ -872,10 +1018,10 @@ module orw_wb
     end
   end
 
-  // An eviction reads its lanes and data through the eviction port in stage 2, its row having
-  // been registered in stage 1. A result's lanes and data are chosen in stage 2 by the registered
-  // bus grant. A locked victim keeps its data until its install at the end of stage 2, and a
-  // flushed entry written in place meanwhile is dirty again and flushed once more.
+  // An eviction reads its lanes and data through the eviction port in stage 2, its entry and row
+  // having been registered in stage 1. A result's lanes and data are chosen in stage 2 by the
+  // registered bus grant. A locked victim keeps its data until its install at the end of stage 2,
+  // and a flushed entry written in place meanwhile is dirty again and flushed once more.
   always_comb begin
     wb_event_bank_writes = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin

@@ -13,19 +13,18 @@ module orw_rfc_props
     input logic       [      Slots-1:0]           rfc_wb_slot_alloc_ok,
     input way_t       [      Slots-1:0]           rfc_wb_victim,
     input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_lock_s1,
     input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
 
     // entry and slot state
     input logic     [Slots-1:0][Ways-1:0]            entry_valid_q,
-    input logic     [Slots-1:0][Ways-1:0]            entry_lock_q,
-    input logic     [Slots-1:0][Ways-1:0]            entry_dirty_q,
+    input logic     [Slots-1:0][Ways-1:0]            entry_lock,
+    input logic     [Slots-1:0][Ways-1:0]            entry_dirty,
     input reg_idx_t [Slots-1:0][Ways-1:0]            entry_reg_q,
     input logic     [Slots-1:0][Ways-1:0][Lanes-1:0] entry_lanes_q,
     input logic     [Slots-1:0][Ways-1:0]            write_hit,
     input logic     [Slots-1:0][Ways-1:0]            write_alloc,
     input logic     [Slots-1:0][Ways-1:0][Lanes-1:0] write_mask,
-    input logic     [Slots-1:0][Ways-1:0]            flush_clear,
+    input logic     [Slots-1:0][Ways-1:0]            evict_entry,
     input logic     [Slots-1:0]                      flush_end,
     input logic     [Slots-1:0]                      slot_drop_q
 );
@@ -34,7 +33,7 @@ module orw_rfc_props
   logic [Slots-1:0][Ways-1:0][Lanes-1:0] written_mask_q;
   logic [Slots-1:0][Ways-1:0]            held_q;
   logic [Slots-1:0][Ways-1:0]            copied_q;
-  logic [Slots-1:0][Ways-1:0]            locked_s1_q;
+  logic [Slots-1:0][Ways-1:0]            lock_allowed_q;
   logic [Slots-1:0][Ways-1:0]            hit_s1_q;
   logic                                  bad_target;
   logic                                  double_write;
@@ -42,13 +41,12 @@ module orw_rfc_props
   logic                                  second_copy;
   logic                                  install_unlocked;
   logic                                  hit_unmarked;
-  logic                                  lock_wrong;
   logic                                  hit_wrong;
   logic                                  flush_drop;
 
   // contract of write-back: a write names an existing entry, each entry takes one write and
-  // each slot one install a cycle, an install goes only into the entry locked for it one
-  // cycle before and never makes a second copy of its register, and a hit goes only into
+  // each slot one install a cycle, an install goes only into an entry that could be locked for
+  // it one cycle before and never makes a second copy of its register, and a hit goes only into
   // the entry marked in stage 1
   always_comb begin
     double_write   = 1'b0;
@@ -70,7 +68,7 @@ module orw_rfc_props
         if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc &&
             wb_rfc_write_s2[bus].target.way != way_t'(way)) begin
           second_copy |= entry_valid_q[wb_rfc_write_s2[bus].target.slot][way] &&
-              !entry_lock_q[wb_rfc_write_s2[bus].target.slot][way] &&
+              !entry_lock[wb_rfc_write_s2[bus].target.slot][way] &&
               entry_reg_q[wb_rfc_write_s2[bus].target.slot][way] ==
               wb_rfc_write_s2[bus].register_index;
         end
@@ -79,17 +77,13 @@ module orw_rfc_props
 
     install_unlocked = 1'b0;
     hit_unmarked     = 1'b0;
-    lock_wrong       = 1'b0;
     hit_wrong        = 1'b0;
     for (int slot = 0; slot < Slots; slot++) begin
       for (int way = 0; way < Ways; way++) begin
-        install_unlocked |= write_alloc[slot][way] && !locked_s1_q[slot][way];
+        install_unlocked |= write_alloc[slot][way] && !lock_allowed_q[slot][way];
         hit_unmarked |= write_hit[slot][way] && !hit_s1_q[slot][way];
-        lock_wrong |= wb_rfc_lock_s1[slot][way] &&
-            !(rfc_wb_slot_alloc_ok[slot] && rfc_wb_victim[slot] == way_t'(way) &&
-              !wb_rfc_hit_s1[slot][way] && !write_hit[slot][way] && !write_alloc[slot][way]);
         hit_wrong |= wb_rfc_hit_s1[slot][way] && !write_alloc[slot][way] &&
-            !(entry_valid_q[slot][way] && !entry_lock_q[slot][way]);
+            !(entry_valid_q[slot][way] && !entry_lock[slot][way]);
       end
     end
   end
@@ -112,9 +106,6 @@ module orw_rfc_props
   rfc_hit_marked_a :
   assert property (@(posedge clk) disable iff (!rst_n) !hit_unmarked);
 
-  rfc_lock_victim_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_wrong);
-
   rfc_hit_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) !hit_wrong);
 
@@ -125,20 +116,21 @@ module orw_rfc_props
       written_mask_q <= '0;
       held_q         <= '0;
       copied_q       <= '0;
-      locked_s1_q    <= '0;
+      lock_allowed_q <= '0;
       hit_s1_q       <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           written_q[slot][way] <= write_hit[slot][way] || write_alloc[slot][way];
           written_mask_q[slot][way] <= write_mask[slot][way];
-          held_q[slot][way] <= entry_valid_q[slot][way] && entry_dirty_q[slot][way];
-          copied_q[slot][way]       <= flush_clear[slot][way] || wb_rfc_lock_s1[slot][way] ||
-              (flush_end[slot] && slot_drop_q[slot]);
+          held_q[slot][way] <= entry_valid_q[slot][way] && entry_dirty[slot][way];
+          copied_q[slot][way] <= flush_end[slot] && slot_drop_q[slot];
+          lock_allowed_q[slot][way] <= rfc_wb_slot_alloc_ok[slot] &&
+              rfc_wb_victim[slot] == way_t'(way) && !wb_rfc_hit_s1[slot][way] &&
+              !write_hit[slot][way] && !write_alloc[slot][way];
         end
       end
-      locked_s1_q <= wb_rfc_lock_s1;
-      hit_s1_q    <= wb_rfc_hit_s1;
+      hit_s1_q <= wb_rfc_hit_s1;
     end
   end
 
@@ -148,29 +140,28 @@ module orw_rfc_props
       rfc_write_lands_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           !written_q[slot][way] ||
-          (entry_valid_q[slot][way] && entry_dirty_q[slot][way] &&
+          (entry_valid_q[slot][way] && entry_dirty[slot][way] &&
            (written_mask_q[slot][way] & ~entry_lanes_q[slot][way]) == '0));
 
-      // dirty data leaves only through an eviction copy, or with the entries of an exited warp
+      // dirty data leaves only through an eviction read, or with the entries of an exited warp
       rfc_dirty_kept_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !held_q[slot][way] || (entry_valid_q[slot][way] && entry_dirty_q[slot][way]) ||
-          copied_q[slot][way]);
+          !held_q[slot][way] || (entry_valid_q[slot][way] && entry_dirty[slot][way]) ||
+          evict_entry[slot][way] || copied_q[slot][way]);
     end
 
     // a flush ends with nothing dirty (unless it drops the entries), locked or about to be written
     rfc_flush_end_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flush_end[slot] ||
-        (((entry_valid_q[slot] & entry_dirty_q[slot]) == '0 || slot_drop_q[slot]) &&
-         entry_lock_q[slot] == '0 && write_hit[slot] == '0 && write_alloc[slot] == '0 &&
+        (((entry_valid_q[slot] & entry_dirty[slot]) == '0 || slot_drop_q[slot]) &&
+         entry_lock[slot] == '0 && write_hit[slot] == '0 && write_alloc[slot] == '0 &&
          wb_rfc_hit_s1[slot] == '0));
   end
 
   // replacement of a dirty entry, and a flush that drops entries
   rfc_evict_dirty_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (wb_rfc_lock_s1 & entry_valid_q & entry_dirty_q) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (write_alloc & evict_entry) != '0);
 
   always_comb begin
     flush_drop = 1'b0;
@@ -194,17 +185,16 @@ bind orw_rfc orw_rfc_props #(
     .rfc_wb_slot_alloc_ok(rfc_wb_slot_alloc_ok),
     .rfc_wb_victim       (rfc_wb_victim),
     .wb_rfc_hit_s1       (wb_rfc_hit_s1),
-    .wb_rfc_lock_s1      (wb_rfc_lock_s1),
     .wb_rfc_write_s2     (wb_rfc_write_s2),
     .entry_valid_q       (entry_valid_q),
-    .entry_lock_q        (entry_lock_q),
-    .entry_dirty_q       (entry_dirty_q),
+    .entry_lock          (entry_lock),
+    .entry_dirty         (entry_dirty),
     .entry_reg_q         (entry_reg_q),
     .entry_lanes_q       (entry_lanes_q),
     .write_hit           (write_hit),
     .write_alloc         (write_alloc),
     .write_mask          (write_mask),
-    .flush_clear         (flush_clear),
+    .evict_entry         (evict_entry),
     .flush_end           (flush_end),
     .slot_drop_q         (slot_drop_q)
 );

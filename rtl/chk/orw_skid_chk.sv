@@ -1,10 +1,14 @@
-module orw_skid_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic main_valid_q,
-    input logic skid_valid_q,
-    input logic data_write_q,
-    input logic data_read_q
+module orw_skid_chk #(
+    parameter int PayloadCopies = 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     main_valid_q,
+    input logic [PayloadCopies-1:0] out_copy_valid_q,
+    input logic                     skid_valid_q,
+    input logic                     data_write_q,
+    input logic                     data_read_q,
+    input logic [PayloadCopies-1:0] read_copy_pointer_q
 );
 
   // the skid register holds the second entry only
@@ -16,16 +20,26 @@ module orw_skid_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (data_write_q ^ data_read_q) == (main_valid_q ^ skid_valid_q));
 
+  // every copy of a register follows its original
+  skid_copies_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_copy_valid_q == {PayloadCopies{main_valid_q}} &&
+      read_copy_pointer_q == {PayloadCopies{data_read_q}});
+
   skid_full_c :
   cover property (@(posedge clk) disable iff (!rst_n) skid_valid_q);
 
 endmodule
 
-bind orw_skid orw_skid_chk u_orw_skid_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .main_valid_q(main_valid_q),
-    .skid_valid_q(skid_valid_q),
-    .data_write_q(data_write_q),
-    .data_read_q (data_read_q)
+bind orw_skid orw_skid_chk #(
+    .PayloadCopies(PayloadCopies)
+) u_orw_skid_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .main_valid_q       (main_valid_q),
+    .out_copy_valid_q   (out_copy_valid_q),
+    .skid_valid_q       (skid_valid_q),
+    .data_write_q       (data_write_q),
+    .data_read_q        (data_read_q),
+    .read_copy_pointer_q(read_copy_pointer_q)
 );

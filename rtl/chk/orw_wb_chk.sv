@@ -28,7 +28,7 @@ module orw_wb_chk
     input logic       [ResultBuses-1:0]                 predicate_s1,
     input logic       [ResultBuses-1:0]                 fill_s1,
     input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1,
-    input logic       [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1,
+    input logic       [ActiveSlots-1:0][RfcEntries-1:0] lock_s1,
     input logic       [ActiveSlots-1:0]                 rfc_wb_slot_bound,
     input warp_id_t   [ActiveSlots-1:0]                 rfc_wb_slot_warp,
 
@@ -44,7 +44,7 @@ module orw_wb_chk
 
     input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
     input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1,
-    input logic [NumBanks-1:0]                  wb_rfc_flush_take_s1,
+    input logic [NumBanks-1:0]                  flush_take_s1,
     input logic [NumBanks-1:0]                  result_bank_request_s1,
 
     input logic [ResultBuses-1:0] wb_sb_wake_valid,
@@ -142,7 +142,7 @@ module orw_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) alloc_twice == '0);
 
   wb_victim_not_hit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (wb_rfc_lock_s1 & wb_rfc_hit_s1) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lock_s1 & wb_rfc_hit_s1) == '0);
 
   // a tag is released by one bus at a time
   always_comb begin
@@ -208,7 +208,7 @@ module orw_wb_chk
           bound_live = 1'b1;
         end
       end
-      lock_unclaimed[slot] = |wb_rfc_lock_s1[slot] && !allocating;
+      lock_unclaimed[slot] = |lock_s1[slot] && !allocating;
       hit_unclaimed[slot]  = |wb_rfc_hit_s1[slot] && !bound_live;
     end
   end
@@ -242,23 +242,23 @@ module orw_wb_chk
 
     wb_bank_flush_take_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     wb_rfc_flush_take_s1[bank] |->
+                     flush_take_s1[bank] |->
                      rfc_wb_flush_valid_s1[bank] && bank_grant_s1[bank] == '0);
 
     wb_bank_results_first_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rfc_wb_flush_valid_s1[bank] && !result_bank_request_s1[bank] |->
-                     wb_rfc_flush_take_s1[bank]);
+                     flush_take_s1[bank]);
 
     wb_bank_flush_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
-                     |=> !rfc_wb_flush_valid_s1[bank] || wb_rfc_flush_take_s1[bank]);
+                     rfc_wb_flush_valid_s1[bank] && !flush_take_s1[bank] [* FlushWaitBound]
+                     |=> !rfc_wb_flush_valid_s1[bank] || flush_take_s1[bank]);
 
     wb_bank_flush_wait_c :
     cover property (@(posedge clk) disable iff (!rst_n)
-                    rfc_wb_flush_valid_s1[bank] && !wb_rfc_flush_take_s1[bank] [* FlushWaitBound]
-                    ##1 wb_rfc_flush_take_s1[bank]);
+                    rfc_wb_flush_valid_s1[bank] && !flush_take_s1[bank] [* FlushWaitBound]
+                    ##1 flush_take_s1[bank]);
   end
 
   // a woken result is released two cycles later, unless it is reported as stalled then
@@ -311,7 +311,7 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .predicate_s1          (predicate_s1),
     .fill_s1               (fill_s1),
     .wb_rfc_hit_s1         (wb_rfc_hit_s1),
-    .wb_rfc_lock_s1        (wb_rfc_lock_s1),
+    .lock_s1               (lock_s1),
     .rfc_wb_slot_bound     (rfc_wb_slot_bound),
     .rfc_wb_slot_warp      (rfc_wb_slot_warp),
     .wb_sb_release_valid   (wb_sb_release_valid),
@@ -324,7 +324,7 @@ bind orw_wb orw_wb_chk u_orw_wb_chk (
     .drop_s1               (drop_s1),
     .bank_grant_s1         (bank_grant_s1),
     .rfc_wb_flush_valid_s1 (rfc_wb_flush_valid_s1),
-    .wb_rfc_flush_take_s1  (wb_rfc_flush_take_s1),
+    .flush_take_s1         (flush_take_s1),
     .result_bank_request_s1(result_bank_request_s1),
     .wb_sb_wake_valid      (wb_sb_wake_valid),
     .wb_sb_wake_tag        (wb_sb_wake_tag),

@@ -114,14 +114,13 @@ module tb_rfc;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
   way_t [ActiveSlots-1:0] rfc_wb_victim;
-  rfc_index_t [NumBanks-1:0] wb_rfc_evict_index_s1;
+  rfc_index_t [NumBanks-1:0] rfc_wb_flush_index_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
-  logic [NumBanks-1:0] wb_rfc_flush_take_s1;
+  rfc_evict_t [NumBanks-1:0] wb_rfc_evict_s2;
   row_addr_t [NumBanks-1:0] rfc_wb_flush_row_s1;
   lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2;
   row_data_t [NumBanks-1:0] rfc_wb_evict_data_s2;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
-  logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_lock_s1;
   rfc_write_t [ResultBuses-1:0] wb_rfc_write_s2;
   row_data_t [ResultBuses-1:0] wb_rfc_write_data_s2;
 
@@ -157,14 +156,13 @@ module tb_rfc;
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_victim           (rfc_wb_victim),
-      .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
+      .rfc_wb_flush_index_s1   (rfc_wb_flush_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
-      .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
+      .wb_rfc_evict_s2         (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
-      .wb_rfc_lock_s1          (wb_rfc_lock_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
       .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
       .rfc_event_allocation    (rfc_event_allocation),
@@ -212,14 +210,13 @@ module tb_rfc;
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_victim             (rfc_wb_victim),
-      .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
+      .rfc_wb_flush_index_s1     (rfc_wb_flush_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
-      .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
+      .wb_rfc_evict_s2           (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
-      .wb_rfc_lock_s1            (wb_rfc_lock_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
       .wb_rfc_write_data_s2      (wb_rfc_write_data_s2),
       .wb_rf_write_valid         (wb_rf_write_valid),
