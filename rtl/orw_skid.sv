@@ -32,12 +32,18 @@ module orw_skid #(
   logic  [PayloadCopies-1:0] read_copy_pointer_q;
   logic  [  PayloadBits-1:0] payload_bits;
 
-  logic                      accept;
+  // The copies of the valid and of the read pointer load from these nets, which are kept so that
+  // the copies share the logic behind them. Synthesis would otherwise give each copy its own
+  // cone back to the registers, which for a late out_ready is the whole decision behind it.
+  (* keep *)
   logic                      pop;
+  (* keep *)
+  logic                      main_valid_d;
+
+  logic                      accept;
   logic                      main_load_input;
   logic                      main_load_skid;
   logic                      skid_load;
-  logic                      main_valid_d;
   logic                      skid_valid_d;
 
   assign accept = in_valid && ready_q;
