@@ -766,20 +766,26 @@ a result (tag, destination, hint, row, one-hot warp and write class) apart from
 its lane mask, predicate lanes and data. It reads each four bits of them through
 a copy of its read pointer of their own, and the SFU and media bus chooses them
 by copies of the SFU valid, so the select of the 1,088 lane bits does not delay
-stage 1.
-The SFU and media buffers share one bus with SFU first, so a partition has four
-result buses: ALU, FMA, SFU and media, and LSU. Stage 2 keeps one register set
-per bus, which holds the result's data, and the bank write row and enable of
-each bank in four flop copies. The stage-2 registers of a bus load on every
-valid head and are read only while its stage-2 valid is set, so the late
-decision enables only the valid. A result's bank write takes its lanes and data from the stage-2
-registers of its bus, chosen by the grant registered at the end of stage 1, so
-the wide data select lies in stage 2. A bank write that evicts an RFC entry takes its lane mask
-and data in stage 2 from the RFC eviction port, addressed by the entry that
-write-back registered at the end of stage 1. Its row is the victim's or the flushed
-entry's, which is known in stage 1 and registered with the other bank write
-fields. The locked entry does not change until its
-install at the end of stage 2.
+stage 1. The SFU and media buffers share one bus with SFU first, so a partition
+has four result buses: ALU, FMA, SFU and media, and LSU.
+
+Stage 2 keeps one register set per bus, which holds the result's data, and the
+bank write row and enable of each bank in four flop copies. The stage-2
+registers of a bus load on every valid head and are read only while its stage-2
+valid is set, so the late decision enables only the valid. A result's bank write
+takes its lanes and data from the stage-2 registers of its bus, chosen by the
+grant registered at the end of stage 1, so the wide data select lies in stage
+2. A bank write that evicts an RFC entry takes its lane mask and data in stage 2
+from the RFC eviction port, addressed by the entry that write-back registered at
+the end of stage 1. Its row is the victim's or the flushed entry's, which is
+known in stage 1 and registered with the other bank write fields. The locked
+entry does not change until its install at the end of stage 2.
+
+The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
+and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
+stage-1 decision and the stall report, ``orw_wb_stage2`` holds the stage-2
+registers and drives the writes and releases, and ``orw_wb_half`` keeps the
+halves seen at half rate.
 
 .. list-table::
    :header-rows: 1

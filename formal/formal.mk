@@ -41,7 +41,8 @@ FORMAL_SIM_BUILD := $(BUILD)/formal-sim
 FORMAL_SIM_RUNS := rfc-0 rfc-1 simt-0 port_arb-0 port_arb-1
 
 FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/orw_rfc.sv \
-  rtl/orw_wb.sv rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
+  rtl/orw_wb.sv rtl/orw_wb_decide.sv rtl/orw_wb_half.sv rtl/orw_wb_queue.sv rtl/orw_wb_stage2.sv \
+  rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
   dv/unit/rfc/tb_rfc.sv
 FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv \
   rtl/ram/orw_ram_sp.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \

@@ -13,7 +13,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL orw_pkg.sv orw_rfcwb_pkg.sv orw_skid.sv orw_rfc.sv orw_wb.sv orw_rfc_props.sv orw_rfcwb_props.sv orw_rfc_formal.sv --top orw_rfc_formal
+read_slang -D FORMAL orw_pkg.sv orw_rfcwb_pkg.sv orw_skid.sv orw_rfc.sv orw_wb.sv orw_wb_decide.sv orw_wb_half.sv orw_wb_queue.sv orw_wb_stage2.sv orw_rfc_props.sv orw_rfcwb_props.sv orw_rfc_formal.sv --top orw_rfc_formal
 prep -top orw_rfc_formal
 
 [files]
@@ -22,6 +22,10 @@ rtl/orw_rfcwb_pkg.sv
 rtl/orw_skid.sv
 rtl/orw_rfc.sv
 rtl/orw_wb.sv
+rtl/orw_wb_decide.sv
+rtl/orw_wb_half.sv
+rtl/orw_wb_queue.sv
+rtl/orw_wb_stage2.sv
 rtl/chk/orw_rfc_props.sv
 rtl/chk/orw_rfcwb_props.sv
 formal/orw_rfc_formal.sv

@@ -317,7 +317,7 @@ module orw_rfc_formal
       .wb_go_s1                (u_wb.go_s1),
       .wb_action_s1            (u_wb.action_s1),
       .wb_head_s1              (u_wb.head_s1),
-      .wb_dst_s1               (u_wb.dst_s1),
+      .wb_dst_s1               (u_wb.u_decide.dst_s1),
       .wb_mask_s1              (u_wb.mask_s1),
       .wb_data_s1              (u_wb.data_s1),
       .collect_rfc_lookup_valid(collect_rfc_lookup_valid),
@@ -328,7 +328,7 @@ module orw_rfc_formal
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
       .wb_rf_write_valid       (wb_rf_write_valid),
-      .wb_bank_evict_q         (u_wb.bank_evict_q),
+      .wb_bank_evict_q         (u_wb.u_stage2.bank_evict_q),
       .wb_rf_write_row         (wb_rf_write_row),
       .wb_rf_write_mask        (wb_rf_write_mask),
       .wb_rf_write_data        (wb_rf_write_data)

@@ -16,7 +16,7 @@ bind tb_rfc orw_rfcwb_props #(
     .wb_go_s1(u_wb.go_s1),
     .wb_action_s1(u_wb.action_s1),
     .wb_head_s1(u_wb.head_s1),
-    .wb_dst_s1(u_wb.dst_s1),
+    .wb_dst_s1(u_wb.u_decide.dst_s1),
     .wb_mask_s1(u_wb.mask_s1),
     .wb_data_s1(u_wb.data_s1),
     .collect_rfc_lookup_valid(u_rfc.collect_rfc_lookup_valid),
@@ -27,7 +27,7 @@ bind tb_rfc orw_rfcwb_props #(
     .rfc_wb_slot_bound(u_rfc.rfc_wb_slot_bound),
     .rfc_wb_slot_warp(u_rfc.rfc_wb_slot_warp),
     .wb_rf_write_valid(u_wb.wb_rf_write_valid),
-    .wb_bank_evict_q(u_wb.bank_evict_q),
+    .wb_bank_evict_q(u_wb.u_stage2.bank_evict_q),
     .wb_rf_write_row(u_wb.wb_rf_write_row),
     .wb_rf_write_mask(u_wb.wb_rf_write_mask),
     .wb_rf_write_data(u_wb.wb_rf_write_data)

@@ -29,5 +29,9 @@ rtl/orw_skid.sv
 rtl/orw_trap.sv
 rtl/orw_warpctl.sv
 rtl/orw_wb.sv
+rtl/orw_wb_decide.sv
+rtl/orw_wb_half.sv
+rtl/orw_wb_queue.sv
+rtl/orw_wb_stage2.sv
 rtl/orw_partition.sv
 rtl/orw_top.sv

@@ -10,6 +10,7 @@ rtl/chk/orw_collect_chk.sv
 rtl/chk/orw_rf_chk.sv
 rtl/chk/orw_rfc_chk.sv
 rtl/chk/orw_wb_chk.sv
+rtl/chk/orw_wb_decide_chk.sv
 rtl/chk/orw_skid_chk.sv
 rtl/chk/orw_operand_chk.sv
 rtl/chk/orw_port_arb_chk.sv

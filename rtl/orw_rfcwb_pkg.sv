@@ -19,6 +19,14 @@ package orw_rfcwb_pkg;
   localparam int BusSfuMedia = 2;
   localparam int BusLsu = 3;
 
+  // write-back input queues, the sfu and media queues share one bus
+  localparam int Queues = ResultPorts;
+  localparam int QueueAlu = 0;
+  localparam int QueueFma = 1;
+  localparam int QueueSfu = 2;
+  localparam int QueueMedia = 3;
+  localparam int QueueLsu = 4;
+
   // next-use distance of an entry, 0 once its last use has passed
   localparam logic [HintWidth-1:0] DistanceDead = 3'd0;
   localparam logic [HintWidth-1:0] DistanceFar = 3'd7;
@@ -66,6 +74,33 @@ package orw_rfcwb_pkg;
     logic valid;
     rfc_index_t index;
   } rfc_evict_t;
+
+  // Control fields of a result, held apart from its lanes in the write-back skid buffers. The
+  // destination is looked up in the scoreboard as the result is accepted, which is safe because
+  // an entry keeps its destination until its release, so stage 1 starts from registers.
+  typedef struct packed {
+    tag_t tag;
+    logic poison;
+    logic [WarpsPerPartition-1:0] warp_onehot;
+    logic dst_valid;
+    logic dst_predicate;
+    reg_idx_t dst;
+    hint_t hint;
+    row_addr_t row;
+    logic writes_register;
+    logic writes_predicate;
+  } wb_control_t;
+
+  // lanes of a result, read from the skid buffers in stage 1 only for stage 2
+  typedef struct packed {
+    lane_mask_t mask;
+    lane_mask_t pred_value;
+    logic [PortDataWidth-1:0] data;
+  } wb_lanes_t;
+
+  // copies of the skid read pointer, each for a slice of the control fields
+  localparam int ControlCopies = 16;
+  localparam int ControlSlice = ($bits(wb_control_t) + ControlCopies - 1) / ControlCopies;
 
   // bank write loaded in stage 1 and performed in stage 2
   typedef struct packed {

@@ -336,12 +336,12 @@ bind orw_partition orw_operand_chk #(
     .unit_src                (u_collect.unit_src),
     .unit_read_bank          (u_collect.unit_read_bank),
     .rf_collect_read_data    (rf_collect_read_data),
-    .wb_valid_s2             (u_wb.valid_s2_q),
-    .wb_action_s2            (u_wb.action_s2_q),
-    .wb_tag_s2               (u_wb.tag_s2_q),
-    .wb_dst_s2               (u_wb.dst_s2_q),
-    .wb_row_s2               (u_wb.row_s2_q),
-    .wb_mask_s2              (u_wb.mask_s2_q),
+    .wb_valid_s2             (u_wb.u_stage2.valid_s2_q),
+    .wb_action_s2            (u_wb.u_stage2.action_s2_q),
+    .wb_tag_s2               (u_wb.u_stage2.tag_s2_q),
+    .wb_dst_s2               (u_wb.u_stage2.dst_s2_q),
+    .wb_row_s2               (u_wb.u_stage2.row_s2_q),
+    .wb_mask_s2              (u_wb.u_stage2.mask_s2_q),
     .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
     .wb_bank_data            (u_wb.wb_rf_write_data)
 );

@@ -1238,9 +1238,10 @@ module tb_rfc;
         if (u_wb.head_valid_s1[bus]) begin
           $display(
               "%0d bus %0d warp %0d dst %0d go %0b action %0d slot %0d way %0d victim %0d ready %0b dirty %0b",
-              cycle, bus, u_wb.head_s1[bus].tag.warp, u_wb.dst_s1[bus], u_wb.go_s1[bus],
-              u_wb.action_s1[bus], u_wb.slot_s1[bus], u_wb.target_s1[bus].way, u_wb.victim_s1[bus],
-              u_wb.alloc_ready_s1[bus], u_wb.victim_dirty_s1[bus]);
+              cycle, bus, u_wb.head_s1[bus].tag.warp, u_wb.u_decide.dst_s1[bus], u_wb.go_s1[bus],
+              u_wb.action_s1[bus], u_wb.u_decide.slot_s1[bus], u_wb.target_s1[bus].way,
+              u_wb.u_decide.victim_s1[bus], u_wb.u_decide.alloc_ready_s1[bus],
+              u_wb.u_decide.victim_dirty_s1[bus]);
         end
       end
     end

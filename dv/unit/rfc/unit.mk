@@ -3,7 +3,8 @@ RFC_BUILD := $(BUILD)/rfc
 RFC_SEEDS := 1 2 3
 RFC_VARIANTS := 0 1
 RFC_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/orw_rfc.sv rtl/orw_wb.sv \
-  rtl/chk/orw_rfc_chk.sv rtl/chk/orw_wb_chk.sv rtl/chk/orw_skid_chk.sv $(RFC_TB_DIR)/tb_rfc.sv
+  rtl/orw_wb_decide.sv rtl/orw_wb_half.sv rtl/orw_wb_queue.sv rtl/orw_wb_stage2.sv \
+  rtl/chk/orw_rfc_chk.sv rtl/chk/orw_wb_chk.sv rtl/chk/orw_wb_decide_chk.sv rtl/chk/orw_skid_chk.sv $(RFC_TB_DIR)/tb_rfc.sv
 
 .PHONY: test-rfc
 
