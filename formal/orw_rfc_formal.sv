@@ -82,14 +82,13 @@ module orw_rfc_formal
   logic             [      Slots-1:0]                                  rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [      Slots-1:0][          Ways-1:0]              rfc_wb_entry;
   way_t             [      Slots-1:0]                                  rfc_wb_victim;
-  rfc_index_t       [   NumBanks-1:0]                                  wb_rfc_evict_index_s1;
+  rfc_index_t       [   NumBanks-1:0]                                  rfc_wb_flush_index_s1;
   logic             [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1;
-  logic             [   NumBanks-1:0]                                  wb_rfc_flush_take_s1;
+  rfc_evict_t       [   NumBanks-1:0]                                  wb_rfc_evict_s2;
   row_addr_t        [   NumBanks-1:0]                                  rfc_wb_flush_row_s1;
   lane_mask_t       [   NumBanks-1:0]                                  rfc_wb_evict_mask_s2;
   row_data_t        [   NumBanks-1:0]                                  rfc_wb_evict_data_s2;
   logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_hit_s1;
-  logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_lock_s1;
   rfc_write_t       [ResultBuses-1:0]                                  wb_rfc_write_s2;
   row_data_t        [ResultBuses-1:0]                                  wb_rfc_write_data_s2;
   logic             [            2:0]                                  rfc_event_allocation;
@@ -229,14 +228,13 @@ module orw_rfc_formal
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_victim           (rfc_wb_victim),
-      .wb_rfc_evict_index_s1   (wb_rfc_evict_index_s1),
+      .rfc_wb_flush_index_s1   (rfc_wb_flush_index_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
-      .wb_rfc_flush_take_s1    (wb_rfc_flush_take_s1),
+      .wb_rfc_evict_s2         (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2    (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2    (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
-      .wb_rfc_lock_s1          (wb_rfc_lock_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
       .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
       .rfc_event_allocation    (rfc_event_allocation),
@@ -288,14 +286,13 @@ module orw_rfc_formal
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_victim             (rfc_wb_victim),
-      .wb_rfc_evict_index_s1     (wb_rfc_evict_index_s1),
+      .rfc_wb_flush_index_s1     (rfc_wb_flush_index_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
-      .wb_rfc_flush_take_s1      (wb_rfc_flush_take_s1),
+      .wb_rfc_evict_s2           (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
       .rfc_wb_evict_mask_s2      (rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2      (rfc_wb_evict_data_s2),
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
-      .wb_rfc_lock_s1            (wb_rfc_lock_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
       .wb_rfc_write_data_s2      (wb_rfc_write_data_s2),
       .wb_rf_write_valid         (wb_rf_write_valid),
@@ -328,7 +325,7 @@ module orw_rfc_formal
       .wb_go_s1                (u_wb.go_s1),
       .wb_action_s1            (u_wb.action_s1),
       .wb_head_s1              (u_wb.head_s1),
-      .wb_dst_s1               (u_wb.dst_s1),
+      .wb_dst_s1               (u_wb.u_decide.dst_s1),
       .wb_mask_s1              (u_wb.mask_s1),
       .wb_data_s1              (u_wb.data_s1),
       .collect_rfc_lookup_valid(collect_rfc_lookup_valid),
@@ -339,7 +336,7 @@ module orw_rfc_formal
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
       .wb_rf_write_valid       (wb_rf_write_valid),
-      .wb_bank_evict_q         (u_wb.bank_evict_q),
+      .wb_bank_evict_q         (u_wb.u_stage2.bank_evict_q),
       .wb_rf_write_row         (wb_rf_write_row),
       .wb_rf_write_mask        (wb_rf_write_mask),
       .wb_rf_write_data        (wb_rf_write_data)
