@@ -71,12 +71,6 @@ two such rows.
    * - Reset not timed
      - ``rst_n`` is a false path in the constraints, so its recovery and removal are not timed in
        this block. The integrator times the reset release.
-   * - Out-of-range indexes in synthesis
-     - ``orw_sched``, ``orw_simt`` and ``orw_wb`` read arrays of 24 warps by 5-bit warp numbers,
-       ``orw_wb`` reads the six ways of a slot and ``orw_sched`` the seven predicates of a warp by
-       3-bit numbers, so these reads can pass the end of the array, where the netlist may take any
-       value. Valid numbers never do. ``make elab`` fails on these reads, 34 in ``make elab-0``
-       and 35 in ``make elab-1``.
    * - Warp numbers between units not asserted in range
      - The scoreboard's write-back lookups, the fill responses of the stack unit's spill logic, the
        trap events and the fetch packets of decode carry warp numbers that no checker asserts to be
