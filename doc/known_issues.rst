@@ -15,23 +15,15 @@ two such rows.
      - Reason
    * - ``dv-top-targets``
      - The issue-rate target is missed. Over the steady-state window of the mix with every CTA
-       relaunched (70,301 cycles, see Performance measurement in the Architecture manual) the
-       full-rate variant issues 1.22 warp-instructions per cycle against the required 1.5. One
-       launch of the 48 warps gives 1.16 up to its last exit, after back-to-back issue, early
-       wake-up, the shorter operand path and a second LSU and media credit per partition (1.07
-       before them), and 1.18 before the starvation wait was made to count only the cycles in
-       which a warp is a candidate. The CTAs stay nearly in step, because the DCT warp is the
-       longest of every CTA and its length does not depend on its inputs. The rate per 5,000
-       cycles, which the target logs, therefore still swings with a period of about 25,000
-       cycles, from 1.43 to 1.62 while the warps compute down to 0.88 to 0.97 while the DCT
-       warps store their columns and the other warps of their CTAs wait at the barrier. Each
-       partition issues in 61% of the window's cycles and waits on the scoreboard in 37%. In 62%
-       of the scoreboard stalls the oldest blocking entry holds back a store or BAR until it
-       retires, in 28% it is a load result, in 7% all eight entries are pending and in 2% it is
-       an ALU or FMA result. A store issues only after every older instruction of its warp has
-       completed, so the 64 stores of a DCT warp go one at a time. The bank-read target is met
-       over the same window (0.64 reads per instruction with the RFC on against 1.44 off, 55%
-       fewer).
+       relaunched (58,186 cycles, see Performance measurement in the Architecture manual) the
+       full-rate variant issues 1.49 warp-instructions per cycle against the required 1.5, and one
+       launch of the 48 warps gives 1.46 up to its last exit. Before stores stopped waiting for
+       older loads and stores the two figures were 1.22 and 1.16. Each partition issues in 74% to
+       75% of the window's cycles and waits on the scoreboard in 21% to 22%. Of the scoreboard
+       stalls, 49% to 51% wait on a load result, 24% to 28% on eight pending entries, 13% to 15%
+       on an ALU or FMA result and 10% on a BAR behind older instructions, and a store behind an
+       older result accounts for less than 0.5%. The bank-read target is met over the same window
+       (0.64 reads per instruction with the RFC on against 1.44 off, 56% fewer).
    * - Scoreboard stall breakdown approximated
      - The breakdown of ``dv-top-targets`` judges every resident warp of a partition, because the
        stall record does not name the warp whose reason it carries and the active set is not
