@@ -37,7 +37,9 @@ two such rows.
    * - Run time on two cores
      - ``.ci/run`` passed in 39.6 minutes held to two cores by ``taskset``, on a machine whose
        other cores were busy, against the limit of 120 minutes for a two-core CI machine. The
-       figure was measured once and moves with the load of the machine. Every test, proof and
+       figure was measured once, before the store path, the split of write-back and the
+       half-rate RFC proofs were added, and moves with the load of the machine. The current tree
+       passed in 28.7 minutes held to four cores and has not been timed on two. Every test, proof and
        mutant added later adds to it, and a deeper bound of the stack or RFC proof can add many
        minutes, because each step of the bounded proofs takes longer than the one before.
    * - Spill and fill throughput
@@ -111,6 +113,19 @@ two such rows.
        earlier points are not exercised. Poison
        aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
        never poisoned (see Poisoned spill store).
+   * - Store path cases not written
+     - Three directed cases of the store path are not written: a store that faults while a
+       younger load of its warp is presented in the cycle of the poisoned result (the aim of
+       ``.poison`` reaches the access but not that cycle), a reset in mid-traffic while a discard
+       is open, and a watchdog trap after an older poisoned access of the warp (design review
+       row S2). The random programs with poison aims (``DV_RAND_POISON``) reach discards at both
+       rates but aim at none of these cycles.
+   * - Port model counterexamples as tests
+     - Each fix switch of the load-store port model gives a counterexample under
+       ``make model-cex``. The directed cases of the store path and the harness's checks of the
+       port cover the order, discard, half-store and warp-done rules, but the counterexamples
+       have not been turned into tests one by one, and the reset cases (``FIX_RESET_ANSWERS``,
+       ``FIX_RESET_ACCESSES``) have no directed test.
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 9 cycles after reset at full
        rate (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
@@ -161,10 +176,27 @@ two such rows.
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
    * - Timing at the slow corner
-     - ``make synth`` misses 2.6 ns at the slow corner after two attempts at the clock, the
-       second with wide nets buffered and write-back stage 1, the issue register and the stack
-       unit's arbiters cut. The best joined figures are -171.6 ps at full rate (``synth-0``) and
-       -96.0 ps at half rate (``synth-1``), and the current RTL gives -204.5 ps in both. Each partition is synthesized alone with the
+     - ``make synth`` misses 2.6 ns at the slow corner. The best joined figures are -171.6 ps at
+       full rate (``synth-0``) and -96.0 ps at half rate (``synth-1``), measured before the cut of
+       write-back stage 1 across the RFC described below.
+
+       On the current RTL, with that cut, the split of write-back, the bounded warp reads and the
+       new store path, ``synth-0`` gives -515.5 ps and -36.6 ns over 199 failing endpoints
+       (2,975,593 cells) and ``synth-1`` gives -578.3 ps and -52.7 ns over 242 (2,854,340 cells).
+       The partitions alone give -57.0 and -148.2 ps at full rate and -93.9 and -102.5 ps at half
+       rate, every failing endpoint of theirs a bank-write row copy of write-back
+       (``u_wb.u_stage2.write_copy_row_q``) on paths from the stage-2 target register, so the cut
+       moved the worst write-back paths from stage 1 into stage 2 rather than closing them. The
+       joined worst paths are new. They start at the same stage-2 target register, run through
+       the partition and leave it to the warp controller's exit and barrier-count registers
+       (``u_warpctl.exit_q``, ``exit_sent_q`` and ``bar_end_add_q``, 137 of the 199 failing
+       endpoints of ``synth-0``), which the store path's count of a killed warp at its barrier
+       after its drain added to. The path from a write-back release to the drain of a warp and
+       into the warp controller must be registered before the exit logic, which costs a cycle of
+       exit latency and has not been done. These figures are from one run each (``synth-0`` 18
+       minutes, ``synth-1`` 11 minutes, on four cores of a shared machine).
+
+       Each partition is synthesized alone with the
        unit constraints, the top around them as black boxes, and the joined netlist is timed with
        the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
        README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
