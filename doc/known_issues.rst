@@ -449,6 +449,7 @@ two such rows.
        an earlier version with eight, most of them warp state read by a warp number past its 24
        entries, gave no answer after 20 minutes, so a new read of this kind can stall the proof
        again.
-       ``orw_sched``, ``orw_simt``, ``orw_rf``, ``orw_rfc`` and ``orw_scoreboard`` changed after
-       their layouts in the README, and ``orw_collect`` was laid out before the copies of its
-       issue registers, so these units have not been laid out as they now stand.
+       Every unit but ``orw_port_arb`` changed after its layout in the README (the bounded warp
+       reads, the splits, the cut of write-back stage 1 and the store path), so no other unit has
+       been laid out as it now stands, and ``gl-top-trap_illegal`` has not been run on the joined
+       netlists of the current RTL.
