@@ -105,6 +105,8 @@ void LoadStoreUnit::answered(uint64_t id) {
   const auto found = accesses_.find(id);
   if (found == accesses_.end()) return;
   const uint32_t warp = found->second.request.warp;
+  if (!found->second.request.simt && found->second.request.bad && !found->second.discarded)
+    warps_[warp].poison_answered = true;
   accesses_.erase(found);
   auto &order = warps_[warp].order;
   while (!order.empty()) {
@@ -117,12 +119,26 @@ void LoadStoreUnit::answered(uint64_t id) {
 void LoadStoreUnit::warp_done(uint32_t warp) {
   if (warp >= kWarps) return;
   warps_[warp].discarding = false;
+  warps_[warp].poison_answered = false;
   warps_[warp].open_store = 0;
 }
 
 void LoadStoreUnit::reset() {
   accesses_.clear();
   for (auto &queue : warps_) queue = WarpQueue();
+}
+
+bool LoadStoreUnit::discard_held(uint32_t warp) const {
+  if (!warps_[warp].discarding || !warps_[warp].poison_answered) return false;
+  for (const auto &[id, access] : accesses_)
+    if (access.request.warp == warp && access.discarded) return true;
+  return false;
+}
+
+bool LoadStoreUnit::holds_tag(uint32_t tag) const {
+  for (const auto &[id, access] : accesses_)
+    if (!access.request.simt && access.request.tag == tag) return true;
+  return false;
 }
 
 size_t LoadStoreUnit::outstanding(uint32_t warp) const {

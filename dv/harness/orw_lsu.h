@@ -12,6 +12,7 @@ namespace orw {
 // one dispatch on the load-store port, with lanes numbered across the whole warp
 struct LsuRequest {
   uint32_t warp = 0;
+  uint32_t tag = 0;
   bool simt = false;
   bool store = false;
   int half = 0;
@@ -43,6 +44,10 @@ class LoadStoreUnit {
   void reset();
 
   bool discarding(uint32_t warp) const { return warps_[warp].discarding; }
+  // the warp's poisoned access was answered and a discarded access of the warp is still held
+  bool discard_held(uint32_t warp) const;
+  // a program load or store with this tag is held
+  bool holds_tag(uint32_t tag) const;
   // a low store half waits for its high half
   bool split_open(uint32_t warp) const { return warps_[warp].open_store != 0; }
   size_t outstanding(uint32_t warp) const;
@@ -62,6 +67,7 @@ class LoadStoreUnit {
   };
   struct WarpQueue {
     bool discarding = false;
+    bool poison_answered = false;
     uint64_t open_store = 0;
     std::deque<uint64_t> order;
   };

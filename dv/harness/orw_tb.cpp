@@ -62,6 +62,9 @@ struct Options {
   uint64_t rate_window = 0;
   int rfc = -1;
   uint64_t reset_at = 0;
+  // reset once, in the first cycle in which a warp's poisoned access has been answered and a discarded
+  // access of the warp is still held
+  bool reset_in_discard = false;
   bool half_rate = ORW_HALF_RATE != 0;
   std::string coverage_file = "coverage.dat";
   bool containment = false;
@@ -191,6 +194,7 @@ struct WarpTrack {
   bool timing_trap = false;
   Launch launch;
   uint64_t last_retire_cycle = 0;
+  uint64_t last_issue_cycle = 0;
   bool fault = false;
   uint32_t fault_seq = 0;
   uint32_t fault_cause = 0;
@@ -232,6 +236,10 @@ struct PendingResult {
   // aimed or held poisoned result
   bool aimed = false;
   bool sfu_hold = false;
+  // held until the next load or store of its warp is presented
+  bool meet = false;
+  bool met = false;
+  bool met_load = false;
 };
 
 using ResultWords = std::vector<uint32_t>;
@@ -340,6 +348,11 @@ class Harness {
   uint64_t pulses_ = 0;
   uint64_t spill_answered_[kWarps] = {};
   uint64_t loads_past_stores_ = 0, stores_past_accesses_ = 0, aimed_poisons_ = 0;
+  uint64_t meet_aims_ = 0, meets_ = 0, load_meets_ = 0;
+  uint64_t discard_resets_ = 0;
+  uint64_t lsu_hold_until_ = 0;
+  bool lsu_hold_started_ = false;
+  uint64_t withdrawn_accesses_ = 0, held_across_pulse_ = 0, high_after_pulse_ = 0;
 
   // fetch
   struct Burst {
@@ -611,6 +624,8 @@ void Harness::restart() {
   invalidate_pending_ = false;
   for (auto &owner : sfu_owner_) owner = SfuOwner();
   withdrawal_open_ = half_corner_pending_ = false;
+  lsu_hold_until_ = 0;
+  lsu_hold_started_ = false;
   std::fill(std::begin(sfu_open_), std::end(sfu_open_), 0);
 }
 
@@ -722,6 +737,7 @@ ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending, Ls
 
   pending->warp = warp;
   request->warp = warp;
+  request->tag = tag;
   if (opcode == kLd || opcode == kSt) {
     request->simt = tag >> tag_bits::kSimt & 1u;
     request->store = opcode == kSt;
@@ -791,6 +807,23 @@ void Harness::drive_units() {
     dispatch_ready_[unit] = !stall();
     if (unit == 4 && (cycle < sfu_free_cycle_ || probes_.sfu_held(cycle))) dispatch_ready_[unit] = false;
   }
+  if (workload_.lsu_hold && !lsu_hold_started_ && top_->lsu_dispatch_valid && !dispatch_held_[5]) {
+    const uint32_t tag = static_cast<uint32_t>(get_bits(top_->lsu_dispatch, dispatch_bits::kTag, tag_bits::kWidth));
+    const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
+    const uint32_t entry = tag >> tag_bits::kEntry & 7u;
+    const bool program = !(tag >> tag_bits::kSimt & 1u) && !(tag >> tag_bits::kHalf & 1u);
+    if (program && warp == workload_.lsu_hold_warp) {
+      for (const auto &candidate : warps_[warp].inflight) {
+        if (candidate.entry != entry || !candidate.port || candidate.half_dispatched[0]) continue;
+        if (candidate.step.valid && candidate.step.access == workload_.lsu_hold_access) {
+          lsu_hold_started_ = true;
+          lsu_hold_until_ = cycle + workload_.lsu_hold;
+        }
+        break;
+      }
+    }
+  }
+  if (cycle < lsu_hold_until_) dispatch_ready_[5] = false;
   if (dispatch_ready_[0]) alu_ready |= 1;
   if (dispatch_ready_[1]) alu_ready |= 2;
   if (dispatch_ready_[2]) fma_ready |= 1;
@@ -808,9 +841,36 @@ void Harness::drive_units() {
   for (int unit = 0; unit < kUnits; ++unit) {
     auto &queue = unit_queue_[unit];
 
-    // an aimed result goes in its own cycle, and no other load-store result goes just before it
+    // a poisoned result held for a meet goes in the first cycle in which a younger access of its warp is
+    // presented, and no other load-store result goes while it waits
     bool hold_bus = false;
     if (unit == 5 && unit_offer_[unit] < 0) {
+      const uint32_t tag = static_cast<uint32_t>(get_bits(top_->lsu_dispatch, dispatch_bits::kTag, tag_bits::kWidth));
+      const bool fresh = top_->lsu_dispatch_valid && !dispatch_held_[unit] && !(tag >> tag_bits::kSimt & 1u);
+      const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
+      for (size_t index = 0; index < queue.size(); ++index) {
+        PendingResult &held = queue[index];
+        if (!held.meet || held.ready_cycle <= cycle) continue;
+        const uint32_t own = static_cast<uint32_t>(get_bits(held.result.data(), result_bits::kTag, tag_bits::kWidth));
+        const uint32_t instruction = ~(1u << tag_bits::kHalf);
+        if (fresh && top_->lsu_result_ready && warp == held.warp && (tag & instruction) != (own & instruction) &&
+            lsu_.answerable(held.access)) {
+          held.met = true;
+          for (const auto &candidate : warps_[warp].inflight)
+            if (candidate.entry == (tag >> tag_bits::kEntry & 7u) && candidate.port) {
+              held.met_load = candidate.opcode == kLd;
+              break;
+            }
+          unit_offer_[unit] = static_cast<int>(index);
+          offer_access(held);
+          break;
+        }
+        hold_bus = true;
+      }
+    }
+
+    // an aimed result goes in its own cycle, and no other load-store result goes just before it
+    if (unit == 5 && unit_offer_[unit] < 0 && !hold_bus) {
       for (size_t index = 0; index < queue.size(); ++index) {
         if (!queue[index].aimed) continue;
         if (queue[index].ready_cycle <= cycle && lsu_.answerable(queue[index].access)) {
@@ -979,6 +1039,20 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
          opcode_name(static_cast<uint8_t>(record->opcode)), unit, static_cast<unsigned long long>(valid_since_[unit]),
          valid_since_[unit] < record->issue_cycle ? "before" : "less than two cycles after",
          static_cast<unsigned long long>(record->issue_cycle));
+  // the watchdog pulses in cycle c + WATCHDOG + 2 after the warp's last issue c, and a squashed access
+  // not presented by the end of that cycle is withdrawn. A warp at a barrier or past its EXIT is not counted.
+  const bool watched = (workload_.timing_traps >> kCauseWatchdog & 1u) && !options.containment &&
+                       track.last_opcode != kBar && track.last_opcode != kExit;
+  if (unit == 5 && watched) {
+    const uint64_t pulse = track.last_issue_cycle + workload_.watchdog + 2;
+    const bool high_of_presented = half == 1 && record->half_dispatched[0];
+    if (valid_since_[unit] > pulse && !high_of_presented)
+      fail("warp %u seq %u: %s presented in cycle %llu, after the watchdog pulse of cycle %llu", warp, record->seq,
+           opcode_name(static_cast<uint8_t>(record->opcode)), static_cast<unsigned long long>(valid_since_[unit]),
+           static_cast<unsigned long long>(pulse));
+    if (valid_since_[unit] <= pulse && cycle > pulse) ++held_across_pulse_;
+    if (high_of_presented && valid_since_[unit] > pulse) ++high_after_pulse_;
+  }
   record->present_cycle[half] = valid_since_[unit];
   record->present_checked[half] = seen != kNever;
   record->half_dispatched[half] = true;
@@ -1041,12 +1115,20 @@ void Harness::present_access(PendingResult &pending, LsuRequest &request, const 
     if (aim && options.half_rate && aim->half != static_cast<uint32_t>(half)) aim = nullptr;
   }
   if (aim) request.bad = true;
+  if (!request.simt && lsu_.holds_tag(request.tag))
+    fail("warp %u: load-store access with tag %03x presented while the unit still holds one with that tag",
+         request.warp, request.tag);
   pending.access = lsu_.present(request);
   pending.spill = request.simt && request.store;
   if (lsu_.poisoned(pending.access)) set_bits(pending.result, result_bits::kPoison, 1, 1);
   if (aim) {
     ++aimed_poisons_;
     if (aim->latency) pending.ready_cycle = cycle + aim->latency;
+    if (aim->meet) {
+      pending.meet = true;
+      pending.ready_cycle = cycle + kHoldLimit;
+      ++meet_aims_;
+    }
   } else if (lsu_.discarded(pending.access) && workload_.discard_latency) {
     pending.ready_cycle = cycle + workload_.discard_latency;
   }
@@ -1187,6 +1269,8 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   if (unit == 5) {
     lsu_.answered(pending.access);
     if (pending.spill) spill_answered_[pending.warp] = cycle;
+    if (pending.met) ++meets_;
+    if (pending.met_load) ++load_meets_;
   }
   const int bus = unit < 2 ? 0 : unit < 4 ? 1 : unit == 5 ? 3 : 2;
   BusHistory &history = bus_result_[tag >> tag_bits::kPartition & 1u][bus];
@@ -1249,6 +1333,7 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   last_progress_ = cycle;
   ++issued_;
   WarpTrack &track = warps_[warp];
+  track.last_issue_cycle = cycle;
   if (!track.resident) fail("issue record for warp %u, which is not resident", warp);
   if (seq != (track.next_seq & 0xFFFFu)) fail("warp %u: issue sequence %u, expected %u", warp, seq, track.next_seq & 0xFFFFu);
   track.next_seq = seq + 1;
@@ -1678,6 +1763,9 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   if (squashed && !record.younger && !record.faulting && record.step.valid && record.step.store_lanes &&
       (!record.half_dispatched[0] || record.discarded))
     track.unperformed_stores.push_back(record.step);
+  if (squashed && !record.younger && !record.faulting && record.port && record.dispatched == 0 &&
+      opcode_port(static_cast<uint8_t>(record.opcode)) == kPortLsu)
+    ++withdrawn_accesses_;
   if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu) {
     --sfu_open_[partition_of(warp)];
     sfu_done_[partition_of(warp)] = cycle;
@@ -1770,6 +1858,7 @@ void Harness::sample_launch_exit() {
       track = WarpTrack();
       track.resident = true;
       track.launch = launch;
+      track.last_issue_cycle = cycle;
       backing_reserved_[launch.warp] = true;
       backing_[launch.warp] = launch;
       exit_shown_[launch.warp] = false;
@@ -2429,7 +2518,7 @@ int Harness::run() {
   restart();
   reset(8);
   run_start_ = cycle;
-  bool reset_done = options.reset_at == 0;
+  bool reset_done = options.reset_at == 0 && !options.reset_in_discard;
 
   if (options.port_bound < 0) options.port_bound = workload_.port_bound;
   const bool rfc = options.rfc >= 0 ? options.rfc != 0 : workload_.rfc_enable;
@@ -2452,10 +2541,19 @@ int Harness::run() {
     }
     if (failures > 30) break;
 
-    if (!reset_done && cycle - run_start_ >= options.reset_at) {
+    uint32_t discard_warp = kWarps;
+    if (options.reset_in_discard && !reset_done)
+      for (uint32_t warp = 0; warp < kWarps && discard_warp == kWarps; ++warp)
+        if (lsu_.discard_held(warp)) discard_warp = warp;
+    if (!reset_done && (options.reset_in_discard ? discard_warp < kWarps : cycle - run_start_ >= options.reset_at)) {
       // reset in mid-traffic, then the whole workload again from the first cycle after it
       std::printf("reset at cycle %llu with %llu instructions issued\n", static_cast<unsigned long long>(cycle),
                   static_cast<unsigned long long>(issued_));
+      if (discard_warp < kWarps) {
+        std::printf("reset with the discard of warp %u open and %zu of its accesses held\n", discard_warp,
+                    lsu_.outstanding(discard_warp));
+        ++discard_resets_;
+      }
       reset_done = true;
       restart();
       reset(3);
@@ -2555,6 +2653,20 @@ int Harness::run() {
               "older load or store\n",
               static_cast<unsigned long long>(loads_past_stores_), static_cast<unsigned long long>(stores_past_accesses_));
   if (!workload_.poison_aims.empty() && aimed_poisons_ == 0) fail("no access named by a poison aim was presented");
+  std::printf("corner: %llu of %llu poisoned results held for a meet returned as a younger access of the warp was "
+              "presented, %llu of those accesses loads; %llu resets with a discard open\n",
+              static_cast<unsigned long long>(meets_), static_cast<unsigned long long>(meet_aims_),
+              static_cast<unsigned long long>(load_meets_), static_cast<unsigned long long>(discard_resets_));
+  if (meets_ < meet_aims_) fail("a poisoned result held for a meet was returned with no younger access presented");
+  if (options.reset_in_discard && discard_resets_ == 0)
+    fail("no warp held a discarded access after its poisoned answer, so the reset was not placed");
+  std::printf("corner: %llu loads and stores withdrawn under a timing trap, %llu presented before the watchdog pulse "
+              "and sent after it, %llu high halves sent after it\n", static_cast<unsigned long long>(withdrawn_accesses_),
+              static_cast<unsigned long long>(held_across_pulse_), static_cast<unsigned long long>(high_after_pulse_));
+  if (workload_.expect_withdraw &&
+      (!withdrawn_accesses_ || !held_across_pulse_ || (options.half_rate && !high_after_pulse_)))
+    fail("the test did not withdraw an access under the watchdog, hold one across the pulse and, at half rate, "
+         "send a high half after it");
   std::printf("corner: %llu squashed SFU instructions withdrawn after reaching a collector\n",
               static_cast<unsigned long long>(sfu_withdrawn_));
   std::printf("corner: %llu SFU instructions issued after such a withdrawal, %llu half-rate faults seen as the "
@@ -2615,6 +2727,7 @@ int main(int argc, char **argv) {
     else if (arg == "--watchdog") options.watchdog_cycles = std::stoull(value());
     else if (arg == "--rfc") options.rfc = std::stoi(value());
     else if (arg == "--reset-at") options.reset_at = std::stoull(value());
+    else if (arg == "--reset-in-discard") options.reset_in_discard = true;
     else if (arg == "--half") options.half_rate = true;
     else if (arg == "--coverage") options.coverage_file = value();
     else if (arg == "--containment") { options.containment = true; options.mix_dir = value(); }
@@ -2655,7 +2768,7 @@ int main(int argc, char **argv) {
     std::printf(result ? "FAIL: %d error(s)\n" : "PASS\n", result);
     return result ? 1 : 0;
   }
-  if (options.ctas && (options.mix_dir.empty() || options.containment || options.reset_at)) {
+  if (options.ctas && (options.mix_dir.empty() || options.containment || options.reset_at || options.reset_in_discard)) {
     std::fprintf(stderr, "--ctas runs the kernel mix without a reset in mid-run\n");
     return 2;
   }

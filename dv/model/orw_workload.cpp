@@ -150,6 +150,10 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->aim = get(fields, "aim", workload->aim);
       workload->aim_sfu = get(fields, "aim_sfu", workload->aim_sfu) != 0;
       workload->discard_latency = get(fields, "discard_latency", workload->discard_latency);
+      workload->lsu_hold = get(fields, "lsu_hold", workload->lsu_hold);
+      workload->lsu_hold_warp = get(fields, "lsu_hold_warp", workload->lsu_hold_warp);
+      workload->lsu_hold_access = get(fields, "lsu_hold_access", workload->lsu_hold_access);
+      workload->expect_withdraw = get(fields, "expect_withdraw", workload->expect_withdraw) != 0;
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }
@@ -175,6 +179,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       aim.access = get(fields, "access", 0);
       aim.half = get(fields, "half", 0);
       aim.latency = get(fields, "latency", 0);
+      aim.meet = get(fields, "meet", 0) != 0;
       if (aim.warp >= kWarps || aim.half > 1) {
         *error = where + "poison names no warp or half";
         return false;

@@ -75,6 +75,8 @@ struct PoisonAim {
   uint32_t half = 0;
   // cycles from its presentation to its result, or 0 for the harness's range
   uint32_t latency = 0;
+  // the result is held until the next load or store of the warp is presented and returned in that cycle
+  bool meet = false;
 };
 
 enum AimKind : uint32_t {
@@ -139,6 +141,14 @@ struct Workload {
   std::vector<PoisonAim> poison_aims;
   // cycles from the presentation of a discarded access to its result, or 0 for the harness's range
   uint32_t discard_latency = 0;
+  // the LSU dispatch ready is held low for this many cycles from the first presentation of one load or
+  // store, counted as in a poison aim
+  uint32_t lsu_hold = 0;
+  uint32_t lsu_hold_warp = 0;
+  uint32_t lsu_hold_access = 0;
+  // the run must see a load or store withdrawn under the watchdog, a presentation held across the pulse,
+  // and at half rate a high half sent after it
+  bool expect_withdraw = false;
   std::vector<ExpectTrap> expect_traps;
   std::vector<ExpectMem> expect_mem;
   std::vector<uint32_t> expect_clean_exit;
