@@ -10,6 +10,9 @@ DV_HARNESS_SRC := $(wildcard dv/harness/*.cpp)
 DV_KERNELS := dct cordic angle
 DV_DIRECTED := $(filter-out $(DV_KERNELS),$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
 DV_IMAGES := $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_KERNELS) $(DV_DIRECTED)))
+# directed programs whose only top-level run has options of its own
+DV_OWN_RUN := reset_discard
+DV_PLAIN := $(filter-out $(DV_OWN_RUN),$(DV_DIRECTED))
 DV_SEEDS := 1 2 3
 
 # One build of each testbench and variant serves the tests and the coverage report, so every
@@ -44,7 +47,7 @@ DV_COV = --coverage $(call cov_file,$@$${seed:+.$$seed})
 DV_CONTAIN_CYCLES := 100000
 
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
-  dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-containment dv-top-containment-full \
+  dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_PLAIN)) dv-top-containment dv-top-containment-full \
   dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
 
 $(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
@@ -99,7 +102,7 @@ dv-top-rand-init: $(DV_SIM_FULL) $(DV_IMAGES)
 	    --dump $(DV_BUILD)/top_rand_$$seed.dump && $(DV_CHECK) $(DV_BUILD)/top_rand_$$seed.dump || exit 1; \
 	done
 
-$(addprefix dv-top-,$(DV_DIRECTED)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
+$(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit
@@ -110,10 +113,10 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED)))
 
-dv-top-directed: $(addprefix dv-top-,$(DV_DIRECTED))
+dv-top-directed: $(addprefix dv-top-,$(DV_PLAIN))
 
 TESTS += dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-reset dv-top-rand-init \
-  $(addprefix dv-top-,$(DV_DIRECTED)) dv-top-mix-half
+  $(addprefix dv-top-,$(DV_PLAIN)) dv-top-mix-half
 
 # fuzzed words in 8 warps beside 40 kernel warps, which are relaunched until the span ends
 dv-top-containment: $(DV_SIM_FULL) $(DV_IMAGES)
@@ -227,9 +230,10 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
-# loads and stores that pass each other's results, and their discard after a fault, at both rates
+# loads and stores that pass each other's results, their discard after a fault and their withdrawal under the
+# watchdog, at both rates
 DV_STORE_DIRECTED := store_load_order trap_load_stores trap_store_load poison_store_halves trap_kill_stores \
-  spill_store_order
+  spill_store_order store_poison_meet trap_watchdog_poison watchdog_port_hold
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 
@@ -237,6 +241,17 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED))): dv-top-%-half: $(D
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
+
+# a reset while a warp's accesses are discarded after a poisoned answer, placed by the harness in that state,
+# with the next launch in the first cycle after it
+dv-top-reset_discard: $(DV_SIM_FULL) $(DV_BUILD)/reset_discard.img
+	$(DV_SIM_FULL) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_COV)
+
+dv-top-reset_discard-half: $(DV_SIM_HALF) $(DV_BUILD)/reset_discard.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_COV)
+
+.PHONY: dv-top-reset_discard dv-top-reset_discard-half
+TESTS += dv-top-reset_discard dv-top-reset_discard-half
 
 # random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, and DV_RAND_POISON=1
 # answers a few loads and stores of some warps with poison
