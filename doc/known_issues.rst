@@ -113,19 +113,92 @@ two such rows.
        earlier points are not exercised. Poison
        aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
        never poisoned (see Poisoned spill store).
-   * - Store path cases not written
-     - Three directed cases of the store path are not written: a store that faults while a
-       younger load of its warp is presented in the cycle of the poisoned result (the aim of
-       ``.poison`` reaches the access but not that cycle), a reset in mid-traffic while a discard
-       is open, and a watchdog trap after an older poisoned access of the warp (design review
-       row S2). The random programs with poison aims (``DV_RAND_POISON``) reach discards at both
-       rates but aim at none of these cycles.
    * - Port model counterexamples as tests
-     - Each fix switch of the load-store port model gives a counterexample under
-       ``make model-cex``. The directed cases of the store path and the harness's checks of the
-       port cover the order, discard, half-store and warp-done rules, but the counterexamples
-       have not been turned into tests one by one, and the reset cases (``FIX_RESET_ANSWERS``,
-       ``FIX_RESET_ACCESSES``) have no directed test.
+     - Every counterexample of ``make model-cex`` but one has a top-level test that produces its
+       order of events, listed below. Each of these tests runs at both rates, except
+       ``dv-top-barrier``, which runs at full rate only. ``FIX_STORE_WAIT`` has
+       none, because its fault is a poisoned ALU result, and the reference model gives no fault to
+       an ALU, FMA, SFU or media instruction, so the harness never poisons their results. The
+       wait of a store for those instructions is checked in every test from the result cycles
+       instead (see Hazard checks of the top-level harness). Each switch of the load-store unit
+       was turned off in a copy of the harness's load-store model, and the test reported the
+       error given in the table. The switches of the block need a fault in the RTL to be shown,
+       and none was made, so for them the table names the check that applies.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Switch
+            - Test
+            - Report with the rule broken
+          * - ``FIX_PORT_ORDER``
+            - ``dv-top-store_load_order``
+            - the load's result differs from the model in every lane
+          * - ``FIX_HALF_TOGETHER``
+            - ``dv-top-poison_store_halves-half``
+            - the good half of the faulting store writes its words
+          * - ``FIX_STORE_ACK``
+            - ``dv-top-trap_watchdog_store``, ``dv-top-trap_kill_stores``
+            - the words of the presented stores differ from the model, with the stores answered and
+              never performed
+          * - ``FIX_DISCARD``
+            - ``dv-top-trap_load_stores``, ``dv-top-trap_watchdog_poison``
+            - the words of the discarded stores differ from the model
+          * - ``FIX_DISCARD_ORDER``
+            - ``dv-top-store_poison_meet``, ``dv-top-lsu_discard``
+            - a store presented no later than the poisoned result writes its words. At half rate
+              its high half comes after the result and is still discarded, so the store writes
+              nothing and only the full-rate run reports it
+          * - ``FIX_DISCARD_NO_WAIT``
+            - ``dv-top-lsu_discard``
+            - no progress, and no warp exits
+          * - ``FIX_DISCARD_WARP``
+            - ``dv-top-store_poison_meet``
+            - a warp traps at a store that has no bad lane
+          * - ``FIX_RESET_DISCARD``
+            - ``dv-top-reset_discard``
+            - the first store of the next launch is discarded and the trap names it
+          * - ``FIX_RESET_ANSWERS``
+            - ``dv-top-reset_discard``
+            - results of accesses presented before the reset are never accepted
+          * - ``FIX_RESET_ACCESSES``
+            - ``dv-top-reset_discard``
+            - an access is presented with the tag of one that the unit still holds
+          * - ``FIX_PRESENT_ORDER``, ``FIX_HALF_ADJACENT``
+            - ``dv-top-store_load_order``
+            - the order check of the port, in every test
+          * - ``FIX_SEND_HIGH``
+            - ``dv-top-watchdog_port_hold-half``
+            - a retire with only the low half sent, or no progress
+          * - ``FIX_WITHDRAW``
+            - ``dv-top-watchdog_port_hold``
+            - a load or store presented after the watchdog pulse of its warp. With the exception
+              for a high half removed in a copy of the harness, the half-rate run reports the high
+              half of the held store 205 cycles after the pulse, so the check sees the cycles of
+              that case
+          * - ``FIX_BAR_WAIT``
+            - ``dv-top-trap_kill_stores``, ``dv-top-barrier``
+            - the issue of the BAR before the results of the older stores, or a load after the
+              barrier that differs from the model
+          * - ``FIX_DONE_AFTER_DRAIN``
+            - ``dv-top-lsu_discard``
+            - a pulse with accesses of the warp unanswered
+          * - ``FIX_DONE_BEFORE_LAUNCH``
+            - ``dv-top-poison_halves-half``
+            - no pulse in the cycle after the exit record
+
+       ``dv-top-reset_discard`` places its reset in the first cycle in which a warp's poisoned
+       answer has been returned and a discarded access of the warp is still held
+       (``--reset-in-discard``). The launch after it is accepted in the first cycle that the
+       interface allows, but the block can present an access only after fetch, decode and issue,
+       so no access comes in the first cycle after the reset. ``dv-top-store_poison_meet`` holds
+       each poisoned result until the next access of its warp is presented (``meet=1`` of a
+       ``.poison`` line) and fails unless every one of them is returned in that cycle. A load
+       escaping its discard there would not be seen, because a load has no effect and its result
+       is dropped, so the case bites through the warps whose next access is a store. The check of
+       presentations after the watchdog pulse takes the cycle of the issue record as the issue
+       cycle, skips a warp whose last issue was a BAR or an EXIT, and runs only in tests that
+       expect watchdog traps.
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 9 cycles after reset at full
        rate (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
