@@ -1,9 +1,8 @@
-# the block is reset while the accesses of warps 3 and 27 are being discarded. The load is
-# answered with poison at once, the store behind it is discarded and held, and the first store
-# is still unperformed, so the reset comes with all three kinds of access open. The test runs
-# with the reset placed in that state and the launch in the first cycle after it, and the first
-# store of the next launch reuses the tag of the store dropped at the reset. It must be
-# performed, and the trap must name the load again.
+# the block is reset while the accesses of warps 3 and 27 are discarded. The load is answered
+# with poison at once, and at the reset the unit still holds the first store, unperformed, and
+# the discarded store behind the load. The harness places the reset in that state and launches
+# again in the first cycle after it, and the first store of the new launch reuses the tag of the
+# store dropped at the reset. That store must be performed, and the trap must name the load again.
 .config lsu_min=250 lsu_max=300 discard_latency=300
 .poison warp=3 access=1 half=1 latency=30
 .poison warp=27 access=1 half=1 latency=30
