@@ -319,8 +319,8 @@ quotes.
      - Both specifications say that a store presented before the watchdog record, and not
        after a poisoned access of its warp, is performed. The case is a row of both ordering
        tables.
-     - ``dv-top-trap_watchdog_store`` and its half-rate run; the case with an older poisoned
-       access is planned
+     - ``dv-top-trap_watchdog_store``, ``dv-top-trap_watchdog_poison`` (the case with an
+       older poisoned access) and their half-rate runs
    * - S3
      - A poisoned spill is charged to whichever control instruction next reaches Execute, so
        the record and the stores performed before it depend on the latency of the spill.

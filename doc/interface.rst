@@ -356,9 +356,9 @@ Each rule that the model needs has a switch, a Murphi constant near the top of
 the model that is true in the protocol as specified. ``make model-cex`` sets
 each switch to false in a copy and requires the checker to report an error.
 The failing case given for each is one trace that the checker reported (with
-two threads the trace can differ between runs), and each is to become a
-directed test. ST1, LD, ALU and ST2 name the instructions
-of the program.
+two threads the trace can differ between runs). The directed test that covers
+each switch, where the testbench can produce its case, is listed in the known
+issues. ST1, LD, ALU and ST2 name the instructions of the program.
 
 .. list-table::
    :header-rows: 1
