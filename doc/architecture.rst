@@ -1150,7 +1150,7 @@ Warp control
 ------------
 
 ``orw_warpctl`` keeps, for each of the 48 slots, resident, ended, arrived and
-exit-sent bits, a three-cycle drain confirmation and the warp's launch data,
+exit-sent bits, a four-cycle drain confirmation and the warp's launch data,
 and for each of the 16 barriers its CTA, warp count, and counts of launched,
 arrived and ended warps with a 24-bit timer.
 
@@ -1181,13 +1181,21 @@ CTA has ended.
 A warp ends on its exit event or when the trap unit kills it. A warp that ends
 on its exit event counts as ended at its barrier at once. A killed warp counts
 only when its exit record is loaded, because a store that it presented before
-a watchdog trap may still be performed until the drain. Its exit record
-is loaded, lowest slot first, once the partition has reported it drained for
-three consecutive cycles. Drained means no pending scoreboard entry, no
-control operation, spill or fill in the stack unit, not bound in the
-scheduler and no RFC slot bound to it or dirty. The slot is freed when the
-record is accepted, and ``lsu_warp_done_valid`` is raised for it in the next
-cycle (see Loads and stores).
+a watchdog trap may still be performed until the drain. Drained means no
+pending scoreboard entry, no control operation, spill or fill in the stack
+unit, not bound in the scheduler and no RFC slot bound to it or dirty. The
+partition's report (``part_warpctl_drained``) is registered before the exit
+selection and the barrier counts, because its path starts at the write-back
+stage-2 registers and would not also pass the exit selection within the cycle.
+The exit record is loaded, lowest slot first, in the cycle after the report
+has been high in four consecutive cycles of the ended warp. For a warp that is
+already drained when its exit event or kill comes in cycle e, ``exit_valid``
+rises in cycle e + 6 at the earliest. For a report that rises in cycle d after
+the warp has ended, it rises in cycle d + 5 at the earliest. A killed warp is
+counted at its barrier in the cycle in which its record is loaded, so the
+barrier can release in the cycle after ``exit_valid`` rises. The slot is freed
+when the record is accepted, and ``lsu_warp_done_valid`` is raised for it in
+the next cycle (see Loads and stores).
 
 Traps and registers
 -------------------
