@@ -1477,6 +1477,12 @@ the cycle in which ``warpctl_launch_valid`` names the slot. The same checker
 asserts that the pulse comes exactly in the cycle after each accepted exit
 record, with the record's warp (``lsu_done_after_exit_a``).
 
+``orw_warpctl_chk``, bound in ``orw_warpctl``, runs in the top-level tests and
+in ``test-warpctl``. It asserts that the vector of the exit load names the
+warp of the loaded record and no other (``warpctl_exit_load_warp_a``), and that
+a record is loaded only for a warp whose drain report was high, while the warp
+had ended, in each of the four cycles before (``warpctl_exit_drained_a``).
+
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The
 shadow is written in write-back stage 2 under the lane mask of the write, and

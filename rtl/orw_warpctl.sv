@@ -47,7 +47,7 @@ module orw_warpctl
     output logic          [NumWarps-1:0] warpctl_trap_draining
 );
 
-  localparam int DrainConfirm = 3;
+  localparam int DrainConfirm = 4;
   localparam int TimerWidth = 24;
   localparam int CountWidth = CtaWarpsWidth;
   localparam int BlockAlignWidth = 5;
@@ -276,10 +276,12 @@ module orw_warpctl
   global_warp_t exit_pick;
   logic exit_load;
 
+  // The exit and barrier logic reads the drain report only through drained_q, to keep the path from
+  // a write-back release in the partition out of the exit record and the barrier counts. This costs
+  // one cycle of exit latency.
   always_comb begin
     for (int w = 0; w < NumWarps; w++) begin
-      exit_ready_warp[w] = resident_q[w] && ended_q[w] && !exit_sent_q[w] && (&drained_q[w]) &&
-          part_warpctl_drained[w];
+      exit_ready_warp[w] = resident_q[w] && ended_q[w] && !exit_sent_q[w] && (&drained_q[w]);
     end
   end
 
@@ -296,11 +298,8 @@ module orw_warpctl
 
   assign exit_load = exit_pick_valid && (!exit_valid_q || exit_ready);
 
-  always_comb begin
-    for (int w = 0; w < NumWarps; w++) begin
-      exit_load_warp[w] = exit_load && exit_pick == GlobalWarpWidth'(w);
-    end
-  end
+  // lowest ready slot, the same warp as exit_pick
+  assign exit_load_warp = {NumWarps{exit_load}} & exit_ready_warp & (~exit_ready_warp + NumWarps'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,10 +372,6 @@ module orw_warpctl
       exit_sent_q <= '0;
       end_counted_q <= '0;
     end else begin
-      if (exit_load) begin
-        exit_sent_q[exit_pick] <= 1'b1;
-      end
-
       for (int w = 0; w < NumWarps; w++) begin
         drained_q[w] <= {drained_q[w][DrainConfirm-2:0], part_warpctl_drained[w] && ended_q[w]};
 
@@ -388,6 +383,9 @@ module orw_warpctl
           exit_sent_q[w] <= 1'b0;
           end_counted_q[w] <= 1'b0;
         end else begin
+          if (exit_load_warp[w]) begin
+            exit_sent_q[w] <= 1'b1;
+          end
           if (end_event[w]) begin
             ended_q[w] <= 1'b1;
           end

@@ -253,6 +253,18 @@ module tb_warpctl;
   // release in the second cycle after the arrival that completes the barrier
   localparam int ReleaseDelay = 2;
 
+  // earliest exit record after the end of a drained warp, and after a drain report that rises late
+  localparam int EndExitDelay = 6;
+  localparam int DrainExitDelay = 5;
+
+  // waits for exit_valid and checks the cycle in which it rises
+  task automatic expect_exit_valid(int at, string name);
+    while (!exit_valid && cycle < at + 20) step();
+    if (!exit_valid) fail($sformatf("%s: no exit record by cycle %0d", name, cycle));
+    else if (cycle != at)
+      fail($sformatf("%s: exit record in cycle %0d, expected in cycle %0d", name, cycle, at));
+  endtask
+
   function automatic int timeout_cycle(int first_arrival, int timeout);
     return first_arrival + timeout + 2;
   endfunction
@@ -288,6 +300,8 @@ module tb_warpctl;
   initial begin
     int arrival;
     int last_arrival;
+    int ended;
+    int resumed;
 
     rst_n            = 1'b0;
     ctrl             = '0;
@@ -438,6 +452,73 @@ module tb_warpctl;
     wait_exit(10, 1'b1, CauseWatchdog);
     end_warp(35);
     wait_exit(35, 1'b0, CauseNone);
+
+    // exit record timing after an exit event and after a kill
+    clear_counts();
+    start_warp(14, 10, 12, 2);
+    start_warp(40, 10, 12, 2);
+    ended = cycle;
+    end_warp(14);
+    expect_exit_valid(ended + EndExitDelay, "exit event");
+    wait_exit(14, 1'b0, CauseNone);
+    ended = cycle;
+    kill[40] = 1'b1;
+    kill_cause[40] = CauseWatchdog;
+    step();
+    expect_exit_valid(ended + EndExitDelay, "kill");
+    wait_exit(40, 1'b1, CauseWatchdog);
+    step(2);
+    if (!barrier_free[12]) fail("barrier 12 not free after its CTA ended");
+
+    // a drain report that drops for a cycle starts its confirmation again
+    clear_counts();
+    start_warp(15, 11, 13, 1);
+    drained[15] = 1'b0;
+    end_warp(15);
+    step(8);
+    drained[15] = 1'b1;
+    step(3);
+    drained[15] = 1'b0;
+    step();
+    if (exit_valid || exits[15] != 0) fail("drain gap: exit record before the drain was confirmed");
+    drained[15] = 1'b1;
+    resumed = cycle;
+    step();
+    expect_exit_valid(resumed + DrainExitDelay, "drain gap");
+    wait_exit(15, 1'b0, CauseNone);
+
+    // warps that drain in the same cycle leave lowest slot first, one record each
+    clear_counts();
+    start_warp(4, 12, 14, 3);
+    start_warp(20, 12, 14, 3);
+    start_warp(28, 12, 14, 3);
+    drained[4]  = 1'b0;
+    drained[20] = 1'b0;
+    drained[28] = 1'b0;
+    end_warp(20);
+    end_warp(28);
+    end_warp(4);
+    step(4);
+    drained[4] = 1'b1;
+    drained[20] = 1'b1;
+    drained[28] = 1'b1;
+    resumed = cycle;
+    step();
+    expect_exit_valid(resumed + DrainExitDelay, "three drained together");
+    if (exit_record.warp != 4)
+      fail($sformatf("three drained together: first record of warp %0d", exit_record.warp));
+    step();
+    if (!exit_valid || exit_record.warp != 20)
+      fail("three drained together: warp 20 not in the second record");
+    step();
+    if (!exit_valid || exit_record.warp != 28)
+      fail("three drained together: warp 28 not in the third record");
+    step(10);
+    if (exits[4] != 1 || exits[20] != 1 || exits[28] != 1)
+      fail($sformatf(
+           "three drained together: %0d, %0d and %0d records", exits[4], exits[20], exits[28]));
+    if (!warp_free[4] || !warp_free[20] || !warp_free[28] || !barrier_free[14])
+      fail("three drained together: slots or barrier not free");
 
     // a backing store that is not a multiple of 32 fails the launch
     clear_counts();

@@ -1,6 +1,6 @@
 WARPCTL_DIR := dv/unit/warpctl
 WARPCTL_BUILD := $(BUILD)/warpctl
-WARPCTL_SOURCES := rtl/orw_pkg.sv rtl/orw_warpctl.sv $(WARPCTL_DIR)/tb_warpctl.sv
+WARPCTL_SOURCES := rtl/orw_pkg.sv rtl/orw_warpctl.sv rtl/chk/orw_warpctl_chk.sv $(WARPCTL_DIR)/tb_warpctl.sv
 
 .PHONY: test-warpctl
 test-warpctl: $(WARPCTL_BUILD)/Vtb_warpctl
