@@ -1,5 +1,5 @@
 # unbounded: k-induction over 8 steps proves every property in every reachable state, and the
-# cover task reaches a spill, a fill and a pop after each within 50 cycles
+# cover task reaches a spill, a fill, a pop after each and a poisoned answer to each within 50 cycles
 [tasks]
 prove
 cover

@@ -24,6 +24,7 @@ module orw_simt_formal
     input logic [         Lanes-1:0] launch_mask,
     input logic [               5:0] launch_pc_word,
     input logic [         Warps-1:0] warp_kill,
+    input logic [         Warps-1:0] warp_stop,
 
     // control issue
     input logic                           issue_valid,
@@ -44,9 +45,11 @@ module orw_simt_formal
     input logic [Warps-1:0] bar_timeout,
 
     // load-store port
-    input logic                      arb_simt_grant,
-    input logic                      fill_valid,
-    input logic [WarpIndexWidth-1:0] fill_warp
+    input logic                            arb_simt_grant,
+    input logic                            fill_valid,
+    input logic [WarpIndexWidth-1:0]       fill_warp,
+    input logic                            fill_poison,
+    input logic [    BlockWords-1:0][31:0] fill_junk
 );
 
   localparam logic [31:0] StackBase = 32'h100;
@@ -89,6 +92,9 @@ module orw_simt_formal
   logic [Warps-1:0][2:0] out_q;
   logic [Warps-1:0][31:0] load_addr_q;
   logic [Warps-1:0][Blocks-1:0][32*BlockWords-1:0] memory_q;
+  logic [Warps-1:0] lost_q;
+  logic [Warps-1:0] junk_q;
+  logic [Warps-1:0] stopped_q;
   logic [WarpIndexWidth-1:0] request_warp;
   logic [31:0] request_addr;
   logic [31:0] load_index;
@@ -139,13 +145,18 @@ module orw_simt_formal
     request_warp                         = simt_arb_req.tag.warp[WarpIndexWidth-1:0];
     request_addr                         = simt_arb_req.operand[0][31:0];
 
-    // a fill reads back what its warp stored
+    // A fill reads back what its warp stored. A poisoned answer, and every answer to a warp
+    // after one, carries any data, because the memory system may have lost the block.
     load_index                           = (load_addr_q[fill_warp] - StackBase) / BlockBytes;
     wb_simt_fill                         = '0;
     wb_simt_fill.tag.simt                = 1'b1;
     wb_simt_fill.tag.warp                = warp_id_t'(fill_warp);
     wb_simt_fill.mask                    = lane_mask_t'((64'(1) << BlockWords) - 1);
+    wb_simt_fill.poison                  = fill_poison;
     wb_simt_fill.data[32*BlockWords-1:0] = memory_q[fill_warp][load_index];
+    if (fill_poison || lost_q[fill_warp]) begin
+      wb_simt_fill.data[32*BlockWords-1:0] = fill_junk;
+    end
   end
 
   orw_simt #(
@@ -160,7 +171,7 @@ module orw_simt_formal
       .launch                       (launch),
       .warp_info                    (warp_info),
       .warp_kill                    (warp_kill),
-      .sb_simt_stopped              ('0),
+      .sb_simt_stopped              (stopped_q),
       .sched_issue_valid            (issue_valid),
       .sched_issue                  (sched_issue),
       .collect_simt_brx_valid       (brx_valid),
@@ -200,7 +211,7 @@ module orw_simt_formal
       .simt_event_fill              (simt_event_fill)
   );
 
-  // environment state: live warps, kills, targets owed, and the backing store
+  // environment state: live warps, kills, targets owed, poisoned answers and the backing store
   always @(posedge clk) begin
     started <= 1'b1;
     kill_q  <= warp_kill;
@@ -208,11 +219,36 @@ module orw_simt_formal
       live_q     <= '0;
       brx_wait_q <= '0;
       out_q      <= '0;
+      lost_q     <= '0;
+      junk_q     <= '0;
+      stopped_q  <= '0;
     end else begin
       for (int w = 0; w < Warps; w++) begin
         if (launch_valid && launch_warp == WarpIndexWidth'(w)) begin
+          lost_q[w] <= 1'b0;
+        end else if (fill_valid && fill_poison && fill_warp == WarpIndexWidth'(w)) begin
+          lost_q[w] <= 1'b1;
+        end
+
+        // a load answered with other data than was stored
+        if (launch_valid && launch_warp == WarpIndexWidth'(w)) begin
+          junk_q[w] <= 1'b0;
+        end else if (u_simt.u_spill.load_response && (fill_poison || lost_q[w]) &&
+                     fill_warp == WarpIndexWidth'(w)) begin
+          junk_q[w] <= 1'b1;
+        end
+
+        // the scoreboard stops a warp after a fault of any unit, until its next launch
+        if (launch_valid && launch_warp == WarpIndexWidth'(w)) begin
+          stopped_q[w] <= 1'b0;
+        end else if (warp_stop[w] || (simt_sb_complete_valid && simt_sb_complete_fault &&
+                                      simt_sb_complete_warp == warp_id_t'(w))) begin
+          stopped_q[w] <= 1'b1;
+        end
+
+        if (launch_valid && launch_warp == WarpIndexWidth'(w)) begin
           live_q[w] <= 1'b1;
-        end else if (warp_kill[w] ||
+        end else if (warp_kill[w] || stopped_q[w] ||
                      (simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w))) begin
           live_q[w] <= 1'b0;
         end
@@ -221,7 +257,8 @@ module orw_simt_formal
           brx_wait_q[w]  <= 1'b1;
           brx_entry_q[w] <= issue_entry;
           brx_mask_q[w]  <= lane_mask_t'(issue_mask);
-        end else if ((brx_valid && brx_warp == WarpIndexWidth'(w)) || warp_kill[w]) begin
+        end else if ((brx_valid && brx_warp == WarpIndexWidth'(w)) || warp_kill[w] ||
+                     stopped_q[w]) begin
           brx_wait_q[w] <= 1'b0;
         end
 
@@ -240,11 +277,14 @@ module orw_simt_formal
     end
   end
 
-  // the proof reaches a spill and a fill
+  // the proof reaches a spill and a fill, a poisoned answer to each, and the fault it raises
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (u_simt.x_spill_request);
       cover (u_simt.x_fill_request);
+      cover (u_simt.u_spill.store_response && fill_poison);
+      cover (u_simt.u_spill.load_response && fill_poison);
+      cover (simt_sb_complete_valid && simt_sb_complete_cause == CausePoison);
     end
   end
 
@@ -271,8 +311,9 @@ module orw_simt_formal
     if (started) begin
       assume (track_warp == '0);
       assume (!launch_valid || (launch_warp == '0 && !cover_launched_q));
-      assume (warp_kill == '0 && bar_release == '0 && bar_timeout == '0 && !brx_valid);
-      assume (issue_valid == (live_q[0] && !simt_sched_wait[0]));
+      assume (warp_kill == '0 && warp_stop == '0 && bar_release == '0 && bar_timeout == '0);
+      assume (!brx_valid);
+      assume (issue_valid == (live_q[0] && !simt_sched_wait[0] && !stopped_q[0]));
       assume (!issue_valid || (issue_warp == '0 && issue_kind == (cover_issued_q < 3'd4 ? 3'd0 : 3'd3)));
       assume (launch_pc_word == '0 && launch_mask == '1 && issue_pc_word == '0 && issue_offset == '0);
       assume (issue_mask == '1);
@@ -299,6 +340,9 @@ module orw_simt_formal
         if (warp_kill[w] && !kill_q[w]) begin
           assume (live_q[w]);
         end
+        if (warp_stop[w]) begin
+          assume (live_q[w]);
+        end
       end
 
       // launch into a drained slot
@@ -309,15 +353,16 @@ module orw_simt_formal
         assume (launch_mask != '0);
       end
 
-      // issue to a live warp that does not wait, with a lane mask inside its active mask
+      // issue to a live warp that neither waits nor is stopped, within its active mask
       if (issue_valid) begin
-        assume (live_q[issue_warp] && !simt_sched_wait[issue_warp] && !warp_kill[issue_warp]);
+        assume (live_q[issue_warp] && !simt_sched_wait[issue_warp] && !warp_kill[issue_warp] &&
+                !stopped_q[issue_warp]);
         assume ((lane_mask_t'(issue_mask) & ~simt_sched_active[issue_warp]) == '0);
         assume (!(launch_valid && launch_warp == issue_warp));
       end
 
       if (brx_valid) begin
-        assume (brx_wait_q[brx_warp] && !warp_kill[brx_warp]);
+        assume (brx_wait_q[brx_warp] && !warp_kill[brx_warp] && !stopped_q[brx_warp]);
       end
 
       // the port takes a request, and answers only what it took

@@ -30,6 +30,9 @@ module orw_simt_props
     input logic       [Warps-1:0] simt_sched_wait,
     input logic                   simt_warpctl_exit_valid,
     input warp_id_t               simt_warpctl_exit_warp,
+    input logic                   simt_sb_complete_valid,
+    input warp_id_t               simt_sb_complete_warp,
+    input logic                   simt_sb_complete_fault,
 
     // warp state
     input logic         [Warps-1:0]                 slot_valid_q,
@@ -39,8 +42,8 @@ module orw_simt_props
     input logic         [Warps-1:0][CountWidth-1:0] count_q,
     input logic         [Warps-1:0][LevelWidth-1:0] bottom_q,
     input pc_t          [Warps-1:0]                 spill_addr_q,
-`ifdef FORMAL
     input logic         [Warps-1:0]                 poisoned_q,
+`ifdef FORMAL
     input logic         [     63:0]                 ram_q       [2 ** $clog2(Warps * Depth)],
 `endif
 
@@ -255,10 +258,22 @@ module orw_simt_props
     end
   end
 
+  // A poisoned pop of a warp with no active lane completes with its fault and leaves the mask
+  // empty. The scoreboard stops the warp in the next cycle, so the fault is excused here.
+  logic [Warps-1:0] fault_done;
+
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      fault_done[w] = simt_sb_complete_valid && simt_sb_complete_fault &&
+          simt_sb_complete_warp == warp_id_t'(w);
+    end
+  end
+
   for (genvar w = 0; w < Warps; w++) begin : g_warp
     simt_active_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(live_q[w] && !simt_sched_wait[w] && !warp_kill[w] && !sb_simt_stopped[w] &&
+          !fault_done[w] &&
           !(simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w))) ||
         simt_sched_active[w] != '0);
   end
@@ -422,10 +437,11 @@ module orw_simt_props
               spill_addr_q[w] - 32'(BlockBytes) + 32'(4 * word) : req_addr_q + 32'(4 * word)));
     end
 
-    // an active lane unless the warp waits, exits or pops with an empty mask
+    // an active lane unless the warp waits, exits, faults or pops with an empty mask
     simt_active_live_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(live_q[w] && !warp_kill[w] && !sb_simt_stopped[w] && active_q[w] == '0) ||
+        !(live_q[w] && !warp_kill[w] && !sb_simt_stopped[w] && !fault_done[w] &&
+          active_q[w] == '0) ||
         (slot_valid_q[w] && slot_q[w].step == StepPop) ||
         (simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w)));
 
@@ -490,11 +506,13 @@ module orw_simt_props
       !(track_valid_q && track_entry_q.kind == StackReconv) ||
       track_entry_q.mask == track_active_q);
 
-  // the followed entry on top, in the store waiting for its grant, or in the fill queue
+  // The followed entry is on top, in the store waiting for its grant, or in the fill queue. A
+  // poisoned fill, or a fill after a poisoned spill, may bring other data, so these checks stop
+  // once the warp is poisoned, and its stack takes no further step.
   simt_track_top_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_valid_q && track_on_chip && track_position == HeightWidth'(count_q[track_warp])) ||
-      top_q[track_warp] == track_entry_q);
+      !(track_valid_q && track_on_chip && track_position == HeightWidth'(count_q[track_warp]) &&
+        !poisoned_q[track_warp]) || top_q[track_warp] == track_entry_q);
 
   simt_track_store_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -505,22 +523,27 @@ module orw_simt_props
     simt_track_fill_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(track_valid_q && !track_on_chip && track_last_block && fill_slot_valid[slot] &&
-          fill_block[slot].warp == warp_id_t'(track_warp)) ||
+          fill_block[slot].warp == warp_id_t'(track_warp) && !fill_block[slot].poison &&
+          !poisoned_q[track_warp]) ||
         fill_block[slot].entry[track_index] == track_entry_q);
   end
 
   // The proof also follows the entry through the stack RAM and the wrapper's backing store, and
-  // checks the wrapper's own records against the unit. Its port never returns poison.
+  // checks the wrapper's own records against the unit. The backing store keeps what was stored
+  // even when the wrapper answers with poison.
 `ifdef FORMAL
   logic [     Warps-1:0] load_queued;
+  logic [     Warps-1:0] poison_queued;
   logic [LevelWidth-1:0] track_level;
 
   always_comb begin
-    load_queued = '0;
+    load_queued   = '0;
+    poison_queued = '0;
     for (int slot = 0; slot < FillSlots; slot++) begin
       for (int w = 0; w < Warps; w++) begin
         if (fill_slot_valid[slot] && fill_block[slot].warp == warp_id_t'(w)) begin
-          load_queued[w] = 1'b1;
+          load_queued[w]   = 1'b1;
+          poison_queued[w] = poison_queued[w] | fill_block[slot].poison;
         end
       end
     end
@@ -529,20 +552,26 @@ module orw_simt_props
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (track_valid_q && track_on_chip &&
-          track_position < HeightWidth'(count_q[track_warp])) begin
-        assert (ram_q[int'(track_warp)*Depth+int'(track_level)] == 64'(track_entry_q));
+      // only a fill of other data spoils the entries on chip, and the warp spills nothing after it
+      if (track_valid_q && track_on_chip && !orw_simt_formal.junk_q[track_warp]) begin
+        if (track_position < HeightWidth'(count_q[track_warp])) begin
+          assert (ram_q[int'(track_warp)*Depth+int'(track_level)] == 64'(track_entry_q));
+        end else if (track_position == HeightWidth'(count_q[track_warp])) begin
+          assert (top_q[track_warp] == track_entry_q);
+        end
       end
       if (track_valid_q && !track_on_chip && !(track_last_block && store_held[track_warp])) begin
         assert (orw_simt_formal.memory_q[track_warp][track_block][64*track_index+:64] ==
                 64'(track_entry_q));
       end
 
-      assert (orw_simt_formal.live_q == live_q && poisoned_q == '0);
-      for (int slot = 0; slot < FillSlots; slot++) begin
-        assert (!fill_slot_valid[slot] || !fill_block[slot].poison);
-      end
+      assert (orw_simt_formal.live_q == live_q);
       for (int w = 0; w < Warps; w++) begin
+        assert (orw_simt_formal.lost_q[w] == (poisoned_q[w] || poison_queued[w]));
+        assert (!orw_simt_formal.junk_q[w] ||
+                (orw_simt_formal.lost_q[w] && (poisoned_q[w] || fill_out_q[w]) &&
+                 !spill_want_q[w] && store_count_q[w] == '0));
+        assert (!(load_queued[w] && orw_simt_formal.lost_q[w]) || orw_simt_formal.junk_q[w]);
         assert (orw_simt_formal.out_q[w] ==
                 3'(store_count_q[w]) - 3'(store_held[w]) +
                 3'(fill_out_q[w] && !load_held[w] && !load_queued[w]));
@@ -580,6 +609,9 @@ bind orw_simt orw_simt_props #(
     .simt_sched_wait        (simt_sched_wait),
     .simt_warpctl_exit_valid(simt_warpctl_exit_valid),
     .simt_warpctl_exit_warp (simt_warpctl_exit_warp),
+    .simt_sb_complete_valid (simt_sb_complete_valid),
+    .simt_sb_complete_warp  (simt_sb_complete_warp),
+    .simt_sb_complete_fault (simt_sb_complete_fault),
     .slot_valid_q           (slot_valid_q),
     .slot_q                 (slot_q),
     .active_q               (active_q),
@@ -587,8 +619,8 @@ bind orw_simt orw_simt_props #(
     .count_q                (count_q),
     .bottom_q               (bottom_q),
     .spill_addr_q           (spill_addr_q),
-`ifdef FORMAL
     .poisoned_q             (poisoned_q),
+`ifdef FORMAL
     .ram_q                  (u_stack_ram.g_flops.mem_q),
 `endif
     .x_valid_q              (x_valid_q),
