@@ -6,13 +6,17 @@ FORMAL_CHECKS := orw_port_arb-full orw_port_arb-half orw_simt-prove orw_simt-cov
   orw_rfc-cover orw_rfc-halfbmc orw_rfc-halfcover
 FORMAL_STATUS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_CHECKS)))
 
-.PHONY: formal $(FORMAL_STATUS)
+# checks too slow for CI, run by make formal-slow
+FORMAL_SLOW_CHECKS := orw_rfc-narrowbmc orw_rfc-narrowcover
+FORMAL_SLOW_STATUS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_SLOW_CHECKS)))
+
+.PHONY: formal formal-slow $(FORMAL_STATUS) $(FORMAL_SLOW_STATUS)
 
 # Every check runs. A status other than PASS fails the target unless the known-issues list
 # names the check in its first column (for example ``formal-orw_simt-cover``).
-formal: $(FORMAL_STATUS)
+define formal_report
 	@fail=0; \
-	for check in $(FORMAL_CHECKS); do \
+	for check in $(1); do \
 	  status=$$(cat $(FORMAL_BUILD)/$$check.status); \
 	  seconds=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $(FORMAL_BUILD)/$$check/logfile.txt 2>/dev/null | \
 	    grep -o '([0-9]*)' | tr -d '()'); \
@@ -25,8 +29,15 @@ formal: $(FORMAL_STATUS)
 	  fi; \
 	done; \
 	exit $$fail
+endef
 
-$(FORMAL_STATUS): $(FORMAL_BUILD)/%.status:
+formal: $(FORMAL_STATUS)
+	$(call formal_report,$(FORMAL_CHECKS))
+
+formal-slow: $(FORMAL_SLOW_STATUS)
+	$(call formal_report,$(FORMAL_SLOW_CHECKS))
+
+$(FORMAL_STATUS) $(FORMAL_SLOW_STATUS): $(FORMAL_BUILD)/%.status:
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$$(echo $* | sed 's/-[a-z]*$$//'); task=$$(echo $* | sed 's/.*-//'); \
 	if $(SBY) -f formal/$$proof.sby -d $(FORMAL_BUILD)/$* $$task > $(FORMAL_BUILD)/$*.log 2>&1; then \

@@ -389,12 +389,37 @@ module orw_rfc_formal
     end
   end
 
-  // a flush copy in the cycle of a stage-2 write into the same entry (F2)
+  // An eviction copy in the cycle of a stage-2 write into the same entry, by a replacement or by
+  // a flush. In the flush copy of F2 the write is a hit, which the narrow task covers apart.
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover ((u_rfc.flush_clear & (u_rfc.write_hit | u_rfc.write_alloc)) != '0);
+`ifdef RFC_NARROW
+      cover ((u_rfc.flush_clear & u_rfc.write_hit) != '0);
+`endif
     end
   end
+
+  // The narrow task binds only warp 0, to slot 0, and takes results at the ALU and FMA ports
+  // only, with operand reads from the first source only and no issues, squashes or poison. The
+  // other warps write only the followed register, whose bank their results then keep claiming,
+  // because a flush copy in the cycle of a hit (F2) waits for FlushWaitBound cycles of claims.
+`ifdef RFC_NARROW
+  always @(posedge clk) begin
+    if (started) begin
+      assume (track_warp == '0);
+      assume (!bind_valid || (bind_slot == '0 && bind_warp == '0));
+      assume (result_valid[4:2] == '0 && result_poison == '0 && result_simt == '0);
+      assume (lookup_valid[NumSources-1:1] == '0 && !issue_valid && squash == '0);
+      for (int warp = 1; warp < Warps; warp++) begin
+        for (int tag = 0; tag < Tags; tag++) begin
+          assume (next_dst_valid[warp][tag] && !next_dst_predicate[warp][tag] &&
+                  next_dst[warp][tag] == track_reg);
+        end
+      end
+    end
+  end
+`endif
 
   // assumptions on the neighbours
   always @(posedge clk) begin
