@@ -127,42 +127,68 @@ two such rows.
        have not been turned into tests one by one, and the reset cases (``FIX_RESET_ANSWERS``,
        ``FIX_RESET_ACCESSES``) have no directed test.
    * - RFC proof bounded at reduced sizes
-     - The RFC and write-back are proved together for the first 9 cycles after reset at full
-       rate (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
+     - The RFC and write-back are proved together for the first 9 cycles after reset at full rate
+       (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
        (``formal-orw_rfc-halfbmc``, 217 seconds), at 4 lanes, 4 warps, 2 slots of 2 entries, 4
-       pending writes per warp, 4 registers and 2 data bits in each lane. The units move each
-       lane whole without looking at it, so 2 bits tell the last write from any older one, and
-       the data properties compare only those bits. Within the bound the cover tasks
-       (``formal-orw_rfc-cover``, ``formal-orw_rfc-halfcover``) reach a read of every lane from
-       the cache, the replacement of a dirty entry, an eviction of the followed register, a flush
-       that drops its entries and a flush copy in the cycle of a stage-2 write into the same
-       entry (F2). At full rate F2 needs 9 cycles, because a register is written again only
-       after its previous write was released, so it falls in the last cycle of the bound and its
-       outcome is not checked there. A copy of the RFC whose flush clear wins over the stage-2
-       write fails ``rfc_write_lands_a`` at step 7 of the half-rate proof, and at full rate only
-       at step 9, one step beyond the bound. With the full-rate bound raised to 10 cycles the bmc
-       task passed in 19 minutes of processor time, which is too long for CI. At 4 slots of 6
-       entries with 32-bit lanes a run had not finished step 8 after 6 minutes. Assumptions
-       stand for the scheduler and the scoreboard: a slot is bound when free and clean, to a
-       warp that holds no other slot, a warp has at most one pending write of a register and
-       reads none while it is pending, each half of a result is produced once, and the slot of
-       an exited warp is not read.
+       pending writes per warp, 4 registers and 2 data bits in each lane. The units move each lane
+       whole without looking at it, so 2 bits tell the last write from any older one, and the data
+       properties compare only those bits. Within the bound the cover tasks
+       (``formal-orw_rfc-cover``, ``formal-orw_rfc-halfcover``) reach a read of every lane from the
+       cache, the replacement of a dirty entry, an eviction of the followed register, a flush that
+       drops its entries and an eviction copy in the cycle of a stage-2 write into the same entry.
+       At full rate that copy is reached at step 7 as the replacement of a dirty entry, not as the
+       flush copy of F2. The flush takes a bank that a stage-1 result claims only after waiting
+       FlushWaitBound (4) cycles, and the hit of F2 claims the bank, so at full rate F2 cannot
+       occur within the bound and the full-rate tasks do not check it. A copy of the RFC whose
+       flush clear wins over the stage-2 write fails ``rfc_write_lands_a`` at step 7 of the
+       half-rate proof, and at full rate only at step 9, one step beyond the bound. With the
+       full-rate bound raised to 10 cycles the bmc task passed in 19 minutes of processor time,
+       which is too long for CI. At 4 slots of 6 entries with 32-bit lanes a run had not finished
+       step 8 after 6 minutes. Assumptions stand for the scheduler and the scoreboard: a slot is
+       bound when free and clean, to a warp that holds no other slot, a warp has at most one
+       pending write of a register and reads none while it is pending, each half of a result is
+       produced once, and the slot of an exited warp is not read.
+   * - RFC narrow proof not in CI
+     - Two checks of ``make formal-slow`` reach F2 at full rate in a narrower environment, at the
+       sizes above. Only warp 0 is bound, to slot 0. Results arrive at the ALU and FMA ports only,
+       the other warps write only the followed register, so that their results claim its bank while
+       the flush waits, operands are read through the first source only, and there are no issues,
+       squashes, SIMT fills or poison. ``formal-orw_rfc-narrowcover`` reached F2 at step 11 after
+       4.6 minutes of search and was stopped while writing its trace, after more than 9 minutes on
+       a loaded machine. ``formal-orw_rfc-narrowbmc`` checks every property in cycles 10 to 13
+       after reset, one cycle past F2 (the first 9 cycles are those of ``formal-orw_rfc-bmc``). It
+       has not been run to completion. Run on a copy of the RFC whose flush clear wins over a
+       stage-2 hit, it was stopped after 17 minutes on a loaded machine while still checking cycle
+       10, so the narrow task has not yet been shown to catch that fault, and the outcome of F2 at
+       full rate is still unchecked.
    * - Stack proof environment
-     - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 50
-       seconds of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2
-       entries, with room for two blocks a warp. The proof follows one warp and one of its
-       pushes, both free constants. Its environment holds a kill until the warp's next launch,
-       launches only into a drained slot, issues only within the active mask, and answers only
-       requests the port has taken, from a backing store that returns what was stored. The port
-       never returns poison, so poisoned spills and fills are checked only in simulation. Some
-       invariants are asserted in the proof only, because they read the stack RAM, which is a
-       macro at full size, or the wrapper's own records: the followed entry in the RAM and in the
-       backing store, and the wrapper's count of requests the port holds, branch targets owed
-       and live warps against the unit's state. The other invariants are properties of the
-       module and run in simulation too. The cover task (``formal-orw_simt-cover``, 129 seconds)
-       reaches a spill request at step 21, a fill request and a pop after a spill at step 38 and
-       a pop after a fill at step 49, because the warp issues its next control instruction only
-       after the previous one has left the stack pipeline.
+     - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 126 seconds
+       of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2 entries,
+       with room for two blocks a warp. The proof follows one warp and one of its pushes, both free
+       constants. Its environment holds a kill until the warp's next launch, launches only into a
+       drained slot, issues only to a live warp that is not stopped and only within the active
+       mask, and answers only requests the port has taken, from a backing store that keeps what was
+       stored. Any answer may carry poison. A poisoned answer, and every answer to a warp after
+       one, carries free data, because the memory system may have lost the block. The scoreboard's
+       stop rises in the cycle after a faulting completion of the warp, or in any cycle for a live
+       warp, and holds until the warp's next launch. Once the warp is poisoned, the module
+       properties no longer compare the followed entry on chip or in the fill queue, and the
+       invariants of the proof stop comparing it on chip only after a fill has brought other data
+       than was stored. The pop properties still hold for that warp, because a poisoned warp takes
+       no further stack step. ``simt_active_a`` and ``simt_active_live_a`` allow an empty active
+       mask in the cycle of a faulting completion, because a poisoned pop of a warp with no active
+       lane leaves the mask empty until the stop. The harness never poisons a spill or a fill (see
+       Poisoned spill store), so the proof is their only check. Some invariants are asserted in the
+       proof only, because they read the stack RAM, which is a macro at full size, or the wrapper's
+       own records: the followed entry in the RAM and in the backing store, and the wrapper's count
+       of requests the port holds, branch targets owed, live warps and poisoned answers against the
+       unit's state. The other invariants are properties of the module and run in simulation too.
+       The cover task (``formal-orw_simt-cover``, 417 seconds) reaches a spill request at step 21,
+       a poisoned answer to a spill at step 29, the fault it raises at step 35, a fill request and
+       a pop after a spill at step 38, a poisoned answer to a fill at step 42 and a pop after a
+       fill at step 49, because the warp issues its next control instruction only after the
+       previous one has left the stack pipeline. The poison covers raised its time from 129
+       seconds.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
