@@ -139,7 +139,7 @@ two such rows.
        At full rate that copy is reached at step 7 as the replacement of a dirty entry, not as the
        flush copy of F2. The flush takes a bank that a stage-1 result claims only after waiting
        FlushWaitBound (4) cycles, and the hit of F2 claims the bank, so at full rate F2 cannot
-       occur within the bound and the full-rate tasks do not check it. A copy of the RFC whose
+       occur within the bound (see RFC narrow proof not in CI). A copy of the RFC whose
        flush clear wins over the stage-2 write fails ``rfc_write_lands_a`` at step 7 of the
        half-rate proof, and at full rate only at step 9, one step beyond the bound. With the
        full-rate bound raised to 10 cycles the bmc task passed in 19 minutes of processor time,
@@ -154,13 +154,13 @@ two such rows.
        the other warps write only the followed register, so that their results claim its bank while
        the flush waits, operands are read through the first source only, and there are no issues,
        squashes, SIMT fills or poison. ``formal-orw_rfc-narrowcover`` reached F2 at step 11 after
-       4.6 minutes of search and was stopped while writing its trace, after more than 9 minutes on
-       a loaded machine. ``formal-orw_rfc-narrowbmc`` checks every property in cycles 10 to 13
-       after reset, one cycle past F2 (the first 9 cycles are those of ``formal-orw_rfc-bmc``). It
-       has not been run to completion. Run on a copy of the RFC whose flush clear wins over a
-       stage-2 hit, it was stopped after 17 minutes on a loaded machine while still checking cycle
-       10, so the narrow task has not yet been shown to catch that fault, and the outcome of F2 at
-       full rate is still unchecked.
+       4.6 minutes of search and was stopped while writing its trace, which had taken more than 9
+       minutes on a loaded machine. ``formal-orw_rfc-narrowbmc`` checks every property in cycles 10
+       to 13 after reset, one cycle past F2 (the first 9 cycles are those of
+       ``formal-orw_rfc-bmc``). Run on a copy of the RFC whose flush clear wins over a stage-2 hit,
+       it fails ``rfc_write_lands_a`` of slot 0, way 0 at step 12 after 7 minutes. On the RTL it
+       passes in 396 seconds of processor time, which would take ``make formal`` well past its 13
+       minutes, so F2 at full rate is checked only by ``make formal-slow``.
    * - Stack proof environment
      - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 126 seconds
        of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2 entries,
@@ -183,7 +183,7 @@ two such rows.
        own records: the followed entry in the RAM and in the backing store, and the wrapper's count
        of requests the port holds, branch targets owed, live warps and poisoned answers against the
        unit's state. The other invariants are properties of the module and run in simulation too.
-       The cover task (``formal-orw_simt-cover``, 417 seconds) reaches a spill request at step 21,
+       The cover task (``formal-orw_simt-cover``, 308 seconds) reaches a spill request at step 21,
        a poisoned answer to a spill at step 29, the fault it raises at step 35, a fill request and
        a pop after a spill at step 38, a poisoned answer to a fill at step 42 and a pop after a
        fill at step 49, because the warp issues its next control instruction only after the
