@@ -52,7 +52,8 @@ two such rows.
        loads and stores issued after the push take effect before the trap. The Instruction set
        specification leaves this record free. Only an error of the memory system poisons a spill,
        because the block checks the backing-store limit and the launch check keeps the backing
-       store aligned. The harness never poisons one, so the case is not tested.
+       store aligned. The testbenches never poison one, so the case is checked only by the stack
+       proof (see Stack proof environment), not in simulation.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
