@@ -619,6 +619,13 @@ matrix orders the units by allocation. Every issued instruction that is not a
 fault entry and not a control instruction other than BRX takes the lowest free
 unit.
 
+``orw_collect`` holds the units, the squash and fault match of the held
+instructions, the bank arbiter (``orw_collect_bank_arb``) and the dispatch
+registers (``orw_collect_dispatch``). The allocation, the age matrix and the
+RFC lookup and bank request of the issuing instruction are made in
+``orw_collect_issue``. The BRX register, the drop of squashed instructions,
+the credit return and the free count are kept in ``orw_collect_release``.
+
 .. list-table::
    :header-rows: 1
 

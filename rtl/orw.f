@@ -8,7 +8,9 @@ rtl/ram/orw_ram_sp.sv
 rtl/orw_collect.sv
 rtl/orw_collect_bank_arb.sv
 rtl/orw_collect_dispatch.sv
+rtl/orw_collect_issue.sv
 rtl/orw_collect_lsu_order.sv
+rtl/orw_collect_release.sv
 rtl/orw_collect_unit.sv
 rtl/orw_decode.sv
 rtl/orw_decode_word.sv

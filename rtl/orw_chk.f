@@ -8,6 +8,8 @@ rtl/chk/orw_sched_slot_chk.sv
 rtl/chk/orw_simt_chk.sv
 rtl/chk/orw_simt_spill_chk.sv
 rtl/chk/orw_collect_chk.sv
+rtl/chk/orw_collect_issue_chk.sv
+rtl/chk/orw_collect_release_chk.sv
 rtl/chk/orw_rf_chk.sv
 rtl/chk/orw_rfc_chk.sv
 rtl/chk/orw_wb_chk.sv

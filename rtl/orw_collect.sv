@@ -73,21 +73,11 @@ module orw_collect
     output logic       collect_event_bank_conflict
 );
 
-  localparam port_e Destination[NumDestinations] = '{PortAlu, PortFma, PortSfu, PortLsu, PortMedia};
-
-  logic                                                                    issue_take;
-  logic            [  NumCollectors-1:0]                                   free;
-  logic            [  NumCollectors-1:0]                                   alloc_onehot;
   logic            [  NumCollectors-1:0]                                   alloc;
   collector_info_t                                                         alloc_info;
-  logic                                                                    alloc_marked;
-  logic                                                                    alloc_fault;
   logic                                                                    alloc_squash;
 
-  logic                                                                    issue_lookup;
-  row_addr_t                                                               issue_base;
   lane_mask_t      [     NumSources-1:0]                                   issue_hit_mask;
-  logic            [     NumSources-1:0]                                   issue_read;
   logic            [     NumSources-1:0]                                   issue_request;
   logic            [     NumSources-1:0]                                   issue_grant;
   logic            [     NumSources-1:0][   NumSources-1:0]                issue_follow;
@@ -115,7 +105,6 @@ module orw_collect
   logic            [  NumCollectors-1:0]                                   unit_withdraw;
   logic            [  NumCollectors-1:0]                                   unit_leave;
   logic            [  NumCollectors-1:0]                                   unit_lsu_first;
-  logic            [  NumCollectors-1:0]                                   valid_next;
 
   logic            [  NumCollectors-1:0][NumCollectors-1:0]                older_q;
 
@@ -132,66 +121,40 @@ module orw_collect
   entry_id_t       [NumDestinations-1:0]                                   destination_drop_entry;
   logic            [NumDestinations-1:0]                                   destination_taken;
 
-  logic            [  NumCollectors-1:0]                                   brx_candidate;
-  logic            [  NumCollectors-1:0]                                   brx_pick;
-  logic                                                                    brx_valid_q;
-  collector_info_t                                                         brx_info;
-  row_data_t                                                               brx_target;
-  warp_id_t                                                                brx_warp_q;
-  entry_id_t                                                               brx_entry_q;
-  lane_mask_t                                                              brx_mask_q;
-  row_data_t                                                               brx_target_q;
-
-  logic            [  NumCollectors-1:0]                                   drop_pick;
-  collector_info_t                                                         drop_info;
-  logic                                                                    drop_any;
-  warp_id_t                                                                drop_warp;
-  entry_id_t                                                               drop_entry;
-  port_e                                                                   drop_port;
-  logic                                                                    drop_valid_q;
-  warp_id_t                                                                drop_warp_q;
-  entry_id_t                                                               drop_entry_q;
-  logic            [ NumSharedPorts-1:0]                                   credit_return_q;
-  logic            [   CollectorWidth:0]                                   free_count_q;
-
   logic            [                2:0]                                   bank_reads;
   logic                                                                    conflict;
   logic            [                2:0]                                   bank_reads_q;
   logic            [                1:0]                                   rfc_hits_q;
   logic                                                                    conflict_q;
 
-  // allocation at issue
-  assign issue_take = sched_issue_valid & ~sched_issue.inst.fault &
-      (sched_issue.inst.port != PortCtrl || sched_issue.inst.opcode == OpBrx);
-  assign free = ~unit_valid;
-
-  always_comb begin
-    alloc_onehot = '0;
-    for (int collector = NumCollectors - 1; collector >= 0; collector--) begin
-      if (free[collector]) begin
-        alloc_onehot            = '0;
-        alloc_onehot[collector] = 1'b1;
-      end
-    end
-  end
-
-  assign alloc = alloc_onehot & {NumCollectors{issue_take}};
-
-  always_comb begin
-    alloc_info            = '0;
-    alloc_info.warp       = sched_issue.warp;
-    alloc_info.entry      = sched_issue.entry;
-    alloc_info.port       = sched_issue.inst.port;
-    alloc_info.opcode     = sched_issue.inst.opcode;
-    alloc_info.func       = sched_issue.inst.func;
-    alloc_info.mask       = sched_issue.mask;
-    alloc_info.pred_value = sched_issue.pred_value;
-    alloc_info.imm_valid  = sched_issue.inst.imm_valid;
-    alloc_info.imm        = sched_issue.inst.imm;
-  end
-
-  assign alloc_marked = 32'(sched_issue.warp) < WarpsPerPartition &&
-      sb_squash[sched_issue.warp][sched_issue.entry];
+  // allocation, age order and the lookup and bank request of the issuing instruction
+  orw_collect_issue u_issue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sched_issue_valid       (sched_issue_valid),
+      .sched_issue             (sched_issue),
+      .sched_collect_read_issue(sched_collect_read_issue),
+      .warp_info               (warp_info),
+      .sb_squash               (sb_squash),
+      .part_collect_fault_valid(part_collect_fault_valid),
+      .part_collect_fault_warp (part_collect_fault_warp),
+      .part_collect_stop       (part_collect_stop),
+      .collect_rfc_lookup_valid(collect_rfc_lookup_valid),
+      .collect_rfc_lookup_slot (collect_rfc_lookup_slot),
+      .collect_rfc_lookup_reg  (collect_rfc_lookup_reg),
+      .rfc_collect_hit_mask    (rfc_collect_hit_mask),
+      .unit_valid              (unit_valid),
+      .alloc                   (alloc),
+      .alloc_info              (alloc_info),
+      .alloc_squash            (alloc_squash),
+      .older_q                 (older_q),
+      .issue_hit_mask          (issue_hit_mask),
+      .issue_request           (issue_request),
+      .issue_follow            (issue_follow),
+      .issue_rfc_served        (issue_rfc_served),
+      .issue_bank              (issue_bank),
+      .issue_row               (issue_row)
+  );
 
   logic [  NumCollectors-1:0] unit_fault;
   logic [NumDestinations-1:0] destination_fault;
@@ -233,61 +196,6 @@ module orw_collect
             behind_fault(destination_payload[destination].tag.entry,
                          part_collect_fault_entry[source], tail);
       end
-    end
-  end
-
-  // the issuing instruction is younger than any fault of its warp
-  always_comb begin
-    alloc_fault = 32'(sched_issue.warp) < WarpsPerPartition && part_collect_stop[sched_issue.warp];
-    for (int source = 0; source < FaultSources; source++) begin
-      alloc_fault |= part_collect_fault_valid[source] &
-          (part_collect_fault_warp[source] == sched_issue.warp);
-    end
-  end
-
-  assign alloc_squash = alloc_marked | alloc_fault;
-
-  // rfc lookup and capture at issue, in parallel with the bank request
-  // A fault of this cycle leaves the lookup and the bank request of the issuing instruction in
-  // place, because they start the path to the bank address flops. The unit is dropped once that
-  // read has returned.
-  assign issue_lookup = issue_take & ~alloc_marked;
-  assign issue_base   = 32'(sched_collect_read_issue.warp) < WarpsPerPartition ?
-      warp_info[sched_collect_read_issue.warp].reg_base : '0;
-
-  always_comb begin
-    for (int source = 0; source < NumSources; source++) begin
-      row_addr_t row;
-
-      collect_rfc_lookup_valid[source] = issue_lookup & sched_collect_read_issue.slot_valid &
-          sched_collect_read_issue.inst.src_valid[source];
-      collect_rfc_lookup_slot[source] = sched_collect_read_issue.slot;
-      collect_rfc_lookup_reg[source] = sched_collect_read_issue.inst.src[source];
-      issue_hit_mask[source] = collect_rfc_lookup_valid[source] ? rfc_collect_hit_mask[source] : '0;
-      issue_read[source] = sched_collect_read_issue.inst.src_valid[source] &
-          |(sched_collect_read_issue.mask & ~issue_hit_mask[source]);
-      issue_rfc_served[source] = collect_rfc_lookup_valid[source] & ~issue_read[source] &
-          |(sched_collect_read_issue.mask & issue_hit_mask[source]);
-      row = issue_base + RowAddrWidth'(sched_collect_read_issue.inst.src[source]);
-      issue_bank[source] = row_bank(row);
-      issue_row[source] = row_in_bank(row);
-    end
-  end
-
-  // a register named again takes its lanes from the first source that names it
-  always_comb begin
-    issue_follow = '0;
-    for (int source = 1; source < NumSources; source++) begin
-      for (int first = source - 1; first >= 0; first--) begin
-        if (sched_collect_read_issue.inst.src_valid[first] &&
-            sched_collect_read_issue.inst.src[first] == sched_collect_read_issue.inst.src[source]) begin
-          issue_follow[source]        = '0;
-          issue_follow[source][first] = 1'b1;
-        end
-      end
-    end
-    for (int source = 0; source < NumSources; source++) begin
-      issue_request[source] = issue_lookup & issue_read[source] & ~|issue_follow[source];
     end
   end
 
@@ -347,23 +255,6 @@ module orw_collect
       .unit_leave  (unit_leave),
       .unit_first  (unit_lsu_first)
   );
-
-  // allocation order, a set bit marks the row collector as older
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older_q <= '0;
-    end else if (issue_take) begin
-      for (int row = 0; row < NumCollectors; row++) begin
-        for (int column = 0; column < NumCollectors; column++) begin
-          if (alloc[column] && row != column) begin
-            older_q[row][column] <= 1'b1;
-          end else if (alloc[row]) begin
-            older_q[row][column] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
 
   // bank reads, granted to the address flops of the banks for the next cycle
   orw_collect_bank_arb u_bank_arb (
@@ -446,156 +337,41 @@ module orw_collect
     assign collect_arb_req[port]       = destination_payload[port+2];
   end
 
-  // indirect branch targets go whole to the stack unit, never split
-  always_comb begin
-    for (int collector = 0; collector < NumCollectors; collector++) begin
-      brx_candidate[collector] = unit_ready[collector] & ~unit_squash[collector] &
-          (unit_info[collector].port == PortCtrl);
-    end
-    for (int collector = 0; collector < NumCollectors; collector++) begin
-      brx_pick[collector] = brx_candidate[collector];
-      for (int other = 0; other < NumCollectors; other++) begin
-        if (other != collector && brx_candidate[other] && older_q[other][collector]) begin
-          brx_pick[collector] = 1'b0;
-        end
-      end
-    end
-    brx_info   = '0;
-    brx_target = '0;
-    for (int collector = 0; collector < NumCollectors; collector++) begin
-      if (brx_pick[collector]) begin
-        brx_info |= unit_info[collector];
-        brx_target |= unit_operand[collector][0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      brx_valid_q <= 1'b0;
-    end else if (brx_valid_q | (|brx_candidate)) begin
-      brx_valid_q <= |brx_candidate;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|brx_candidate) begin
-      brx_warp_q   <= brx_info.warp;
-      brx_entry_q  <= brx_info.entry;
-      brx_mask_q   <= brx_info.mask;
-      brx_target_q <= brx_target;
-    end
-  end
-
-  assign collect_simt_brx_valid  = brx_valid_q;
-  assign collect_simt_brx_warp   = brx_warp_q;
-  assign collect_simt_brx_entry  = brx_entry_q;
-  assign collect_simt_brx_mask   = brx_mask_q;
-  assign collect_simt_brx_target = brx_target_q;
-
-  // a withdrawn half-rate low half frees its collector, and the dispatch register reports the drop
-  always_comb begin
-    unit_withdraw = '0;
-    for (int destination = 0; destination < NumDestinations; destination++) begin
-      unit_withdraw |= destination_owner[destination];
-    end
-  end
-
-  // squashed instructions leave one per cycle, withdrawn requests first, then the lowest collector
-  always_comb begin
-    destination_taken = '0;
-    for (int destination = NumDestinations - 1; destination >= 0; destination--) begin
-      if (destination_drop[destination]) begin
-        destination_taken              = '0;
-        destination_taken[destination] = 1'b1;
-      end
-    end
-    drop_pick = '0;
-    for (int collector = NumCollectors - 1; collector >= 0; collector--) begin
-      if (unit_droppable[collector] && !(|destination_drop)) begin
-        drop_pick            = '0;
-        drop_pick[collector] = 1'b1;
-      end
-    end
-    drop_info = '0;
-    for (int collector = 0; collector < NumCollectors; collector++) begin
-      if (drop_pick[collector]) begin
-        drop_info |= unit_info[collector];
-      end
-    end
-    drop_any   = |drop_pick;
-    drop_warp  = drop_info.warp;
-    drop_entry = drop_info.entry;
-    drop_port  = drop_info.port;
-    for (int destination = 0; destination < NumDestinations; destination++) begin
-      if (destination_taken[destination]) begin
-        drop_any   = 1'b1;
-        drop_warp  = destination_drop_warp[destination];
-        drop_entry = destination_drop_entry[destination];
-        drop_port  = Destination[destination];
-      end
-    end
-  end
-
-  assign unit_drop = drop_pick;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_valid_q    <= 1'b0;
-      credit_return_q <= '0;
-    end else begin
-      // the stack unit completes the entry of a squashed brx, so its drop reports nothing
-      drop_valid_q    <= drop_any & (drop_port != PortCtrl);
-      credit_return_q <= '0;
-      if (drop_any) begin
-        case (drop_port)
-          PortSfu:   credit_return_q[SharedSfu] <= 1'b1;
-          PortLsu:   credit_return_q[SharedLsu] <= 1'b1;
-          PortMedia: credit_return_q[SharedMedia] <= 1'b1;
-          default:   credit_return_q <= '0;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drop_any) begin
-      drop_warp_q  <= drop_warp;
-      drop_entry_q <= drop_entry;
-    end
-  end
-
-  assign collect_sb_drop_valid     = drop_valid_q;
-  assign collect_sb_drop_warp      = drop_warp_q;
-  assign collect_sb_drop_entry     = drop_entry_q;
-  assign collect_arb_credit_return = credit_return_q;
-
-  // collector release and free count
-  always_comb begin
-    unit_send       = '0;
-    unit_send_final = '0;
-    for (int destination = 0; destination < NumDestinations; destination++) begin
-      unit_send |= destination_send[destination];
-      if (destination_final[destination]) begin
-        unit_send_final |= destination_send[destination];
-      end
-    end
-    unit_send_final |= brx_pick;
-    unit_send |= brx_pick;
-  end
-
-  assign unit_leave = unit_send_final | unit_drop | unit_withdraw;
-  assign valid_next = (unit_valid | alloc) & ~unit_leave;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count_q <= (CollectorWidth + 1)'(NumCollectors);
-    end else begin
-      free_count_q <= (CollectorWidth + 1)'($countones(~valid_next));
-    end
-  end
-
-  assign collect_sched_free_count = free_count_q;
+  // brx, drops, release and free count
+  orw_collect_release u_release (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .alloc                    (alloc),
+      .unit_valid               (unit_valid),
+      .unit_ready               (unit_ready),
+      .unit_squash              (unit_squash),
+      .unit_droppable           (unit_droppable),
+      .unit_info                (unit_info),
+      .unit_operand             (unit_operand),
+      .older_q                  (older_q),
+      .unit_send                (unit_send),
+      .unit_send_final          (unit_send_final),
+      .unit_drop                (unit_drop),
+      .unit_withdraw            (unit_withdraw),
+      .unit_leave               (unit_leave),
+      .destination_send         (destination_send),
+      .destination_final        (destination_final),
+      .destination_owner        (destination_owner),
+      .destination_drop         (destination_drop),
+      .destination_drop_warp    (destination_drop_warp),
+      .destination_drop_entry   (destination_drop_entry),
+      .destination_taken        (destination_taken),
+      .collect_simt_brx_valid   (collect_simt_brx_valid),
+      .collect_simt_brx_warp    (collect_simt_brx_warp),
+      .collect_simt_brx_entry   (collect_simt_brx_entry),
+      .collect_simt_brx_mask    (collect_simt_brx_mask),
+      .collect_simt_brx_target  (collect_simt_brx_target),
+      .collect_sb_drop_valid    (collect_sb_drop_valid),
+      .collect_sb_drop_warp     (collect_sb_drop_warp),
+      .collect_sb_drop_entry    (collect_sb_drop_entry),
+      .collect_arb_credit_return(collect_arb_credit_return),
+      .collect_sched_free_count (collect_sched_free_count)
+  );
 
   // hazard report for the scoreboard
   always_comb begin
@@ -625,40 +401,5 @@ module orw_collect
   assign collect_event_bank_reads    = bank_reads_q;
   assign collect_event_rfc_hits      = rfc_hits_q;
   assign collect_event_bank_conflict = conflict_q;
-
-  // issue fields that belong to other units
-  logic unused_issue;
-  assign unused_issue = ^{sched_issue.seq, sched_issue.slot, sched_issue.slot_valid,
-                          sched_issue.inst.src_valid, sched_issue.inst.pc, sched_issue.inst.cause,
-                          sched_issue.inst.guard, sched_issue.inst.guard_negate,
-                          sched_issue.inst.dst_valid, sched_issue.inst.dst_predicate,
-                          sched_issue.inst.dst, sched_issue.inst.dst_hint,
-                          sched_issue.inst.src_hint, sched_issue.inst.pred_src_valid,
-                          sched_issue.inst.pred_src, sched_issue.inst.is_load,
-                          sched_issue.inst.is_store, sched_issue.inst.is_control};
-
-  logic unused_read_issue;
-  assign unused_read_issue = ^{sched_collect_read_issue.entry, sched_collect_read_issue.seq,
-                               sched_collect_read_issue.pred_value,
-                               sched_collect_read_issue.inst.fault,
-                               sched_collect_read_issue.inst.cause,
-                               sched_collect_read_issue.inst.pc,
-                               sched_collect_read_issue.inst.opcode,
-                               sched_collect_read_issue.inst.port,
-                               sched_collect_read_issue.inst.func,
-                               sched_collect_read_issue.inst.guard,
-                               sched_collect_read_issue.inst.guard_negate,
-                               sched_collect_read_issue.inst.dst_valid,
-                               sched_collect_read_issue.inst.dst_predicate,
-                               sched_collect_read_issue.inst.dst,
-                               sched_collect_read_issue.inst.dst_hint,
-                               sched_collect_read_issue.inst.src_hint,
-                               sched_collect_read_issue.inst.pred_src_valid,
-                               sched_collect_read_issue.inst.pred_src,
-                               sched_collect_read_issue.inst.imm_valid,
-                               sched_collect_read_issue.inst.imm,
-                               sched_collect_read_issue.inst.is_load,
-                               sched_collect_read_issue.inst.is_store,
-                               sched_collect_read_issue.inst.is_control};
 
 endmodule

@@ -4,6 +4,7 @@ package orw_collect_pkg;
 
   // alu and fma, then the shared ports
   localparam int NumDestinations = 2 + NumSharedPorts;
+  localparam port_e Destination[NumDestinations] = '{PortAlu, PortFma, PortSfu, PortLsu, PortMedia};
 
   // poisoned releases of the result buses and faulting completions of the stack unit
   localparam int FaultSources = ResultBuses + 1;

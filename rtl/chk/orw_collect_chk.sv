@@ -7,19 +7,14 @@ module orw_collect_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                                   issue_take,
-    input logic            [NumCollectors-1:0]                    alloc,
     input logic            [NumCollectors-1:0]                    unit_valid,
     input logic            [NumCollectors-1:0]                    unit_ready,
     input logic            [NumCollectors-1:0]                    unit_send,
-    input logic            [NumCollectors-1:0]                    unit_send_final,
-    input logic            [NumCollectors-1:0]                    unit_drop,
     input logic            [NumCollectors-1:0]                    unit_squash,
     input logic            [NumCollectors-1:0]                    unit_half_sent,
     input logic            [NumCollectors-1:0][NumCollectors-1:0] older_q,
     input collector_info_t [NumCollectors-1:0]                    unit_info,
     input logic            [NumCollectors-1:0]                    lsu_send,
-    input logic            [ CollectorWidth:0]                    collect_sched_free_count,
 
     input logic [NumBanks-1:0] collect_rf_read_valid,
     input logic [NumBanks-1:0] wb_collect_bank_busy,
@@ -38,47 +33,18 @@ module orw_collect_chk
     input logic      [ NumCollectors-1:0] unit_withdraw,
     input logic      [NumSharedPorts-1:0] shared_squash,
 
-    input logic  collect_simt_brx_valid,
-    input logic  collect_sb_drop_valid,
-    input port_e drop_port,
-
     input logic     [FaultSources-1:0] part_collect_fault_valid,
     input warp_id_t [FaultSources-1:0] part_collect_fault_warp
 );
 
-  // allocation only into a free collector, one per cycle
-  collect_alloc_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> |(~unit_valid));
-
-  collect_alloc_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc) && (|alloc == issue_take));
-
-  collect_alloc_release_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(alloc & (unit_send | unit_drop))));
-
-  // release only of held instructions
-  collect_send_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(unit_send & ~unit_valid)));
-
+  // sends and withdrawals only of ready instructions
   collect_send_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(|(unit_send & (~unit_ready | (unit_squash & ~unit_half_sent)))));
 
-  collect_final_send_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(unit_send_final & ~unit_send)));
-
-  collect_drop_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      unit_drop
-  ) && !(|(unit_drop & (unit_send | ~unit_valid))));
-
   collect_withdraw_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(|(unit_withdraw & (~unit_valid | ~unit_half_sent | ~unit_squash | unit_send))));
-
-  collect_drop_output_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|unit_drop) && drop_port != PortCtrl |=> collect_sb_drop_valid);
 
   // a fault names a warp of the partition
   for (genvar source = 0; source < FaultSources; source++) begin : g_fault
@@ -86,23 +52,6 @@ module orw_collect_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         part_collect_fault_valid[source] |->
         32'(part_collect_fault_warp[source]) < WarpsPerPartition);
-  end
-
-  // the free count tracks the collectors exactly
-  collect_free_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(collect_sched_free_count) == NumCollectors - $countones(
-      unit_valid
-  ));
-
-  // age order is total over held collectors
-  for (genvar row = 0; row < NumCollectors; row++) begin : g_row
-    for (genvar column = row + 1; column < NumCollectors; column++) begin : g_column
-      collect_age_order_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          unit_valid[row] && unit_valid[column] |->
-          older_q[row][column] != older_q[column][row]);
-    end
   end
 
   // a read granted for a cycle in which write-back takes the bank
@@ -244,9 +193,6 @@ module orw_collect_chk
   collect_squash_c :
   cover property (@(posedge clk) disable iff (!rst_n) |(unit_valid & unit_squash));
 
-  collect_brx_c :
-  cover property (@(posedge clk) disable iff (!rst_n) collect_simt_brx_valid);
-
   collect_busy_bank_c :
   cover property (@(posedge clk) disable iff (!rst_n) |wb_collect_bank_busy);
 
@@ -257,19 +203,14 @@ bind orw_collect orw_collect_chk #(
 ) u_orw_collect_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .issue_take              (issue_take),
-    .alloc                   (alloc),
     .unit_valid              (unit_valid),
     .unit_ready              (unit_ready),
     .unit_send               (unit_send),
-    .unit_send_final         (unit_send_final),
-    .unit_drop               (unit_drop),
     .unit_squash             (unit_squash),
     .unit_half_sent          (unit_half_sent),
     .older_q                 (older_q),
     .unit_info               (unit_info),
     .lsu_send                (destination_send[3]),
-    .collect_sched_free_count(collect_sched_free_count),
     .collect_rf_read_valid   (collect_rf_read_valid),
     .wb_collect_bank_busy    (wb_collect_bank_busy),
     .alu_dispatch_valid      (alu_dispatch_valid),
@@ -284,9 +225,6 @@ bind orw_collect orw_collect_chk #(
     .arb_collect_hold        (arb_collect_hold),
     .unit_withdraw           (unit_withdraw),
     .shared_squash           (destination_squash[NumDestinations-1:2]),
-    .collect_simt_brx_valid  (collect_simt_brx_valid),
-    .collect_sb_drop_valid   (collect_sb_drop_valid),
-    .drop_port               (drop_port),
     .part_collect_fault_valid(part_collect_fault_valid),
     .part_collect_fault_warp (part_collect_fault_warp)
 );

@@ -2,8 +2,10 @@ COLLECT_DIR := dv/unit/collect
 COLLECT_BUILD := $(BUILD)/collect
 COLLECT_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_collect_pkg.sv rtl/ram/orw_ram_sp.sv \
   rtl/models/fakeram7_256x32.sv rtl/orw_rf.sv rtl/orw_collect_unit.sv \
-  rtl/orw_collect_bank_arb.sv rtl/orw_collect_dispatch.sv rtl/orw_collect_lsu_order.sv rtl/orw_collect.sv \
+  rtl/orw_collect_bank_arb.sv rtl/orw_collect_dispatch.sv rtl/orw_collect_issue.sv \
+  rtl/orw_collect_lsu_order.sv rtl/orw_collect_release.sv rtl/orw_collect.sv \
   rtl/chk/orw_ram_sp_chk.sv rtl/chk/orw_rf_chk.sv rtl/chk/orw_collect_chk.sv \
+  rtl/chk/orw_collect_issue_chk.sv rtl/chk/orw_collect_release_chk.sv \
   $(COLLECT_DIR)/tb_collect.sv
 COLLECT_SEEDS := 1 2 3
 
