@@ -100,14 +100,21 @@ module orw_collect_issue
   assign issue_base   = 32'(sched_collect_read_issue.warp) < WarpsPerPartition ?
       warp_info[sched_collect_read_issue.warp].reg_base : '0;
 
+  // The lookup outputs have a block of their own, because the hit masks return through the RFC
+  // within the cycle, and a shared block looks like a loop to the simulator.
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
-      row_addr_t row;
-
       collect_rfc_lookup_valid[source] = issue_lookup & sched_collect_read_issue.slot_valid &
           sched_collect_read_issue.inst.src_valid[source];
       collect_rfc_lookup_slot[source] = sched_collect_read_issue.slot;
       collect_rfc_lookup_reg[source] = sched_collect_read_issue.inst.src[source];
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NumSources; source++) begin
+      row_addr_t row;
+
       issue_hit_mask[source] = collect_rfc_lookup_valid[source] ? rfc_collect_hit_mask[source] : '0;
       issue_read[source] = sched_collect_read_issue.inst.src_valid[source] &
           |(sched_collect_read_issue.mask & ~issue_hit_mask[source]);
