@@ -828,6 +828,14 @@ the end of stage 1. Its row is the victim's or the flushed entry's, which is
 known in stage 1 and registered with the other bank write fields. The locked
 entry does not change until its install at the end of stage 2.
 
+The RFC entry that a bus writes or installs is registered twice at the end of
+stage 1, once as the encoded target of the RFC write port and once decoded into
+one-hot written and installed masks with a stage-2 valid of their own. Stage 1
+takes its victim checks, the refusal of installed entries and the forwarding of
+a stage-2 allocation from the one-hot masks, so no decode of the encoded target
+lies at the start of its bank claims, and the encoded target is read by the
+RFC only.
+
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
 stage-1 decision and the stall report, ``orw_wb_stage2`` holds the stage-2
@@ -851,8 +859,8 @@ halves seen at half rate.
        forwarding of a stage-2 allocation, victim check, eviction-port and
        bank claims, and the decision: predicate, release only, hit,
        allocation, bank write or fill.
-     - stage-2 registers, bank write grant, evicted entry, row and enable
-       copies, stall report
+     - stage-2 registers, one-hot written and installed entries, bank write
+       grant, evicted entry, row and enable copies, stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.

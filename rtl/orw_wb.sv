@@ -84,37 +84,38 @@ module orw_wb
 );
 
   // stage 1
-  logic        [ResultBuses-1:0]                  head_valid_s1;
+  logic        [ResultBuses-1:0]                            head_valid_s1;
   // the head control fields, kept as nets so that the skid selects are not copied into the logic
   // behind them
   (* keep *)
-  wb_control_t [ResultBuses-1:0]                  control_s1;
-  result_t     [ResultBuses-1:0]                  head_s1;
-  lane_mask_t  [ResultBuses-1:0]                  mask_s1;
-  lane_mask_t  [ResultBuses-1:0]                  pred_s1;
-  row_data_t   [ResultBuses-1:0]                  data_s1;
-  logic        [     Queues-1:0]                  queue_completes;
-  logic        [ResultBuses-1:0]                  half_seen_s1;
-  logic        [ResultBuses-1:0]                  half_poison_s1;
-  logic        [ResultBuses-1:0]                  go_s1;
-  wb_action_e  [ResultBuses-1:0]                  action_s1;
-  rfc_index_t  [ResultBuses-1:0]                  target_s1;
-  logic        [ResultBuses-1:0]                  release_s1;
-  logic        [ResultBuses-1:0]                  poison_s1;
-  bank_write_t [   NumBanks-1:0]                  bank_write_s1;
-  logic        [   NumBanks-1:0][ResultBuses-1:0] bank_bus_s1;
-  rfc_evict_t  [   NumBanks-1:0]                  evict_s1;
+  wb_control_t [ResultBuses-1:0]                            control_s1;
+  result_t     [ResultBuses-1:0]                            head_s1;
+  lane_mask_t  [ResultBuses-1:0]                            mask_s1;
+  lane_mask_t  [ResultBuses-1:0]                            pred_s1;
+  row_data_t   [ResultBuses-1:0]                            data_s1;
+  logic        [     Queues-1:0]                            queue_completes;
+  logic        [ResultBuses-1:0]                            half_seen_s1;
+  logic        [ResultBuses-1:0]                            half_poison_s1;
+  logic        [ResultBuses-1:0]                            go_s1;
+  wb_action_e  [ResultBuses-1:0]                            action_s1;
+  rfc_index_t  [ResultBuses-1:0]                            target_s1;
+  logic        [ResultBuses-1:0]                            release_s1;
+  logic        [ResultBuses-1:0]                            poison_s1;
+  bank_write_t [   NumBanks-1:0]                            bank_write_s1;
+  logic        [   NumBanks-1:0][ResultBuses-1:0]           bank_bus_s1;
+  rfc_evict_t  [   NumBanks-1:0]                            evict_s1;
 
   // stage 2
-  logic        [ResultBuses-1:0]                  valid_s2;
-  wb_action_e  [ResultBuses-1:0]                  action_s2;
-  rfc_index_t  [ResultBuses-1:0]                  target_s2;
-  reg_idx_t    [ResultBuses-1:0]                  dst_s2;
+  reg_idx_t    [ResultBuses-1:0]                            dst_s2;
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s2;
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s2;
   // read by the record of halves at half rate only
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t        [ResultBuses-1:0]                  tag_s2;
-  logic        [ResultBuses-1:0]                  release_s2;
-  logic        [ResultBuses-1:0]                  poison_s2;
+  logic        [ResultBuses-1:0]                            valid_s2;
+  wb_action_e  [ResultBuses-1:0]                            action_s2;
+  tag_t        [ResultBuses-1:0]                            tag_s2;
+  logic        [ResultBuses-1:0]                            release_s2;
+  logic        [ResultBuses-1:0]                            poison_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   orw_wb_queue #(
@@ -178,9 +179,8 @@ module orw_wb
       .rfc_wb_flush_index_s1(rfc_wb_flush_index_s1),
       .rfc_wb_flush_row_s1  (rfc_wb_flush_row_s1),
       .wb_rfc_hit_s1        (wb_rfc_hit_s1),
-      .valid_s2             (valid_s2),
-      .action_s2            (action_s2),
-      .target_s2            (target_s2),
+      .write_entry_s2       (write_entry_s2),
+      .install_entry_s2     (install_entry_s2),
       .dst_s2               (dst_s2),
       .half_seen_s1         (half_seen_s1),
       .half_poison_s1       (half_poison_s1),
@@ -222,7 +222,9 @@ module orw_wb
 
   orw_wb_stage2 #(
       .HalfRate(HalfRate),
-      .Lanes   (Lanes)
+      .Lanes   (Lanes),
+      .Slots   (Slots),
+      .Ways    (Ways)
   ) u_stage2 (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -241,11 +243,12 @@ module orw_wb
       .evict_s1            (evict_s1),
       .valid_s2            (valid_s2),
       .action_s2           (action_s2),
-      .target_s2           (target_s2),
       .dst_s2              (dst_s2),
       .tag_s2              (tag_s2),
       .release_s2          (release_s2),
       .poison_s2           (poison_s2),
+      .write_entry_s2      (write_entry_s2),
+      .install_entry_s2    (install_entry_s2),
       .wb_rfc_evict_s2     (wb_rfc_evict_s2),
       .rfc_wb_evict_mask_s2(rfc_wb_evict_mask_s2),
       .rfc_wb_evict_data_s2(rfc_wb_evict_data_s2),

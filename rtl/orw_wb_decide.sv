@@ -30,12 +30,11 @@ module orw_wb_decide
     output logic             [   Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
 
     // stage 2 as registered, and the halves seen at half rate
-    input logic       [ResultBuses-1:0] valid_s2,
-    input wb_action_e [ResultBuses-1:0] action_s2,
-    input rfc_index_t [ResultBuses-1:0] target_s2,
-    input reg_idx_t   [ResultBuses-1:0] dst_s2,
-    input logic       [ResultBuses-1:0] half_seen_s1,
-    input logic       [ResultBuses-1:0] half_poison_s1,
+    input logic     [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s2,
+    input logic     [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s2,
+    input reg_idx_t [ResultBuses-1:0]                      dst_s2,
+    input logic     [ResultBuses-1:0]                      half_seen_s1,
+    input logic     [ResultBuses-1:0]                      half_poison_s1,
 
     // decision
     output logic        [ResultBuses-1:0]                  go_s1,
@@ -76,7 +75,6 @@ module orw_wb_decide
   rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
   way_mask_t        [      Slots-1:0]                     slot_written_s2;
   way_mask_t        [      Slots-1:0]                     slot_install_s2;
-  way_mask_t        [ResultBuses-1:0][         Slots-1:0] install_bus_s2;
 
   // Compares of the destination with the tags and of the warp with the slots, kept as nets so
   // that synthesis does not copy them into every select behind them, which loaded each
@@ -174,18 +172,8 @@ module orw_wb_decide
     slot_written_s2 = '0;
     slot_install_s2 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        for (int way = 0; way < Ways; way++) begin
-          logic target;
-          target = valid_s2[bus] && target_s2[bus].slot == SlotWidth'(slot) &&
-              target_s2[bus].way == WayWidth'(way);
-          install_bus_s2[bus][slot][way] = target && action_s2[bus] == ActionAlloc;
-          if (target && (action_s2[bus] == ActionHit || action_s2[bus] == ActionAlloc)) begin
-            slot_written_s2[slot][way] = 1'b1;
-          end
-        end
-      end
-      slot_install_s2 = slot_install_s2 | install_bus_s2[bus];
+      slot_written_s2 = slot_written_s2 | write_entry_s2[bus];
+      slot_install_s2 = slot_install_s2 | install_entry_s2[bus];
     end
   end
 
@@ -235,7 +223,7 @@ module orw_wb_decide
         logic same_slot;
         same_slot = 1'b0;
         for (int slot = 0; slot < Slots; slot++) begin
-          same_slot = same_slot || (slot_match_s1[bus][slot] && |install_bus_s2[other][slot]);
+          same_slot = same_slot || (slot_match_s1[bus][slot] && |install_entry_s2[other][slot]);
         end
         forward_s1[bus][other] = same_slot && install_match_s1[bus][other];
       end
@@ -315,7 +303,7 @@ module orw_wb_decide
         end
         for (int other = 0; other < ResultBuses; other++) begin
           if (forward_s1[bus][other]) begin
-            hit_way_s1[bus] = hit_way_s1[bus] | install_bus_s2[other][slot];
+            hit_way_s1[bus] = hit_way_s1[bus] | install_entry_s2[other][slot];
           end
         end
       end
@@ -347,7 +335,7 @@ module orw_wb_decide
         end
         for (int other = 0; other < ResultBuses; other++) begin
           if (candidate_s1[bus] && forward_s1[bus][other]) begin
-            wb_rfc_hit_s1[slot] = wb_rfc_hit_s1[slot] | install_bus_s2[other][slot];
+            wb_rfc_hit_s1[slot] = wb_rfc_hit_s1[slot] | install_entry_s2[other][slot];
           end
         end
       end

@@ -3,7 +3,9 @@ module orw_wb_stage2
   import orw_rfcwb_pkg::*;
 #(
     parameter bit HalfRate = 1'b0,
-    parameter int Lanes    = NumLanes
+    parameter int Lanes    = NumLanes,
+    parameter int Slots    = ActiveSlots,
+    parameter int Ways     = RfcEntries
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,11 +28,14 @@ module orw_wb_stage2
     // stage 2 as registered, for stage 1 and the halves seen
     output logic       [ResultBuses-1:0] valid_s2,
     output wb_action_e [ResultBuses-1:0] action_s2,
-    output rfc_index_t [ResultBuses-1:0] target_s2,
     output reg_idx_t   [ResultBuses-1:0] dst_s2,
     output tag_t       [ResultBuses-1:0] tag_s2,
     output logic       [ResultBuses-1:0] release_s2,
     output logic       [ResultBuses-1:0] poison_s2,
+
+    // cache entries that stage 2 writes or installs
+    output logic [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s2,
+    output logic [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s2,
 
     // register-file cache
     output rfc_evict_t [   NumBanks-1:0] wb_rfc_evict_s2,
@@ -84,6 +89,13 @@ module orw_wb_stage2
   logic       [   NumBanks-1:0]                  bank_evict_q;
   rfc_index_t [   NumBanks-1:0]                  evict_index_q;
 
+  typedef logic [Slots-1:0][Ways-1:0] entry_mask_t;
+  entry_mask_t [ResultBuses-1:0] write_entry_s1;
+  entry_mask_t [ResultBuses-1:0] install_entry_s1;
+  entry_mask_t [ResultBuses-1:0] write_entry_s2_q;
+  entry_mask_t [ResultBuses-1:0] install_entry_s2_q;
+  logic        [ResultBuses-1:0] valid_copy_s2_q;
+
   // stage 2 control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,11 +141,51 @@ module orw_wb_stage2
 
   assign valid_s2   = valid_s2_q;
   assign action_s2  = action_s2_q;
-  assign target_s2  = target_s2_q;
   assign dst_s2     = dst_s2_q;
   assign tag_s2     = tag_s2_q;
   assign release_s2 = release_s2_q;
   assign poison_s2  = poison_s2_q;
+
+  // The entry of a cache write or install is decoded from the stage-1 target into registers of
+  // its own, with a copy of the valid, so that the next stage-1 decision starts from one-hot flops
+  // and adds no load to target_s2_q and valid_s2_q, which the cache decodes on its own critical
+  // path.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          logic entry;
+          entry = target_s1[bus].slot == SlotWidth'(slot) && target_s1[bus].way == WayWidth'(way);
+          write_entry_s1[bus][slot][way] = entry &&
+              (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc);
+          install_entry_s1[bus][slot][way] = entry && action_s1[bus] == ActionAlloc;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_copy_s2_q    <= '0;
+      write_entry_s2_q   <= '0;
+      install_entry_s2_q <= '0;
+    end else begin
+      valid_copy_s2_q <= go_s1;
+      for (int bus = 0; bus < ResultBuses; bus++) begin
+        if (head_valid_s1[bus]) begin
+          write_entry_s2_q[bus]   <= write_entry_s1[bus];
+          install_entry_s2_q[bus] <= install_entry_s1[bus];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      write_entry_s2[bus]   = write_entry_s2_q[bus] & {(Slots * Ways) {valid_copy_s2_q[bus]}};
+      install_entry_s2[bus] = install_entry_s2_q[bus] & {(Slots * Ways) {valid_copy_s2_q[bus]}};
+    end
+  end
 
   // bank writes and evictions
   always_ff @(posedge clk or negedge rst_n) begin
