@@ -786,6 +786,10 @@ write-back registered at the end of stage 1. The only stage-1 signals read in
 the same cycle are the hit marks (``wb_rfc_hit_s1``), which the flush end
 needs. They are formed from registers alone (the stage-1 heads, the squash
 bits, the entries and stage 2), not from the bank grants or the allocation.
+A write port names its entry by a one-hot mask over the slots and entries, and
+an allocation names it again in a one-hot install mask, so the locks, dirty bits
+and victims that stage 1 reads in the same cycle are a few gates from the
+registers of write-back.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
 RFC_EN falls. When the warp was demoted because all its lanes exited
@@ -828,13 +832,14 @@ the end of stage 1. Its row is the victim's or the flushed entry's, which is
 known in stage 1 and registered with the other bank write fields. The locked
 entry does not change until its install at the end of stage 2.
 
-The RFC entry that a bus writes or installs is registered twice at the end of
-stage 1, once as the encoded target of the RFC write port and once decoded into
-one-hot written and installed masks with a stage-2 valid of their own. Stage 1
-takes its victim checks, the refusal of installed entries and the forwarding of
-a stage-2 allocation from the one-hot masks, so no decode of the encoded target
-lies at the start of its bank claims, and the encoded target is read by the
-RFC only.
+The RFC entry that a bus writes or installs is decoded from its target in
+stage 1 and registered at the end of the stage as one-hot written and installed
+masks with a stage-2 valid of their own. The encoded target is not kept in
+stage 2. The masks drive the RFC write port, and stage 1 takes its victim
+checks, the refusal of installed entries and the forwarding of a stage-2
+allocation from the same masks. No decode of a target therefore lies on the
+path from the stage-2 registers through the RFC's locks and victims to the bank
+claims and skid pops that stage 1 decides in the same cycle.
 
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the

@@ -124,10 +124,12 @@ module orw_rfc
   cache_row_t [ Entries-1:0]                                                flat_data;
 
   // Write-back registers its installs, writes and evictions at the end of stage 1, and the cache
-  // takes them from those registers, so no register here waits on the decision of stage 1. An
-  // entry is locked in the cycle its install is in stage 2. The dirty bit of an entry that a
-  // flush takes is cleared in the cycle of its bank write, and until then it reads as clean
-  // unless stage 2 wrote the entry in the cycle of the take.
+  // takes them from those registers, so no register here waits on the decision of stage 1. The
+  // written and installed entries arrive one-hot, so the locks, dirty bits and victims that stage 1
+  // reads are a few gates from the flops of write-back. An entry is locked in the cycle its
+  // install is in stage 2. The dirty bit of an entry that a flush takes is cleared in the cycle of
+  // its bank write, and until then it reads as clean unless stage 2 wrote the entry in the cycle
+  // of the take.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int way = 0; way < Ways; way++) begin
@@ -246,11 +248,10 @@ module orw_rfc
         write_row[slot][way]   = '0;
         write_bus[slot][way]   = '0;
         for (int bus = 0; bus < ResultBuses; bus++) begin
-          if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].target.slot == SlotWidth'(slot) &&
-              wb_rfc_write_s2[bus].target.way == WayWidth'(way)) begin
+          write_alloc[slot][way] = write_alloc[slot][way] | wb_rfc_write_s2[bus].install[slot][way];
+          if (wb_rfc_write_s2[bus].entry[slot][way]) begin
             write_bus[slot][way][bus] = 1'b1;
             write_hit[slot][way]      = write_hit[slot][way] | !wb_rfc_write_s2[bus].alloc;
-            write_alloc[slot][way]    = write_alloc[slot][way] | wb_rfc_write_s2[bus].alloc;
             write_mask[slot][way]     = write_mask[slot][way] | lanes_t'(wb_rfc_write_s2[bus].mask);
             write_hint[slot][way]     = write_hint[slot][way] | wb_rfc_write_s2[bus].hint;
             write_reg[slot][way]      = write_reg[slot][way] | wb_rfc_write_s2[bus].register_index;

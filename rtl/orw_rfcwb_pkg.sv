@@ -58,11 +58,15 @@ package orw_rfcwb_pkg;
     logic [HintWidth-1:0] distance;
   } rfc_entry_state_t;
 
-  // stage-2 write into the cache
+  // one bit per entry of the whole cache, of which a smaller cache uses the low slots and ways
+  typedef logic [ActiveSlots-1:0][RfcEntries-1:0] rfc_entry_mask_t;
+
+  // stage-2 write into the cache, its entry one-hot and repeated in install by an allocation
   typedef struct packed {
     logic valid;
     logic alloc;
-    rfc_index_t target;
+    rfc_entry_mask_t entry;
+    rfc_entry_mask_t install;
     reg_idx_t register_index;
     row_addr_t row;
     hint_t hint;

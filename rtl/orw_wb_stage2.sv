@@ -74,7 +74,6 @@ module orw_wb_stage2
   logic       [ResultBuses-1:0]                  release_s2_q;
   logic       [ResultBuses-1:0]                  poison_s2_q;
   tag_t       [ResultBuses-1:0]                  tag_s2_q;
-  rfc_index_t [ResultBuses-1:0]                  target_s2_q;
   reg_idx_t   [ResultBuses-1:0]                  dst_s2_q;
   row_addr_t  [ResultBuses-1:0]                  row_s2_q;
   hint_t      [ResultBuses-1:0]                  hint_s2_q;
@@ -104,7 +103,6 @@ module orw_wb_stage2
       release_s2_q <= '0;
       poison_s2_q  <= '0;
       tag_s2_q     <= '0;
-      target_s2_q  <= '0;
       dst_s2_q     <= '0;
       row_s2_q     <= '0;
       hint_s2_q    <= '0;
@@ -118,7 +116,6 @@ module orw_wb_stage2
           release_s2_q[bus] <= release_s1[bus];
           poison_s2_q[bus]  <= poison_s1[bus];
           tag_s2_q[bus]     <= control_s1[bus].tag;
-          target_s2_q[bus]  <= target_s1[bus];
           dst_s2_q[bus]     <= control_s1[bus].dst;
           row_s2_q[bus]     <= control_s1[bus].row;
           hint_s2_q[bus]    <= control_s1[bus].hint;
@@ -146,10 +143,9 @@ module orw_wb_stage2
   assign release_s2 = release_s2_q;
   assign poison_s2  = poison_s2_q;
 
-  // The entry of a cache write or install is decoded from the stage-1 target into registers of
-  // its own, with a copy of the valid, so that the next stage-1 decision starts from one-hot flops
-  // and adds no load to target_s2_q and valid_s2_q, which the cache decodes on its own critical
-  // path.
+  // The entry of a cache write or install is registered one-hot, with a copy of the valid, so that
+  // the cache and the next stage-1 decision start from flops and no decode of the target lies on
+  // the path from the cache's locks and victims into stage 1.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
@@ -272,7 +268,12 @@ module orw_wb_stage2
       wb_rfc_write_s2[bus].valid = valid_s2_q[bus] &&
           (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc);
       wb_rfc_write_s2[bus].alloc = action_s2_q[bus] == ActionAlloc;
-      wb_rfc_write_s2[bus].target = target_s2_q[bus];
+      wb_rfc_write_s2[bus].entry = '0;
+      wb_rfc_write_s2[bus].install = '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        wb_rfc_write_s2[bus].entry[slot][Ways-1:0]   = write_entry_s2[bus][slot];
+        wb_rfc_write_s2[bus].install[slot][Ways-1:0] = install_entry_s2[bus][slot];
+      end
       wb_rfc_write_s2[bus].register_index = dst_s2_q[bus];
       wb_rfc_write_s2[bus].row = row_s2_q[bus];
       wb_rfc_write_s2[bus].hint = hint_s2_q[bus];

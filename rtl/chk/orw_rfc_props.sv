@@ -35,7 +35,7 @@ module orw_rfc_props
   logic [Slots-1:0][Ways-1:0]            copied_q;
   logic [Slots-1:0][Ways-1:0]            lock_allowed_q;
   logic [Slots-1:0][Ways-1:0]            hit_s1_q;
-  logic                                  bad_target;
+  logic                                  bad_entry;
   logic                                  double_write;
   logic                                  double_install;
   logic                                  second_copy;
@@ -44,33 +44,48 @@ module orw_rfc_props
   logic                                  hit_wrong;
   logic                                  flush_drop;
 
-  // contract of write-back: a write names an existing entry, each entry takes one write and
-  // each slot one install a cycle, an install goes only into an entry that could be locked for
-  // it one cycle before and never makes a second copy of its register, and a hit goes only into
-  // the entry marked in stage 1
+  // contract of write-back: a write names exactly one entry of the cache and an install is that
+  // entry, each entry takes one write and each slot one install a cycle, an install goes only into
+  // an entry that could be locked for it one cycle before and never makes a second copy of its
+  // register, and a hit goes only into the entry marked in stage 1
   always_comb begin
     double_write   = 1'b0;
     double_install = 1'b0;
     second_copy    = 1'b0;
-    bad_target     = 1'b0;
+    bad_entry      = 1'b0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      bad_target |= wb_rfc_write_s2[bus].valid &&
-          (int'(wb_rfc_write_s2[bus].target.slot) >= Slots ||
-           int'(wb_rfc_write_s2[bus].target.way) >= Ways);
+      rfc_entry_mask_t present;
+      rfc_entry_mask_t named;
+      present = '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        present[slot][Ways-1:0] = '1;
+      end
+      named = wb_rfc_write_s2[bus].entry & present;
+      if (wb_rfc_write_s2[bus].valid) begin
+        bad_entry |= named == '0 || (named & (named - 1'b1)) != '0 ||
+            named != wb_rfc_write_s2[bus].entry;
+      end else begin
+        bad_entry |= wb_rfc_write_s2[bus].entry != '0;
+      end
+      if (wb_rfc_write_s2[bus].alloc) begin
+        bad_entry |= wb_rfc_write_s2[bus].install != wb_rfc_write_s2[bus].entry;
+      end else begin
+        bad_entry |= wb_rfc_write_s2[bus].install != '0;
+      end
       for (int other = bus + 1; other < ResultBuses; other++) begin
-        if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[other].valid) begin
-          double_write |= wb_rfc_write_s2[bus].target == wb_rfc_write_s2[other].target;
-          double_install |= wb_rfc_write_s2[bus].alloc && wb_rfc_write_s2[other].alloc &&
-              wb_rfc_write_s2[bus].target.slot == wb_rfc_write_s2[other].target.slot;
+        double_write |= (wb_rfc_write_s2[bus].entry & wb_rfc_write_s2[other].entry) != '0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          double_install |= wb_rfc_write_s2[bus].install[slot] != '0 &&
+              wb_rfc_write_s2[other].install[slot] != '0;
         end
       end
-      for (int way = 0; way < Ways; way++) begin
-        if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc &&
-            wb_rfc_write_s2[bus].target.way != way_t'(way)) begin
-          second_copy |= entry_valid_q[wb_rfc_write_s2[bus].target.slot][way] &&
-              !entry_lock[wb_rfc_write_s2[bus].target.slot][way] &&
-              entry_reg_q[wb_rfc_write_s2[bus].target.slot][way] ==
-              wb_rfc_write_s2[bus].register_index;
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (wb_rfc_write_s2[bus].install[slot] != '0 &&
+              !wb_rfc_write_s2[bus].install[slot][way]) begin
+            second_copy |= entry_valid_q[slot][way] && !entry_lock[slot][way] &&
+                entry_reg_q[slot][way] == wb_rfc_write_s2[bus].register_index;
+          end
         end
       end
     end
@@ -88,8 +103,8 @@ module orw_rfc_props
     end
   end
 
-  rfc_write_target_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_target);
+  rfc_write_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_entry);
 
   rfc_one_write_a :
   assert property (@(posedge clk) disable iff (!rst_n) !double_write);
