@@ -175,6 +175,13 @@ two such rows.
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
+   * - RFC event counts not checked by the unit test
+     - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
+       line but does not compare them with the writes it sees. The cache takes its written and installed entries from the one-hot
+       masks of its write port, and the valid flag of that port is read only by the allocation
+       count, so a fault of the flag in write-back stage 2 (mutant ``m37``) passes ``test-rfc``.
+       The entry property ``rfc_write_entry_a`` catches it in ``formal-sim-rfc-0``, which is
+       therefore a test of that row.
    * - Timing at the slow corner
      - ``make synth`` misses 2.6 ns at the slow corner. The best joined figures are -171.6 ps at
        full rate (``synth-0``) and -96.0 ps at half rate (``synth-1``), measured before the cut of
