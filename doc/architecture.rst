@@ -250,6 +250,12 @@ predicate), its next-use hint, the port, load and store flags, the PC, the lane
 mask and a squash bit. The entry number is the ``tag.entry`` of the dispatch,
 so write-back reads the destination by tag without a search.
 
+``orw_scoreboard`` holds the entry table, the head and tail pointers, the
+sequence numbers and the stop and trap state of each warp. The hazard checks
+and the ready, depend, long-wait and drained registers are placed in
+``orw_scoreboard_ready``, and the retire and trap grants with the retire trace
+and the trap record in ``orw_scoreboard_retire``.
+
 .. list-table::
    :header-rows: 1
 

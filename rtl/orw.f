@@ -24,6 +24,8 @@ rtl/orw_sched_pick.sv
 rtl/orw_sched_slot.sv
 rtl/orw_scoreboard.sv
 rtl/orw_scoreboard_hazard.sv
+rtl/orw_scoreboard_ready.sv
+rtl/orw_scoreboard_retire.sv
 rtl/orw_simt.sv
 rtl/orw_simt_arb.sv
 rtl/orw_simt_brx.sv

@@ -2,6 +2,7 @@ rtl/chk/orw_ram_sp_chk.sv
 rtl/chk/orw_fetch_chk.sv
 rtl/chk/orw_decode_chk.sv
 rtl/chk/orw_scoreboard_chk.sv
+rtl/chk/orw_scoreboard_retire_chk.sv
 rtl/chk/orw_complete_chk.sv
 rtl/chk/orw_sched_chk.sv
 rtl/chk/orw_sched_slot_chk.sv

@@ -81,8 +81,6 @@ module orw_scoreboard
 
   localparam int W = WarpsPerPartition;
   localparam int E = PendingEntries;
-  localparam int Readers = NumCollectors + WarShadows + 1;
-  localparam int NextReaders = Readers + 1;
 
   // pending entries
   logic       [W-1:0][E-1:0] valid_q;
@@ -118,9 +116,7 @@ module orw_scoreboard
   logic       [W-1:0][E-1:0] fault_hit;
   cause_e     [W-1:0][E-1:0] fault_cause;
   logic       [W-1:0][E-1:0] squash_d;
-  logic       [W-1:0]        retire_request;
   logic       [W-1:0]        retire_grant;
-  logic       [W-1:0]        trap_request;
   logic       [W-1:0]        trap_grant;
   logic       [W-1:0]        head_done_d;
   logic       [W-1:0]        head_fault_d;
@@ -204,15 +200,6 @@ module orw_scoreboard
         age = entry_id_t'(e) - head_q[w];
         squash_d[w][e] = valid_q[w][e] & (trapped_q[w] | (found & (age > fault_age)));
       end
-    end
-  end
-
-  // Retire and trap requests at the head. A launch finds its warp drained, with no done head, so
-  // the retire request leaves the launch out to keep its decode off the retire order.
-  always_comb begin
-    for (int w = 0; w < W; w++) begin
-      retire_request[w] = head_done_q[w] & (~head_fault_q[w] | trapped_q[w]);
-      trap_request[w]   = (watchdog_q[w] | (head_fault_q[w] & ~trapped_q[w])) & ~launch_hit[w];
     end
   end
 
@@ -369,163 +356,37 @@ module orw_scoreboard
     end
   end
 
-  // hazard checks of each head and of the entry behind it
-  logic   [         W-1:0]        ready_d;
-  logic   [         W-1:0]        next_ready_d;
-  logic   [         W-1:0][E-1:0] depend_d;
-  logic   [         W-1:0][E-1:0] next_depend_d;
-  logic   [         W-1:0]        wait_long_d;
-  issue_t [WarShadows-1:0]        shadow_q;
-  logic   [WarShadows-1:0]        shadow_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_valid_q <= '0;
-      shadow_q <= '0;
-    end else begin
-      shadow_valid_q[0] <= sched_issue_valid && inst_needs_collector(sched_issue.inst);
-      shadow_q[0] <= sched_issue;
-      for (int s = 1; s < WarShadows; s++) begin
-        shadow_valid_q[s] <= shadow_valid_q[s-1];
-        shadow_q[s] <= shadow_q[s-1];
-      end
-    end
-  end
-
-  for (genvar w = 0; w < W; w++) begin : g_hazard
-    logic      [            E:0]                 entry_valid;
-    logic      [            E:0]                 entry_busy;
-    logic      [            E:0]                 entry_woken;
-    sb_entry_t [            E:0]                 entry;
-    logic      [          E-1:0]                 in_use;
-    logic      [          E-1:0]                 free_entries;
-    logic                                        two_free;
-    logic      [    Readers-1:0][NumSources-1:0] reader_pending;
-    reg_idx_t  [    Readers-1:0][NumSources-1:0] reader_reg;
-    logic      [NextReaders-1:0][NumSources-1:0] next_reader_pending;
-    reg_idx_t  [NextReaders-1:0][NumSources-1:0] next_reader_reg;
-    logic                                        issuing;
-    logic                                        ready;
-    logic                                        head_blocks_next;
-    logic                                        next_valid;
-    logic                                        next_ready;
-    // verilator lint_off UNUSEDSIGNAL
-    // the issuing instruction and the head never wake, and the head's long wait is reported
-    logic      [            E:0]                 depend;
-    logic      [          E+1:0]                 next_depend;
-    logic                                        unused_long;
-    // verilator lint_on UNUSEDSIGNAL
-
-    // the issuing instruction stands in as a ninth entry until it is written
-    assign issuing = alloc_hit[w];
-    assign entry_valid = {issuing, valid_q[w]};
-    assign entry_busy = {issuing & ~sched_issue.inst.fault, valid_q[w] & ~done_now[w]};
-    assign entry_woken = {1'b0, woken_now[w]};
-    assign entry = {sb_entry_of(sched_issue.inst), entry_q[w]};
-    assign in_use = valid_q[w] | (issuing ? E'(1) << tail_q[w] : '0);
-
-    // the entry behind the head needs the two entries from the tail on
-    assign free_entries = ~in_use;
-    assign two_free = |(free_entries & ~(free_entries & (~free_entries + 1'b1)));
-
-    always_comb begin
-      for (int c = 0; c < NumCollectors; c++) begin
-        for (int s = 0; s < NumSources; s++) begin
-          reader_pending[c][s] = collect_sb_war_valid[c] && collect_sb_war_warp[c] == warp_id_t'(w)
-                               && collect_sb_war_pending[c][s];
-          reader_reg[c][s] = collect_sb_war_reg[c][s];
-        end
-      end
-      for (int r = 0; r < WarShadows; r++) begin
-        for (int s = 0; s < NumSources; s++) begin
-          reader_pending[NumCollectors+r][s] = shadow_valid_q[r]
-              && shadow_q[r].warp == warp_id_t'(w) && shadow_q[r].inst.src_valid[s];
-          reader_reg[NumCollectors+r][s] = shadow_q[r].inst.src[s];
-        end
-      end
-      for (int s = 0; s < NumSources; s++) begin
-        reader_pending[Readers-1][s] = issuing && inst_needs_collector(sched_issue.inst) &&
-            sched_issue.inst.src_valid[s];
-        reader_reg[Readers-1][s] = sched_issue.inst.src[s];
-      end
-
-      // the head's sources are unread when the entry behind it issues
-      next_reader_pending[Readers-1:0] = reader_pending;
-      next_reader_reg[Readers-1:0] = reader_reg;
-      for (int s = 0; s < NumSources; s++) begin
-        next_reader_pending[NextReaders-1][s] = inst_needs_collector(decode_sched_head[w]) &&
-            decode_sched_head[w].src_valid[s];
-        next_reader_reg[NextReaders-1][s] = decode_sched_head[w].src[s];
-      end
-    end
-
-    orw_scoreboard_hazard #(
-        .Entries(E + 1),
-        .Readers(Readers)
-    ) u_hazard (
-        .head_valid    (decode_sched_head_valid[w]),
-        .head          (decode_sched_head[w]),
-        .entry_valid   (entry_valid),
-        .entry_busy    (entry_busy),
-        .entry_woken   (entry_woken),
-        .entry         (entry),
-        .entry_free    (~&in_use),
-        .reader_pending(reader_pending),
-        .reader_reg    (reader_reg),
-        .ready         (ready),
-        .wait_long     (wait_long_d[w]),
-        .depend        (depend)
-    );
-
-    // the head counts as a pending entry that has not woken
-    assign head_blocks_next = decode_sched_head[w].fault || decode_sched_head[w].port == PortCtrl;
-    assign next_valid = decode_sched_head_valid[w] & decode_sched_next_valid[w] & ~head_blocks_next;
-
-    orw_scoreboard_hazard #(
-        .Entries(E + 2),
-        .Readers(NextReaders)
-    ) u_next_hazard (
-        .head_valid    (next_valid),
-        .head          (decode_sched_next[w]),
-        .entry_valid   ({1'b1, entry_valid}),
-        .entry_busy    ({1'b1, entry_busy}),
-        .entry_woken   ({1'b0, entry_woken}),
-        .entry         ({sb_entry_of(decode_sched_head[w]), entry}),
-        .entry_free    (two_free),
-        .reader_pending(next_reader_pending),
-        .reader_reg    (next_reader_reg),
-        .ready         (next_ready),
-        .wait_long     (unused_long),
-        .depend        (next_depend)
-    );
-
-    assign ready_d[w] = ready & ~stopped_q[w] & ~trapped_q[w] & ~warp_kill[w]
-                      & ~(issuing & sched_issue.inst.fault) & ~launch_hit[w];
-    assign next_ready_d[w] = next_ready & ~stopped_q[w] & ~trapped_q[w] & ~warp_kill[w]
-                           & ~(issuing & sched_issue.inst.fault) & ~launch_hit[w];
-    assign depend_d[w] = depend[E-1:0];
-    assign next_depend_d[w] = next_depend[E-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sb_sched_ready <= '0;
-      sb_sched_next_ready <= '0;
-      sb_sched_depend <= '0;
-      sb_sched_next_depend <= '0;
-      sb_sched_wait_long <= '0;
-      sb_part_drained <= '1;
-    end else begin
-      sb_sched_ready <= ready_d;
-      sb_sched_next_ready <= next_ready_d;
-      sb_sched_depend <= depend_d;
-      sb_sched_next_depend <= next_depend_d;
-      sb_sched_wait_long <= wait_long_d;
-      for (int w = 0; w < W; w++) begin
-        sb_part_drained[w] <= ~|valid_q[w];
-      end
-    end
-  end
+  // hazard checks and the registers to the scheduler
+  orw_scoreboard_ready u_ready (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .warp_kill              (warp_kill),
+      .decode_sched_head_valid(decode_sched_head_valid),
+      .decode_sched_head      (decode_sched_head),
+      .decode_sched_next_valid(decode_sched_next_valid),
+      .decode_sched_next      (decode_sched_next),
+      .sched_issue_valid      (sched_issue_valid),
+      .sched_issue            (sched_issue),
+      .collect_sb_war_valid   (collect_sb_war_valid),
+      .collect_sb_war_warp    (collect_sb_war_warp),
+      .collect_sb_war_reg     (collect_sb_war_reg),
+      .collect_sb_war_pending (collect_sb_war_pending),
+      .valid_q                (valid_q),
+      .done_now               (done_now),
+      .woken_now              (woken_now),
+      .entry_q                (entry_q),
+      .tail_q                 (tail_q),
+      .stopped_q              (stopped_q),
+      .trapped_q              (trapped_q),
+      .launch_hit             (launch_hit),
+      .alloc_hit              (alloc_hit),
+      .sb_sched_ready         (sb_sched_ready),
+      .sb_sched_next_ready    (sb_sched_next_ready),
+      .sb_sched_depend        (sb_sched_depend),
+      .sb_sched_next_depend   (sb_sched_next_depend),
+      .sb_sched_wait_long     (sb_sched_wait_long),
+      .sb_part_drained        (sb_part_drained)
+  );
 
   // fault seen this cycle
   always_comb begin
@@ -557,114 +418,31 @@ module orw_scoreboard
     end
   end
 
-  // retire, round robin over warps with a done head
-  logic     [  W-1:0] retire_above_q;
-  logic     [2*W-1:0] retire_ordered;
-  logic     [2*W-1:0] retire_ordered_grant;
-  logic               retire_any;
-  warp_id_t           retire_pick;
-  seq_t     [  W-1:0] retire_seq_now;
-  seq_t               retire_seq;
-  logic               retire_squashed;
-
-  // or of the lower bits by a log-depth prefix
-  function automatic logic [2*W-1:0] lower_or(logic [2*W-1:0] bits);
-    logic [2*W-1:0] lower;
-    lower = bits << 1;
-    for (int step = 1; step < 2 * W; step = step * 2) begin
-      lower = lower | (lower << step);
-    end
-    return lower;
-  endfunction
-
-  always_comb begin
-    retire_ordered       = {retire_request, retire_request & retire_above_q};
-    retire_ordered_grant = retire_ordered & ~lower_or(retire_ordered);
-    retire_grant         = retire_ordered_grant[W+:W] | retire_ordered_grant[0+:W];
-    retire_any           = |retire_request;
-  end
-
-  // the squashed bit is the warp's own trap or head fault, so one bit per warp is muxed
-  always_comb begin
-    retire_pick     = '0;
-    retire_seq      = '0;
-    retire_squashed = 1'b0;
-    for (int w = 0; w < W; w++) begin
-      retire_seq_now[w] = retire_seq_q[w] + seq_t'(retire_grant_q[w]);
-      retire_pick       = retire_pick | (retire_grant[w] ? warp_id_t'(w) : '0);
-      retire_seq        = retire_seq | (retire_grant[w] ? retire_seq_now[w] : '0);
-      retire_squashed   = retire_squashed | (retire_grant[w] & (trapped_q[w] | head_fault_q[w]));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_above_q <= '0;
-      sb_trace_retire_valid <= 1'b0;
-      sb_trace_retire <= '0;
-    end else begin
-      sb_trace_retire_valid <= retire_any;
-      if (retire_any) begin
-        retire_above_q <= W'(lower_or((2 * W)'(retire_grant)));
-        sb_trace_retire.warp <= global_warp(retire_pick, PartitionId);
-        sb_trace_retire.seq <= retire_seq;
-        sb_trace_retire.squashed <= retire_squashed;
-      end
-    end
-  end
-
-  // trap events, lowest warp first
-  logic      trap_any;
-  warp_id_t  trap_pick;
-  logic      trap_stage_valid_q;
-  warp_id_t  trap_stage_warp_q;
-  entry_id_t trap_stage_entry_q;
-  logic      trap_stage_watchdog_q;
-
-  always_comb begin
-    trap_any  = |trap_request;
-    trap_pick = '0;
-    for (int w = W - 1; w >= 0; w--) begin
-      if (trap_request[w]) begin
-        trap_pick = warp_id_t'(w);
-      end
-    end
-    trap_grant = '0;
-    trap_grant[trap_pick] = trap_any;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trap_stage_valid_q <= 1'b0;
-      trap_stage_warp_q <= '0;
-      trap_stage_entry_q <= '0;
-      trap_stage_watchdog_q <= 1'b0;
-      sb_trap_event_valid <= 1'b0;
-      sb_trap_event <= '0;
-    end else begin
-      trap_stage_valid_q <= trap_any;
-      if (trap_any) begin
-        trap_stage_warp_q <= trap_pick;
-        trap_stage_entry_q <= 32'(trap_pick) < W ? head_q[trap_pick] : '0;
-        trap_stage_watchdog_q <= 32'(trap_pick) < W && watchdog_q[trap_pick];
-      end
-
-      sb_trap_event_valid <= trap_stage_valid_q;
-      if (trap_stage_valid_q) begin
-        sb_trap_event.warp <= trap_stage_warp_q;
-        if (32'(trap_stage_warp_q) < W) begin
-          if (trap_stage_watchdog_q) begin
-            sb_trap_event.pc <= decode_sb_next_pc[trap_stage_warp_q];
-            sb_trap_event.cause <= CauseWatchdog;
-            sb_trap_event.mask <= simt_sched_active[trap_stage_warp_q];
-          end else begin
-            sb_trap_event.pc <= pc_q[trap_stage_warp_q][trap_stage_entry_q];
-            sb_trap_event.cause <= cause_q[trap_stage_warp_q][trap_stage_entry_q];
-            sb_trap_event.mask <= mask_q[trap_stage_warp_q][trap_stage_entry_q];
-          end
-        end
-      end
-    end
-  end
+  // retire and trap grants, trace and trap records
+  orw_scoreboard_retire #(
+      .PartitionId(PartitionId)
+  ) u_retire (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .launch_hit           (launch_hit),
+      .head_q               (head_q),
+      .head_done_q          (head_done_q),
+      .head_fault_q         (head_fault_q),
+      .trapped_q            (trapped_q),
+      .watchdog_q           (watchdog_q),
+      .retire_grant_q       (retire_grant_q),
+      .retire_seq_q         (retire_seq_q),
+      .cause_q              (cause_q),
+      .pc_q                 (pc_q),
+      .mask_q               (mask_q),
+      .decode_sb_next_pc    (decode_sb_next_pc),
+      .simt_sched_active    (simt_sched_active),
+      .retire_grant         (retire_grant),
+      .trap_grant           (trap_grant),
+      .sb_trace_retire_valid(sb_trace_retire_valid),
+      .sb_trace_retire      (sb_trace_retire),
+      .sb_trap_event_valid  (sb_trap_event_valid),
+      .sb_trap_event        (sb_trap_event)
+  );
 
 endmodule

@@ -16,8 +16,6 @@ module orw_scoreboard_chk
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] valid_q,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] done_q,
     input entry_id_t [WarpsPerPartition-1:0]                     tail_q,
-    input logic      [WarpsPerPartition-1:0]                     launch_hit,
-    input logic      [WarpsPerPartition-1:0]                     trap_grant,
     input logic      [WarpsPerPartition-1:0]                     retire_grant,
     input logic      [    NumCollectors-1:0]                     collect_sb_war_valid,
     input warp_id_t  [    NumCollectors-1:0]                     collect_sb_war_warp,
@@ -30,9 +28,7 @@ module orw_scoreboard_chk
     input entry_id_t                                             simt_sb_complete_entry,
     input logic                                                  collect_sb_drop_valid,
     input warp_id_t                                              collect_sb_drop_warp,
-    input entry_id_t                                             collect_sb_drop_entry,
-    input logic                                                  sb_trace_retire_valid,
-    input logic                                                  sb_trap_event_valid
+    input entry_id_t                                             collect_sb_drop_entry
 );
 
   localparam int W = WarpsPerPartition;
@@ -145,10 +141,6 @@ module orw_scoreboard_chk
     retire_done_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       retire_grant[w] |-> valid_q[w][head_q[w]] && done_q[w][head_q[w]]);
-
-    // the retire request does not look at the launch, which only finds a drained warp
-    retire_not_at_launch_a :
-    assert property (@(posedge clk) disable iff (!rst_n) launch_hit[w] |-> !retire_grant[w]);
   end
 
   // allocation at the tail of a table with room
@@ -188,32 +180,6 @@ module orw_scoreboard_chk
     |-> valid_q[collect_sb_drop_warp][collect_sb_drop_entry]
         && !done_q[collect_sb_drop_warp][collect_sb_drop_entry]);
 
-  // one retire and one trap per cycle, one trap per warp per launch
-  retire_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire_grant));
-
-  trap_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trap_grant));
-
-  logic [W-1:0] trapped_once_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trapped_once_q <= '0;
-    end else begin
-      trapped_once_q <= (trapped_once_q | trap_grant) & ~launch_hit;
-    end
-  end
-
-  trap_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(trap_grant & trapped_once_q)));
-
-  retire_seen_c :
-  cover property (@(posedge clk) disable iff (!rst_n) sb_trace_retire_valid);
-
-  trap_seen_c :
-  cover property (@(posedge clk) disable iff (!rst_n) sb_trap_event_valid);
-
 endmodule
 
 bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
@@ -228,8 +194,6 @@ bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
     .valid_q               (valid_q),
     .done_q                (done_q),
     .tail_q                (tail_q),
-    .launch_hit            (launch_hit),
-    .trap_grant            (trap_grant),
     .retire_grant          (retire_grant),
     .collect_sb_war_valid  (collect_sb_war_valid),
     .collect_sb_war_warp   (collect_sb_war_warp),
@@ -242,7 +206,5 @@ bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
     .simt_sb_complete_entry(simt_sb_complete_entry),
     .collect_sb_drop_valid (collect_sb_drop_valid),
     .collect_sb_drop_warp  (collect_sb_drop_warp),
-    .collect_sb_drop_entry (collect_sb_drop_entry),
-    .sb_trace_retire_valid (sb_trace_retire_valid),
-    .sb_trap_event_valid   (sb_trap_event_valid)
+    .collect_sb_drop_entry (collect_sb_drop_entry)
 );
