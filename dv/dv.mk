@@ -105,8 +105,9 @@ dv-top-rand-init: $(DV_SIM_FULL) $(DV_IMAGES)
 $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
-# shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit
-DV_HALF_DIRECTED := port_stream sfu_trap
+# shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
+# and a kill that follows the exit event of its warp
+DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)

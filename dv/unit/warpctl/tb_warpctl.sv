@@ -520,6 +520,41 @@ module tb_warpctl;
     if (!warp_free[4] || !warp_free[20] || !warp_free[28] || !barrier_free[14])
       fail("three drained together: slots or barrier not free");
 
+    // a kill after the exit event of the same warp changes no barrier count, and the record
+    // still reports the trap
+    clear_counts();
+    start_warp(16, 20, 10, 2);
+    start_warp(41, 20, 10, 2);
+    drained[16] = 1'b0;
+    end_warp(16);
+    step(3);
+    kill[16] = 1'b1;
+    kill_cause[16] = CausePoison;
+    step(10);
+    if (exit_valid || barrier_free[10])
+      fail("exit then kill: record or free barrier before the drain");
+    drained[16] = 1'b1;
+    wait_exit(16, 1'b1, CausePoison);
+    step(2);
+    if (barrier_free[10]) fail("exit then kill: barrier 10 free while warp 41 runs");
+    last_arrival = cycle;
+    arrive(41);
+    step(3);
+    expect_release(41, 1, last_arrival + ReleaseDelay, "exit then kill");
+    end_warp(41);
+    wait_exit(41, 1'b0, CauseNone);
+    step(2);
+    if (!barrier_free[10]) fail("barrier 10 not free after its CTA ended");
+
+    // the relaunched slot starts with no end and an empty drain count
+    clear_counts();
+    start_warp(16, 21, 10, 1);
+    if (draining[16]) fail("relaunched warp 16 has ended before its exit event");
+    ended = cycle;
+    end_warp(16);
+    expect_exit_valid(ended + EndExitDelay, "relaunch after exit and kill");
+    wait_exit(16, 1'b0, CauseNone);
+
     // a backing store that is not a multiple of 32 fails the launch
     clear_counts();
     launch             = '0;
