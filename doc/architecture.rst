@@ -1178,24 +1178,72 @@ release (``warpctl_simt_bar_release``) comes in the second cycle after the
 arrival that completes the barrier. A barrier id is free once every warp of its
 CTA has ended.
 
-A warp ends on its exit event or when the trap unit kills it. A warp that ends
-on its exit event counts as ended at its barrier at once. A killed warp counts
-only when its exit record is loaded, because a store that it presented before
-a watchdog trap may still be performed until the drain. Drained means no
-pending scoreboard entry, no control operation, spill or fill in the stack
-unit, not bound in the scheduler and no RFC slot bound to it or dirty. The
-partition's report (``part_warpctl_drained``) is registered before the exit
-selection and the barrier counts, because its path starts at the write-back
-stage-2 registers and would not also pass the exit selection within the cycle.
-The exit record is loaded, lowest slot first, in the cycle after the report
-has been high in four consecutive cycles of the ended warp. For a warp that is
-already drained when its exit event or kill comes in cycle e, ``exit_valid``
-rises in cycle e + 6 at the earliest. For a report that rises in cycle d after
-the warp has ended, it rises in cycle d + 5 at the earliest. A killed warp is
-counted at its barrier in the cycle in which its record is loaded, so the
-barrier can release in the cycle after ``exit_valid`` rises. The slot is freed
-when the record is accepted, and ``lsu_warp_done_valid`` is raised for it in
-the next cycle (see Loads and stores).
+A warp ends on its exit event or when the trap unit kills it, and it is
+counted at its barrier once, at its first end, which sets the slot's
+end-counted bit. A warp that ends on its exit event is counted in the cycle of
+the event. A killed warp is counted in the cycle in which its exit record is
+loaded, because a store that it presented before a watchdog trap may still be
+performed until the drain. Its barrier can then release in the cycle after
+``exit_valid`` rises. A kill that comes after the warp has ended on its exit
+event changes no barrier count. This happens when an EXIT issues
+while an older load of its warp is pending, and the load's poisoned result is
+seen in the cycle before the exit event or later, too late to squash the EXIT.
+The trap record of the load is still sent, and the exit record reports the
+trap with the kill's cause, as the Instruction set specification (Traps)
+requires. The kill always comes before that exit record is loaded, because the
+faulting entry leaves the scoreboard only after its trap record is sent.
+``dv-top-exit_then_kill`` and ``dv-top-exit_then_kill-half`` run this case
+against the reference model. The other warp of the CTA is held by three
+dependent loads of a fixed latency, so that it reaches its BAR after the exit
+record.
+
+Drained means no valid scoreboard entry, no control operation, spill or fill
+in the stack unit, not bound in the scheduler and no RFC slot bound to it or
+dirty. The partition's report (``part_warpctl_drained``) is registered before
+the exit selection and the barrier counts, because its path starts at the
+write-back stage-2 registers and would not also pass the exit selection within
+the cycle. Every cycle, the four-cycle confirmation shifts in the report ANDed
+with the warp's registered ended bit, so the report is taken only from the
+cycle after the end event. A warp is ready when it is resident, ended, not
+exit-sent and all four samples are high. The report of the load cycle itself
+is not used. The record of the lowest ready slot is loaded when the output
+register is empty or accepted, and ``exit_valid`` rises in the next cycle. A
+report that is low for one cycle restarts the count.
+
+The exit timing follows from this rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples taken
+     - Record loaded
+     - ``exit_valid``
+   * - Kill in cycle e of a warp that is already drained
+     - e + 1 to e + 4
+     - e + 5
+     - e + 6
+   * - Report rising in cycle d, the warp ended in an earlier cycle
+     - d to d + 3
+     - d + 4
+     - d + 5
+
+The first row applies only to a kill of a warp that is not bound and has no
+valid entry. In the cycle of an exit event the EXIT's own entry is still
+valid and the warp is still bound, and it is unbound only when its demotion
+has committed and the flush has ended, at least three cycles later. The record
+after an exit event therefore follows the second row, with d no earlier than
+e + 2, and never comes as early as e + 6. ``test-warpctl`` drives the report
+directly and checks both rows to the cycle.
+
+The confirmation runs only while the ended bit is set, which is set only for
+a resident warp. After the load the exit-sent bit keeps the warp out of the
+selection. When the record is accepted, the resident, ended, arrived,
+exit-sent and end-counted bits and the confirmation are cleared, and the
+slot's barrier membership is dropped, so a warp launched into the slot starts
+with none of them. The slot is freed when the record is accepted, and
+``lsu_warp_done_valid`` is raised for it in the next cycle (see Loads and
+stores).
 
 Traps and registers
 -------------------
@@ -1481,7 +1529,10 @@ record, with the record's warp (``lsu_done_after_exit_a``).
 in ``test-warpctl``. It asserts that the vector of the exit load names the
 warp of the loaded record and no other (``warpctl_exit_load_warp_a``), and that
 a record is loaded only for a warp whose drain report was high, while the warp
-had ended, in each of the four cycles before (``warpctl_exit_drained_a``).
+had ended, in each of the four cycles before (``warpctl_exit_drained_a``). It
+also asserts that no warp is counted twice at its barrier
+(``warpctl_end_counted_once_a``) and that the arrived and ended counts of a busy
+barrier never add up to more than its warp count (``warpctl_bar_count_a``).
 
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The

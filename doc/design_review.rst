@@ -13,7 +13,8 @@ now states it and a checker rule or test holds the RTL to it. Case T7 had failed
 programs at the top level before the review, and its fix was in the reviewed manual.
 The store path, in which stores no longer wait for older loads and stores and the
 load-store unit keeps a warp's accesses in order, was reviewed from the changed manuals
-before its RTL, and its cases are marked S. The table gives each failing case, its severity, the fix that
+before its RTL, and its cases are marked S. The change that registers the drain report before
+the exit logic was reviewed the same way, and its cases are marked E. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
@@ -381,3 +382,46 @@ quotes.
        ``lsu_warp_done`` pulse. The CTA dispatcher must not launch overlapping backing stores,
        and the block does not check it.
      - none, a rule for the CTA dispatcher
+   * - E1
+     - Warp W0 of a two-warp CTA runs a misaligned LD and then EXIT. The EXIT issues with the
+       LD pending, its exit event comes first and counts W0 as ended, and the poisoned result,
+       seen too late to squash the EXIT, leads to a trap record and a kill. The manual counted
+       a killed warp again when its record was loaded, so the barrier would be freed while W1
+       still runs and W1's BAR would never release.
+     - high
+     - A warp is counted at its barrier once, at its first end. A kill after the exit event
+       changes no count, and the exit record still reports the trap. The RTL already counted
+       once, because the end event needs a warp that has not ended and the end-counted bit
+       blocks a second count at the load, and it was not changed.
+     - ``warpctl_end_counted_once_a``, ``warpctl_bar_count_a`` and
+       ``warpctl_kill_after_exit_c`` in ``orw_warpctl_chk``, ``test-warpctl`` (exit then kill),
+       ``dv-top-exit_then_kill`` and ``dv-top-exit_then_kill-half``
+   * - E2
+     - The figures e + 6 and d + 5 held only under one reading of the registered report. The
+       manual did not say whether the report of the load cycle is used, whether the ended bit
+       of the current or the previous cycle gates a sample, or when ``exit_valid`` rises.
+     - medium
+     - The manual gives the rule (samples from the cycle after the end event, the load
+       cycle's report unused, ``exit_valid`` in the cycle after the load) and derives both
+       figures from it in a table.
+     - ``test-warpctl`` (exit event, kill, drain gap and three warps drained together, each
+       to the cycle)
+   * - E3
+     - After an exit event e + 6 cannot be reached, because in cycle e the EXIT's entry is
+       still valid and the warp is still bound until its demotion commits and its flush ends.
+     - low
+     - e + 6 is given for a kill of a drained warp only. The record after an exit event
+       follows the drain rule, with the report rising no earlier than e + 2. The drain is
+       defined by valid scoreboard entries, as the RTL reads it, not by pending ones.
+     - ``test-warpctl``, which drives the report directly; no top-level test measures the
+       exit latency
+   * - E4
+     - The manual did not say when the drain confirmation runs or what a new launch into the
+       slot finds.
+     - low
+     - The confirmation samples only while the ended bit is set, which only a resident warp
+       can set, and the exit-sent bit keeps the warp out of the selection after the load. The
+       acceptance of the record clears the ended, arrived, exit-sent and end-counted bits, the
+       confirmation and the barrier membership, so the launch finds them clear.
+     - ``test-warpctl`` (a slot relaunched after an exit and a kill, whose next record comes
+       exactly at e + 6, and the relaunch case)
