@@ -740,6 +740,8 @@ a spill and a later fill of the same block      the fill is presented after the 
                                                 and reads the spilled words
 a killed warp and its CTA's barrier             the killed warp counts as ended once its exit
                                                 record is loaded, after its drain
+a kill of a warp that ended on its exit event   the warp is not counted again at its barrier,
+                                                and its exit record reports the trap
 ``lsu_warp_done`` and an access of its warp     cannot meet, because every access of the warp
                                                 is answered before the pulse and the next
                                                 belongs to a later launch
