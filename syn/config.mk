@@ -47,6 +47,13 @@ else
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
+
+# units whose hold repair needs more buffers than the flow's limit
+ORW_HOLD_UNITS = orw_rf
+ifneq ($(filter $(ORW_UNIT),$(ORW_HOLD_UNITS)),)
+export POST_CTS_TCL = $(ORW_ROOT)/syn/hold_repair.tcl
+export HOLD_SLACK_MARGIN = 20
+endif
 export SYNTH_HIERARCHICAL = 1
 
 # routed nets and the worst slack of each corner, written after the final report
