@@ -315,10 +315,18 @@ one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
 for each of the two, the woken entries that it reads, which the scheduler checks
 again at select (see Wake-up and operand timing).
 
-``sb_sched_wait_long`` marks a head that is blocked by a pending load. Entries
-complete through ``wb_sb_release_*`` (at half rate after both halves), through
-``simt_sb_complete_*`` for control instructions, and through the collector drop
-of a squashed instruction, one per cycle. Fault entries are done at issue.
+``sb_sched_wait_long`` marks a head that waits for the load-store unit. That is
+the case when a pending load that has not woken blocks it under the rules above,
+when it is a BAR and a pending load or store of the warp has not woken, or when
+no entry is free and the oldest entry is a pending load or store that has not
+woken. A store holds its entry until it is answered, which takes as long as a
+load, so without the last two cases a warp would keep its active slot for the
+whole memory latency. A fault entry at the head never waits long.
+
+Entries complete through ``wb_sb_release_*`` (at half rate after both halves),
+through ``simt_sb_complete_*`` for control instructions, and through the
+collector drop of a squashed instruction, one per cycle. Fault entries are done
+at issue.
 
 A warp's fault is seen in the cycle in which a poisoned result of it is
 released, one of its control instructions completes with a fault, one of its
@@ -446,11 +454,11 @@ A slot is Free, Run or Flush. A live warp that is not bound and not in a long
 wait is promoted into a free slot whose RFC slot is clean, one per cycle,
 longest pending first. Promotion binds the RFC slot (``sched_rfc_bind_*``).
 
-A warp is in a long wait when its head waits for a pending load that has not
-woken (``sb_sched_wait_long``) or when the stack unit waits for a fill or at a
-barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for any
-other result or for a short control instruction in the stack unit is not long
-and never demotes the warp.
+A warp is in a long wait when its head waits for the load-store unit
+(``sb_sched_wait_long``, see Scoreboard) or when the stack unit waits for a fill
+or at a barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for
+any other result, for a free entry behind any other instruction or for a short
+control instruction in the stack unit is not long and never demotes the warp.
 
 A demotion is chosen in one cycle and committed in the next, and any demotion
 commits only in a cycle in which no instruction of the warp is in the select or
