@@ -55,9 +55,9 @@ package orw_sched_pkg;
     return entry;
   endfunction
 
-  // only a load result is a long wait, an sfu result is not
+  // loads and stores wait for the load-store unit, an sfu result is not a long wait
   function automatic logic entry_is_long(sb_entry_t entry);
-    return entry.port == PortLsu && entry.is_load;
+    return entry.port == PortLsu && (entry.is_load || entry.is_store);
   endfunction
 
   function automatic logic inst_needs_collector(inst_t inst);

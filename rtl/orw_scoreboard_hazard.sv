@@ -15,6 +15,7 @@ module orw_scoreboard_hazard
     input  logic      [Entries-1:0]                 entry_woken,
     input  sb_entry_t [Entries-1:0]                 entry,
     input  logic                                    entry_free,
+    input  logic      [Entries-1:0]                 entry_oldest,
     input  logic      [Readers-1:0][NumSources-1:0] reader_pending,
     input  reg_idx_t  [Readers-1:0][NumSources-1:0] reader_reg,
     output logic                                    ready,
@@ -86,7 +87,9 @@ module orw_scoreboard_hazard
     end else begin
       ready = head_valid & entry_free & ~|blocked & ~war & ~(bar & |entry_valid);
     end
-    wait_long = head_valid & ~head.fault & |(blocked & long_entry);
+    // entries retire in order, so a full table waits for its oldest entry
+    wait_long = head_valid & ~head.fault & (|(blocked & long_entry)
+              | (~entry_free & |(entry_oldest & entry_busy & long_entry)));
   end
 
 endmodule

@@ -73,6 +73,7 @@ module orw_scoreboard_ready
     logic      [            E:0]                 entry_woken;
     sb_entry_t [            E:0]                 entry;
     logic      [          E-1:0]                 in_use;
+    logic      [          E-1:0]                 oldest;
     logic      [          E-1:0]                 free_entries;
     logic                                        two_free;
     logic      [    Readers-1:0][NumSources-1:0] reader_pending;
@@ -98,6 +99,10 @@ module orw_scoreboard_ready
     assign entry_woken = {1'b0, woken_now[w]};
     assign entry = {sb_entry_of(sched_issue.inst), entry_q[w]};
     assign in_use = valid_q[w] | (issuing ? E'(1) << tail_q[w] : '0);
+
+    // in a full table the oldest entry is at the tail, or at the next one when the issuing
+    // instruction takes the tail
+    assign oldest = E'(1) << entry_id_t'(tail_q[w] + entry_id_t'(issuing));
 
     // the entry behind the head needs the two entries from the tail on
     assign free_entries = ~in_use;
@@ -145,6 +150,7 @@ module orw_scoreboard_ready
         .entry_woken   (entry_woken),
         .entry         (entry),
         .entry_free    (~&in_use),
+        .entry_oldest  ({1'b0, oldest}),
         .reader_pending(reader_pending),
         .reader_reg    (reader_reg),
         .ready         (ready),
@@ -167,6 +173,7 @@ module orw_scoreboard_ready
         .entry_woken   ({1'b0, entry_woken}),
         .entry         ({sb_entry_of(decode_sched_head[w]), entry}),
         .entry_free    (two_free),
+        .entry_oldest  ('0),
         .reader_pending(next_reader_pending),
         .reader_reg    (next_reader_reg),
         .ready         (next_ready),
