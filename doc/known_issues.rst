@@ -13,17 +13,6 @@ two such rows.
 
    * - Item
      - Reason
-   * - ``dv-top-targets``
-     - The issue-rate target is missed. Over the steady-state window of the mix with every CTA
-       relaunched (58,186 cycles, see Performance measurement in the Architecture manual) the
-       full-rate variant issues 1.49 warp-instructions per cycle against the required 1.5, and one
-       launch of the 48 warps gives 1.46 up to its last exit. Before stores stopped waiting for
-       older loads and stores the two figures were 1.22 and 1.16. Each partition issues in 74% to
-       75% of the window's cycles and waits on the scoreboard in 21% to 22%. Of the scoreboard
-       stalls, 49% to 51% wait on a load result, 24% to 28% on eight pending entries, 13% to 15%
-       on an ALU or FMA result and 10% on a BAR behind older instructions, and a store behind an
-       older result accounts for less than 0.5%. The bank-read target is met over the same window
-       (0.64 reads per instruction with the RFC on against 1.44 off, 56% fewer).
    * - Scoreboard stall breakdown approximated
      - The breakdown of ``dv-top-targets`` judges every resident warp of a partition, because the
        stall record does not name the warp whose reason it carries and the active set is not
