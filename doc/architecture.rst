@@ -633,6 +633,13 @@ matrix orders the units by allocation. Every issued instruction that is not a
 fault entry and not a control instruction other than BRX takes the lowest free
 unit.
 
+``orw_collect`` holds the units, the squash and fault match of the held
+instructions, the bank arbiter (``orw_collect_bank_arb``) and the dispatch
+registers (``orw_collect_dispatch``). The allocation, the age matrix and the
+RFC lookup and bank request of the issuing instruction are made in
+``orw_collect_issue``. The BRX register, the drop of squashed instructions,
+the credit return and the free count are kept in ``orw_collect_release``.
+
 .. list-table::
    :header-rows: 1
 
@@ -800,6 +807,10 @@ write-back registered at the end of stage 1. The only stage-1 signals read in
 the same cycle are the hit marks (``wb_rfc_hit_s1``), which the flush end
 needs. They are formed from registers alone (the stage-1 heads, the squash
 bits, the entries and stage 2), not from the bank grants or the allocation.
+A write port names its entry by a one-hot mask over the slots and entries, and
+an allocation names it again in a one-hot install mask, so the locks, dirty bits
+and victims that stage 1 reads in the same cycle are a few gates from the
+registers of write-back.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
 RFC_EN falls. When the warp was demoted because all its lanes exited
@@ -842,6 +853,15 @@ the end of stage 1. Its row is the victim's or the flushed entry's, which is
 known in stage 1 and registered with the other bank write fields. The locked
 entry does not change until its install at the end of stage 2.
 
+The RFC entry that a bus writes or installs is decoded from its target in
+stage 1 and registered at the end of the stage as one-hot written and installed
+masks with a stage-2 valid of their own. The encoded target is not kept in
+stage 2. The masks drive the RFC write port, and stage 1 takes its victim
+checks, the refusal of installed entries and the forwarding of a stage-2
+allocation from the same masks. No decode of a target therefore lies on the
+path from the stage-2 registers through the RFC's locks and victims to the bank
+claims and skid pops that stage 1 decides in the same cycle.
+
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
 stage-1 decision and the stall report, ``orw_wb_stage2`` holds the stage-2
@@ -865,8 +885,8 @@ halves seen at half rate.
        forwarding of a stage-2 allocation, victim check, eviction-port and
        bank claims, and the decision: predicate, release only, hit,
        allocation, bank write or fill.
-     - stage-2 registers, bank write grant, evicted entry, row and enable
-       copies, stall report
+     - stage-2 registers, one-hot written and installed entries, bank write
+       grant, evicted entry, row and enable copies, stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
@@ -1164,7 +1184,7 @@ Warp control
 ------------
 
 ``orw_warpctl`` keeps, for each of the 48 slots, resident, ended, arrived and
-exit-sent bits, a three-cycle drain confirmation and the warp's launch data,
+exit-sent bits, a four-cycle drain confirmation and the warp's launch data,
 and for each of the 16 barriers its CTA, warp count, and counts of launched,
 arrived and ended warps with a 24-bit timer.
 
@@ -1192,16 +1212,72 @@ release (``warpctl_simt_bar_release``) comes in the second cycle after the
 arrival that completes the barrier. A barrier id is free once every warp of its
 CTA has ended.
 
-A warp ends on its exit event or when the trap unit kills it. A warp that ends
-on its exit event counts as ended at its barrier at once. A killed warp counts
-only when its exit record is loaded, because a store that it presented before
-a watchdog trap may still be performed until the drain. Its exit record
-is loaded, lowest slot first, once the partition has reported it drained for
-three consecutive cycles. Drained means no pending scoreboard entry, no
-control operation, spill or fill in the stack unit, not bound in the
-scheduler and no RFC slot bound to it or dirty. The slot is freed when the
-record is accepted, and ``lsu_warp_done_valid`` is raised for it in the next
-cycle (see Loads and stores).
+A warp ends on its exit event or when the trap unit kills it, and it is
+counted at its barrier once, at its first end, which sets the slot's
+end-counted bit. A warp that ends on its exit event is counted in the cycle of
+the event. A killed warp is counted in the cycle in which its exit record is
+loaded, because a store that it presented before a watchdog trap may still be
+performed until the drain. Its barrier can then release in the cycle after
+``exit_valid`` rises. A kill that comes after the warp has ended on its exit
+event changes no barrier count. This happens when an EXIT issues
+while an older load of its warp is pending, and the load's poisoned result is
+seen in the cycle before the exit event or later, too late to squash the EXIT.
+The trap record of the load is still sent, and the exit record reports the
+trap with the kill's cause, as the Instruction set specification (Traps)
+requires. The kill always comes before that exit record is loaded, because the
+faulting entry leaves the scoreboard only after its trap record is sent.
+``dv-top-exit_then_kill`` and ``dv-top-exit_then_kill-half`` run this case
+against the reference model. The other warp of the CTA is held by three
+dependent loads of a fixed latency, so that it reaches its BAR after the exit
+record.
+
+Drained means no valid scoreboard entry, no control operation, spill or fill
+in the stack unit, not bound in the scheduler and no RFC slot bound to it or
+dirty. The partition's report (``part_warpctl_drained``) is registered before
+the exit selection and the barrier counts, because its path starts at the
+write-back stage-2 registers and would not also pass the exit selection within
+the cycle. Every cycle, the four-cycle confirmation shifts in the report ANDed
+with the warp's registered ended bit, so the report is taken only from the
+cycle after the end event. A warp is ready when it is resident, ended, not
+exit-sent and all four samples are high. The report of the load cycle itself
+is not used. The record of the lowest ready slot is loaded when the output
+register is empty or accepted, and ``exit_valid`` rises in the next cycle. A
+report that is low for one cycle restarts the count.
+
+The exit timing follows from this rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples taken
+     - Record loaded
+     - ``exit_valid``
+   * - Kill in cycle e of a warp that is already drained
+     - e + 1 to e + 4
+     - e + 5
+     - e + 6
+   * - Report rising in cycle d, the warp ended in an earlier cycle
+     - d to d + 3
+     - d + 4
+     - d + 5
+
+The first row applies only to a kill of a warp that is not bound and has no
+valid entry. In the cycle of an exit event the EXIT's own entry is still
+valid and the warp is still bound, and it is unbound only when its demotion
+has committed and the flush has ended, at least three cycles later. The record
+after an exit event therefore follows the second row, with d no earlier than
+e + 2, and never comes as early as e + 6. ``test-warpctl`` drives the report
+directly and checks both rows to the cycle.
+
+The confirmation runs only while the ended bit is set, which is set only for
+a resident warp. After the load the exit-sent bit keeps the warp out of the
+selection. When the record is accepted, the resident, ended, arrived,
+exit-sent and end-counted bits and the confirmation are cleared, and the
+slot's barrier membership is dropped, so a warp launched into the slot starts
+with none of them. The slot is freed when the record is accepted, and
+``lsu_warp_done_valid`` is raised for it in the next cycle (see Loads and
+stores).
 
 Traps and registers
 -------------------
@@ -1482,6 +1558,15 @@ fault entry, or at the warp's pulse, which clears the list. The next launch is
 the cycle in which ``warpctl_launch_valid`` names the slot. The same checker
 asserts that the pulse comes exactly in the cycle after each accepted exit
 record, with the record's warp (``lsu_done_after_exit_a``).
+
+``orw_warpctl_chk``, bound in ``orw_warpctl``, runs in the top-level tests and
+in ``test-warpctl``. It asserts that the vector of the exit load names the
+warp of the loaded record and no other (``warpctl_exit_load_warp_a``), and that
+a record is loaded only for a warp whose drain report was high, while the warp
+had ended, in each of the four cycles before (``warpctl_exit_drained_a``). It
+also asserts that no warp is counted twice at its barrier
+(``warpctl_end_counted_once_a``) and that the arrived and ended counts of a busy
+barrier never add up to more than its warp count (``warpctl_bar_count_a``).
 
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The

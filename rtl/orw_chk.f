@@ -9,6 +9,8 @@ rtl/chk/orw_sched_slot_chk.sv
 rtl/chk/orw_simt_chk.sv
 rtl/chk/orw_simt_spill_chk.sv
 rtl/chk/orw_collect_chk.sv
+rtl/chk/orw_collect_issue_chk.sv
+rtl/chk/orw_collect_release_chk.sv
 rtl/chk/orw_rf_chk.sv
 rtl/chk/orw_rfc_chk.sv
 rtl/chk/orw_wb_chk.sv
@@ -17,6 +19,7 @@ rtl/chk/orw_skid_chk.sv
 rtl/chk/orw_operand_chk.sv
 rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_lsu_order_chk.sv
+rtl/chk/orw_warpctl_chk.sv
 rtl/chk/orw_port_arb_props.sv
 rtl/chk/orw_port_arb_sfu_props.sv
 rtl/chk/orw_simt_props.sv
