@@ -321,13 +321,22 @@ one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
 for each of the two, the woken entries that it reads, which the scheduler checks
 again at select (see Wake-up and operand timing).
 
-``sb_sched_wait_long`` marks a head that waits for the load-store unit. That is
-the case when a pending load that has not woken blocks it under the rules above,
-when it is a BAR and a pending load or store of the warp has not woken, or when
-no entry is free and the oldest entry is a pending load or store that has not
-woken. A store holds its entry until it is answered, which takes as long as a
-load, so without the last two cases a warp would keep its active slot for the
-whole memory latency. A fault entry at the head never waits long.
+``sb_sched_wait_long`` marks a head that waits for the load-store unit. A load
+or store counts as unanswered while it is pending and not woken. The head waits
+long when an unanswered load or store blocks it under the rules above (a BAR
+is blocked by every pending entry), or when no entry is free and the oldest
+entry is an unanswered load or store. A store holds its entry until it is
+answered, which takes as long as a load, and without the full-table case a warp
+would keep its active slot for the whole memory latency. A fault entry at the
+head never waits long, and a warp whose instruction buffer is empty is not in a
+long wait.
+
+The wait ends in the first cycle whose hazard check counts the entry as woken
+or done, whichever comes first, so ``sb_sched_wait_long`` is low from R+1 when
+the entry is woken at R. A stall report clears the woken bit, and the wait
+rises again until the release. A half-rate access whose halves are accepted in
+consecutive cycles sends no wake-up, and its wait ends when the entry is
+released.
 
 Entries complete through ``wb_sb_release_*`` (at half rate after both halves),
 through ``simt_sb_complete_*`` for control instructions, and through the
@@ -456,15 +465,19 @@ and select stages, so it is aligned with the issue trace.
 Promotion and demotion
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A slot is Free, Run or Flush. A live warp that is not bound and not in a long
-wait is promoted into a free slot whose RFC slot is clean, one per cycle,
-longest pending first. Promotion binds the RFC slot (``sched_rfc_bind_*``).
+A slot is Free, Run or Flush. A warp is live from its launch until it is
+killed or has ended, and a warp stopped by a fault stays live until its kill. A
+live warp that is not bound and not in a long wait is promoted into a free slot
+whose RFC slot is clean, one per cycle, longest pending first. Promotion binds
+the RFC slot (``sched_rfc_bind_*``). A killed warp is never promoted, so once
+demoted it stays unbound while it drains.
 
 A warp is in a long wait when its head waits for the load-store unit
 (``sb_sched_wait_long``, see Scoreboard) or when the stack unit waits for a fill
 or at a barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for
 any other result, for a free entry behind any other instruction or for a short
 control instruction in the stack unit is not long and never demotes the warp.
+A long wait demotes the warp even when no other warp waits for a slot.
 
 A demotion is chosen in one cycle and committed in the next, and any demotion
 commits only in a cycle in which no instruction of the warp is in the select or
@@ -977,8 +990,11 @@ rules.
    until its release. A dependent that was picked in the meantime is cancelled
    at its select by rule 3.
 6. WAW, the wait of a store for older ALU, FMA, SFU, media and control
-   instructions, the wait of a BAR for older instructions, the long wait of a
-   load and the retire of an entry all use done, never woken.
+   instructions, the wait of a BAR for older instructions and the retire of an
+   entry all use done, never woken.
+7. The long wait on a load or store (``sb_sched_wait_long``) uses woken, and it
+   ends at the wake-up or the release, whichever comes first. A stall report
+   makes the wait rise again until the release.
 
 Cases that meet in one cycle are resolved as follows.
 
@@ -1472,11 +1488,11 @@ and a source taken as read once its instruction is presented at its port.
      - Oldest blocking entry
    * - ALU or FMA result, SFU or media result, load result
      - a pending producer of a source or destination of the next instruction
-   * - store or BAR behind older
-     - any entry that has not retired, when the next instruction is a store or
-       a BAR
-   * - load behind store
-     - a store that has not been released, when the next instruction is a load
+   * - store behind older result
+     - a pending ALU, FMA, SFU or media entry, when the next instruction is a
+       store
+   * - BAR behind older
+     - any entry that has not retired, when the next instruction is a BAR
    * - control in stack unit
      - a control instruction that has not retired. Such a warp reports Stack,
        so this class is counted only when no other warp is blocked.
@@ -1487,6 +1503,9 @@ and a source taken as read once its instruction is presented at its port.
        writes one of them
    * - no blocker seen
      - none of the above in any resident warp
+
+The breakdown has no class for a load behind a store, because loads do not
+wait for older stores (see Scoreboard).
 
 Resident warps that are not bound to an active slot are judged too, because
 neither the warp whose reason the record carries nor the active set is seen at

@@ -14,7 +14,9 @@ programs at the top level before the review, and its fix was in the reviewed man
 The store path, in which stores no longer wait for older loads and stores and the
 load-store unit keeps a warp's accesses in order, was reviewed from the changed manuals
 before its RTL, and its cases are marked S. The change that registers the drain report before
-the exit logic was reviewed the same way, and its cases are marked E. The table gives each failing case, its severity, the fix that
+the exit logic was reviewed the same way, and its cases are marked E. The change that counts a
+full entry table or a BAR behind an unanswered load or store as a long wait was reviewed the
+same way, and its cases are marked L. The table gives each failing case, its severity, the fix that
 the design carries and the test or run that covers it. A test named here that
 does not exist yet is marked "planned". Make targets are given in double back
 quotes.
@@ -425,3 +427,67 @@ quotes.
        confirmation and the barrier membership, so the launch finds them clear.
      - ``test-warpctl`` (a slot relaunched after an exit and a kill, whose next record comes
        exactly at e + 6, and the relaunch case)
+   * - L1
+     - A store S is the oldest entry of a full table, or older than a BAR at the head. S
+       enters an empty LSU skid buffer at R and is woken. The Scoreboard section ended the
+       long wait on the woken bit at R, while the Wake-up and operand timing rules said that
+       the long wait uses done, which ends it at R+2 and never lets a stall report raise it
+       again.
+     - medium
+     - The manual states the rule the RTL has in both places. The long wait ends when the
+       entry is woken or done, whichever comes first, so ``sb_sched_wait_long`` is low from
+       R+1, and a stall report raises it again until the release. The RTL was not changed.
+       A wait that falls for one cycle between the wake-up and the stall report is listed
+       in the known issues.
+     - ``dv-top-targets`` measures the rate with this rule, and ``dv-top-mix`` and
+       ``dv-top-rand`` check the results. No test checks the cycle in which the wait ends.
+   * - L2
+     - At half rate both halves of S are answered in consecutive cycles. The low half is
+       accepted at R and the high half at R+1 while the low half is still in stage 1, so no
+       wake-up is sent and S is released at R+3 with its woken bit clear. Read literally,
+       "not woken" stays true until S retires, so a bound warp could be demoted after its
+       wait ended.
+     - low
+     - The manual defines an unanswered load or store as pending and not woken. The RTL
+       already drops an entry from the wait once it is done, so the wait ends at the release
+       at R+3, before the retire.
+     - ``dv-top-rand-half`` and ``dv-top-mix-half`` run the case and check the results. No
+       test checks the cycle in which the wait ends.
+   * - L3
+     - With 8 or fewer live warps in a partition, a BAR or a full table behind an unanswered
+       access demotes a warp although no warp waits for its slot, and the demotion flushes up
+       to 6 dirty RFC entries for no gain.
+     - low
+     - None in the RTL, because the scoreboard reports one long-wait bit for all three cases
+       and a fix needs a second bit to the scheduler. The manual says that a long wait
+       demotes a warp even when no other warp waits, and the case is listed in the known
+       issues.
+     - ``dv-top-targets`` measures the bank reads of the full mix only, where every slot is
+       contended
+   * - L4
+     - A warp with an empty instruction buffer and a full table whose oldest entry is a store
+       has no head, so it is not in a long wait. When not bound it is promoted, and it is
+       demoted again as soon as its next instruction reaches the head. The quantum can also
+       demote it while it waits.
+     - low
+     - None in the RTL. The manual says that a warp with an empty buffer is not in a long
+       wait, and the case is listed in the known issues.
+     - none
+   * - L5
+     - The manual did not define a live warp. If a killed warp were live, a pending killed
+       warp could be promoted and demoted again and again and never be unbound for the three
+       consecutive cycles its drain needs.
+     - low
+     - The manual defines a live warp as the RTL has it, launched and neither killed nor
+       ended. A warp stopped by a fault stays live until its kill, and a killed warp is never
+       promoted.
+     - ``test-sched`` (a kill after each trap event) and ``dv-top-containment`` (kills of fuzzed
+       warps, other warps bit-exact)
+   * - L6
+     - The stall class "load behind store" of Performance measurement contradicted the
+       Scoreboard rule that loads do not wait for stores.
+     - low
+     - The class table now lists the classes the harness counts, with a store behind an
+       older result and a BAR behind older entries as separate classes, and says that no
+       class exists for a load behind a store.
+     - ``dv-top-targets``, which prints the breakdown by these classes

@@ -23,6 +23,21 @@ two such rows.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
+   * - Long wait with no contention
+     - A BAR or a full entry table behind an unanswered load or store demotes the warp even when
+       every warp of the partition is bound (8 or fewer live warps), so no warp gains the slot
+       and the demotion flushes up to 6 dirty RFC entries to the banks. The scoreboard reports
+       one long-wait bit for all cases, and the scheduler cannot tell these two from a head
+       blocked by a load. Performance only.
+   * - Long wait with an empty instruction buffer
+     - A warp whose buffer is empty has no head, so a full entry table with an unanswered store
+       oldest is not reported as a long wait. Such a warp can be promoted and then demoted as soon
+       as its next instruction reaches the head, or be demoted by the quantum in between.
+       Performance only.
+   * - Long wait after a stall report
+     - The long wait ends with the wake-up, and a stall report in the next cycle raises it again
+       until the release. For the one cycle between them the warp is promotable, so a demoted
+       warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
      - ``.ci/run`` passed in 39.6 minutes held to two cores by ``taskset``, on a machine whose
        other cores were busy, against the limit of 120 minutes for a two-core CI machine. The
