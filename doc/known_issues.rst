@@ -13,17 +13,6 @@ two such rows.
 
    * - Item
      - Reason
-   * - ``dv-top-targets``
-     - The issue-rate target is missed. Over the steady-state window of the mix with every CTA
-       relaunched (58,186 cycles, see Performance measurement in the Architecture manual) the
-       full-rate variant issues 1.49 warp-instructions per cycle against the required 1.5, and one
-       launch of the 48 warps gives 1.46 up to its last exit. Before stores stopped waiting for
-       older loads and stores the two figures were 1.22 and 1.16. Each partition issues in 74% to
-       75% of the window's cycles and waits on the scoreboard in 21% to 22%. Of the scoreboard
-       stalls, 49% to 51% wait on a load result, 24% to 28% on eight pending entries, 13% to 15%
-       on an ALU or FMA result and 10% on a BAR behind older instructions, and a store behind an
-       older result accounts for less than 0.5%. The bank-read target is met over the same window
-       (0.64 reads per instruction with the RFC on against 1.44 off, 56% fewer).
    * - Scoreboard stall breakdown approximated
      - The breakdown of ``dv-top-targets`` judges every resident warp of a partition, because the
        stall record does not name the warp whose reason it carries and the active set is not
@@ -34,6 +23,21 @@ two such rows.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
+   * - Long wait with no contention
+     - A BAR or a full entry table behind an unanswered load or store demotes the warp even when
+       every warp of the partition is bound (8 or fewer live warps), so no warp gains the slot
+       and the demotion flushes up to 6 dirty RFC entries to the banks. The scoreboard reports
+       one long-wait bit for all cases, and the scheduler cannot tell these two from a head
+       blocked by a load. Performance only.
+   * - Long wait with an empty instruction buffer
+     - A warp whose buffer is empty has no head, so a full entry table with an unanswered store
+       oldest is not reported as a long wait. Such a warp can be promoted and then demoted as soon
+       as its next instruction reaches the head, or be demoted by the quantum in between.
+       Performance only.
+   * - Long wait after a stall report
+     - The long wait ends with the wake-up, and a stall report in the next cycle raises it again
+       until the release. For the one cycle between them the warp is promotable, so a demoted
+       warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
      - ``.ci/run`` passed in 39.6 minutes held to two cores by ``taskset``, on a machine whose
        other cores were busy, against the limit of 120 minutes for a two-core CI machine. The
