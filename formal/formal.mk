@@ -37,6 +37,12 @@ formal: $(FORMAL_STATUS)
 formal-slow: $(FORMAL_SLOW_STATUS)
 	$(call formal_report,$(FORMAL_SLOW_CHECKS))
 
+# one check by its name, such as formal-orw_rfc-bmc
+FORMAL_CHECK_TARGETS := $(addprefix formal-,$(FORMAL_CHECKS) $(FORMAL_SLOW_CHECKS))
+.PHONY: $(FORMAL_CHECK_TARGETS)
+$(FORMAL_CHECK_TARGETS): formal-%: $(FORMAL_BUILD)/%.status
+	$(call formal_report,$*)
+
 $(FORMAL_STATUS) $(FORMAL_SLOW_STATUS): $(FORMAL_BUILD)/%.status:
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$$(echo $* | sed 's/-[a-z]*$$//'); task=$$(echo $* | sed 's/.*-//'); \
