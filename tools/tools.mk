@@ -31,8 +31,8 @@ EQUIV ?= eqcheck
 PNR_EQ_BUDGET_S ?= 3600
 PNR_CELL_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS))
 
-.PHONY: $(addprefix pnr-eqcheck-,$(PNR_UNITS))
-$(addprefix pnr-eqcheck-,$(PNR_UNITS)): pnr-eqcheck-%:
+.PHONY: $(addprefix pnr-equiv-,$(PNR_UNITS))
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	SYNTH_REF="$(SYNTH_REF)" EQUIV="$(EQUIV)" PNR_EQ_BUDGET_S=$(PNR_EQ_BUDGET_S) tools/pnr_eqcheck.sh $* \
 	  "$(strip $(if $(filter $*,$(PNR_HALF_RATE_UNITS)),HalfRate=$(PNR_HALF_RATE)) $(PNR_PARAMS_$*))" \
 	  $(BUILD)/pnr/$*_halfrate$(PNR_HALF_RATE) $(RTL_F) "$(MACRO_MODELS)" $(PNR_CELL_LIBS)
