@@ -14,8 +14,8 @@ The instruction set is defined in the Instruction set specification and the
 ports and registers in the Interface specification. This manual describes how
 the RTL implements them. The RFC rules are given in full in the Register-file
 cache protocol and are only summarized here. Where the RTL departs from the
-architecture plan that went through the Design review, the section of the unit
-ends with a list of the differences.
+architecture of the Design review, the section of the unit ends with a list of
+the differences.
 
 ::
 
@@ -210,8 +210,8 @@ have fetch priority, until each of them has looked the line up once or has left
 takes a fetch-error fault on its next lookup. ICACHE_INV clears every valid bit
 and marks refills in progress as stale, so their lines are not kept.
 
-Differences from the plan
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Differences from the reviewed architecture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * BAR stops fetch like BRA, BRX, SYNC and EXIT.
 * Fetch eligibility comes from the scheduler (running, not killed, head not
@@ -496,8 +496,8 @@ earlier than three cycles after the demotion is committed, and the warp stays
 bound (``sched_warp_active``) until then. A demoted warp goes to the back of
 the pending order.
 
-Differences from the plan
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Differences from the reviewed architecture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The quantum demotes the warp bound longest, not the one that issued least
   recently.
@@ -627,8 +627,8 @@ poisoned spill store faults the next control operation of the warp to reach the
 Execute stage, so loads and stores issued after the push that spilled still
 take effect. The Instruction set specification leaves that record free.
 
-Differences from the plan
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Differences from the reviewed architecture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A fill waits for every outstanding spill store of the warp, not only the one
   of its own block.
@@ -953,8 +953,9 @@ at most one bank, the bank of its victim for a dirty eviction and its own bank
 otherwise. Each bank grants one request per cycle in bus rotation. A flush
 eviction takes the bank only as rule W8 of the Register-file cache protocol
 allows (results first, and a flush eviction that has waited four cycles goes
-next), and write-back reports each take to the RFC (``wb_rfc_flush_take_s1``).
-A result that neither
+next). Write-back registers each take at the end of stage 1 as the eviction of
+that bank, and the RFC learns of it from that register in the next cycle
+(``wb_rfc_evict_s2``), as it does for a dirty victim. A result that neither
 hits nor allocates writes its bank. A result whose request is not granted,
 including an allocation whose dirty victim needs a busy bank, waits in stage 1,
 and its bus waits in the skid buffer. Predicates are written only from the ALU
@@ -1509,7 +1510,7 @@ wait for older stores (see Scoreboard).
 
 Resident warps that are not bound to an active slot are judged too, because
 neither the warp whose reason the record carries nor the active set is seen at
-the ports (see the known issues).
+the ports (see Scoreboard stall breakdown approximated in the Known issues).
 
 Invariant checkers
 ------------------

@@ -1,25 +1,28 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who were
-given only the requirements and the plan. They worked concrete cases through it
-and reported the faults they could show. A second reading of the plan added the
-cases marked R. The later change of the issue pipeline (back-to-back issue,
-early wake-up, the shorter operand path and the stall trace) was reviewed in the
-same way from the changed manual, and its cases are marked P. The timing change of
-write-back stage 1, the issue register and the stack unit's arbiters was reviewed the same
-way, and its cases are marked T. The RTL as reviewed already carried each fix, so the manual
-now states it and a checker rule or test holds the RTL to it. Case T7 had failed in the random
-programs at the top level before the review, and its fix was in the reviewed manual.
-The store path, in which stores no longer wait for older loads and stores and the
-load-store unit keeps a warp's accesses in order, was reviewed from the changed manuals
-before its RTL, and its cases are marked S. The change that registers the drain report before
-the exit logic was reviewed the same way, and its cases are marked E. The change that counts a
-full entry table or a BAR behind an unanswered load or store as a long wait was reviewed the
-same way, and its cases are marked L. The table gives each failing case, its severity, the fix that
-the design carries and the test or run that covers it. A test named here that
-does not exist yet is marked "planned". Make targets are given in double back
-quotes.
+The architecture was reviewed from the requirements and the architecture manual
+alone, before any RTL was written, by working concrete cases through it. Each
+fault that a case showed is a row of the table below. A second reading of the
+manual added the cases marked R. Later changes were reviewed in the same way
+from the changed manuals, and their cases are marked as follows.
+
+* P, the change of the issue pipeline (back-to-back issue, early wake-up, the
+  shorter operand path and the stall trace)
+* T, the timing change of write-back stage 1, the issue register and the stack
+  unit's arbiters
+* S, the store path, in which stores no longer wait for older loads and stores
+  and the load-store unit keeps the accesses of a warp in order
+* E, the change that registers the drain report before the exit logic
+* L, the change that counts a full entry table or a BAR behind an unanswered
+  load or store as a long wait
+
+The store path was reviewed before its RTL was written. The RTL of the timing
+change already carried each fix when it was reviewed. Case T7 had failed in the
+random programs at the top level before that review, and its fix was in the
+reviewed manual. The table gives each failing case, its severity, the fix that
+the design carries and the test or run that covers it. Make targets are given
+in double back quotes.
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +109,7 @@ quotes.
      - high
      - Skid buffers on the result buses, two write-back stages with a
        per-bank eviction register and a locked entry.
-     - ``synth`` (the full design missed the clock, see the known issues), ``test-rfc``
+     - ``synth`` (not met, see Timing at the slow corner in the Known issues), ``test-rfc``
    * - 11
      - Victim and flush reads of whole entries were missing from the RFC port
        budget.
@@ -331,9 +334,9 @@ quotes.
      - medium
      - A launch whose stack_base is not a multiple of 32 fails. Spills and fills are poisoned
        only for an error of the memory system. The record of a poisoned spill is free in the
-       Instruction set specification, and the case is a known issue.
-     - ``test-warpctl`` (misaligned stack_base); a poisoned spill is not tested, see the
-       known issues
+       Instruction set specification, and the case is listed in the Known issues (Poisoned
+       spill store).
+     - ``test-warpctl`` (misaligned stack_base). A poisoned spill is not tested.
    * - S4
      - At half rate a spill of the warp is granted between the two halves of a store, which
        the manuals said could not happen. The end of a discard was given as the drain in one
@@ -358,8 +361,8 @@ quotes.
      - low
      - The unit must accept the high half of a store whose low half it holds, and its ready
        must not wait for the performance of such a store.
-     - none in the block, which relies on it; the harness's LSU model holds a low store half
-       without lowering ready
+     - none in the block, which relies on it. The LSU model of the harness holds a low store
+       half without lowering ready.
    * - S7
      - The order checker keeps a withdrawn load as the oldest of its warp, and its window
        after the pulse had no defined end.
@@ -415,8 +418,8 @@ quotes.
      - e + 6 is given for a kill of a drained warp only. The record after an exit event
        follows the drain rule, with the report rising no earlier than e + 2. The drain is
        defined by valid scoreboard entries, as the RTL reads it, not by pending ones.
-     - ``test-warpctl``, which drives the report directly; no top-level test measures the
-       exit latency
+     - ``test-warpctl``, which drives the report directly. No top-level test measures the
+       exit latency.
    * - E4
      - The manual did not say when the drain confirmation runs or what a new launch into the
        slot finds.
@@ -438,7 +441,7 @@ quotes.
        entry is woken or done, whichever comes first, so ``sb_sched_wait_long`` is low from
        R+1, and a stall report raises it again until the release. The RTL was not changed.
        A wait that falls for one cycle between the wake-up and the stall report is listed
-       in the known issues.
+       in the Known issues (Long wait after a stall report).
      - ``dv-top-targets`` measures the rate with this rule, and ``dv-top-mix`` and
        ``dv-top-rand`` check the results. No test checks the cycle in which the wait ends.
    * - L2
@@ -460,8 +463,8 @@ quotes.
      - low
      - None in the RTL, because the scoreboard reports one long-wait bit for all three cases
        and a fix needs a second bit to the scheduler. The manual says that a long wait
-       demotes a warp even when no other warp waits, and the case is listed in the known
-       issues.
+       demotes a warp even when no other warp waits, and the case is listed in the Known
+       issues (Long wait with no contention).
      - ``dv-top-targets`` measures the bank reads of the full mix only, where every slot is
        contended
    * - L4
@@ -471,7 +474,8 @@ quotes.
        demote it while it waits.
      - low
      - None in the RTL. The manual says that a warp with an empty buffer is not in a long
-       wait, and the case is listed in the known issues.
+       wait, and the case is listed in the Known issues (Long wait with an empty instruction
+       buffer).
      - none
    * - L5
      - The manual did not define a live warp. If a killed warp were live, a pending killed

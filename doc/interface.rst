@@ -17,8 +17,8 @@ Clock and reset
 Port        Dir    Description
 ==========  =====  ==================================================
 clk         in     core clock, 2.6 ns
-rst_n       in     asynchronous active-low reset; the release must be
-                   synchronous to clk
+rst_n       in     asynchronous active-low reset, whose release must
+                   be synchronous to clk
 ==========  =====  ==================================================
 
 While ``rst_n`` is low every valid and ready output is low, so no port accepts
@@ -488,9 +488,10 @@ The model leaves out the following.
 * More than one word of memory.
 
 The figures below are from ``make model`` on two threads of a shared machine.
-Setting ``HALF_COUNT`` to 1 gives the full-rate port. That configuration was
-run once by hand and passed with 17,016 states in 1 s. The half-rate switches
-give no counterexample at full rate.
+Setting ``HALF_COUNT`` to 1 gives the full-rate port. No make target runs that
+configuration. One run of a copy of the model with that setting passed with
+17,016 states in 1 s. The half-rate switches give no counterexample at full
+rate.
 
 .. list-table::
    :header-rows: 1
@@ -708,7 +709,7 @@ Ordering where requests meet
 ==============================================  =================================================
 Case                                            Outcome
 ==============================================  =================================================
-two results of one warp in one cycle            both are written, in any order; they never name
+two results of one warp in one cycle            both are written, in any order. They never name
                                                 the same register (the scoreboard holds WAW)
 a result and a read of the same register        the reader can issue from the third cycle after
                                                 the result is accepted, and reads the register
@@ -751,8 +752,8 @@ launch into a slot with a pending exit record   the launch fails the free-slot c
 two trap records in one cycle                   partition 0, then partition 1, then a launch
                                                 error
 fault and younger fault seen in reverse order   the older fault is recorded, once
-EXIT while an older instruction is in flight    the older instruction completes; a trap of it is
-                                                reported in its record and the exit record
+EXIT while an older instruction is in flight    the older instruction completes, and a trap of it
+                                                is reported in its record and the exit record
 barrier release and timeout in one cycle        the release wins
 a result for a squashed instruction             accepted and dropped
 ==============================================  =================================================

@@ -45,7 +45,7 @@ R1      d, a
 RI      d, a, imm16 (sign-extended)
 DI      d, imm16
 P2      d[14:12] destination predicate (0 to 6), d[17:15] compare code,
-        d[19:18] zero, a, b; the d hint must be zero
+        d[19:18] zero, a, b. The d hint must be zero.
 P1I     as P2 with imm16 in place of b
 ======  ===================================================================
 
@@ -121,8 +121,8 @@ Opcode  Name     Port   Format                                    Result per lan
 0x59    VAVG8    media  R2                                        four unsigned 8-bit averages, (x + y + 1) >> 1
 0x5a    VMUL16   media  R2                                        two 16-bit products, low 16 bits each
 0x60    LD       lsu    RI                                        32-bit load from a + imm
-0x61    ST       lsu    d data register, a, imm16; d hint is      32-bit store of d to a + imm
-                        the data register's hint
+0x61    ST       lsu    d data register, a, imm16. The d hint is  32-bit store of d to a + imm
+                        the data register's hint.
 ======  =======  =====  ========================================  ===================================
 
 Branch and reconvergence targets are PC + 8 + imm16 * 8, where PC is the address
@@ -252,7 +252,7 @@ barrier.
 Traps
 -----
 
-A warp traps on the causes below. The trap is precise: every instruction older
+A warp traps on the causes below. The trap is precise. Every instruction older
 than the faulting one completes and retires, and neither the faulting
 instruction nor any younger one has an effect on registers, predicates, memory
 or barriers. When several instructions of a warp fault, the oldest in program

@@ -40,7 +40,7 @@ Entry and slot state
    * - free
      - not bound to a warp, no valid or locked entry
    * - bound
-     - bound to an active warp from promotion (or launch)
+     - bound to an active warp from its promotion
    * - flushing
      - still bound, dirty entries are being written back
 
@@ -292,9 +292,8 @@ result buses with one pending write each, and one collector. The cycle model
 has two lanes and half-rate results. The message model has one lane and
 treats every result as whole. With one entry every miss in a full slot picks
 the same victim, which is the smallest size at which the collisions above
-occur. The cycle model at two entries and three registers did not finish
-within five minutes (over 14 million states explored in ten minutes), so the
-following are left out.
+occur. The cycle model did not finish at two entries and three registers (see
+Models cut down in the Known issues), so the following are left out.
 
 * More than one entry per slot. A second copy of a register can appear only
   through the bank path, and replacement order among entries is not exercised.
@@ -314,8 +313,9 @@ following are left out.
 Results
 -------
 
-Both models pass under ``make model``. The figures below are from that target
-on two threads of a shared machine.
+Both models pass under ``make model``, which stops each model after 300
+seconds. The figures below are from that target on two threads of a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -328,15 +328,26 @@ on two threads of a shared machine.
      - 1 s
    * - rfc_pipe
      - 793,704
-     - 65 s to 180 s, depending on load
+     - see Model run time in the Known issues
 
 Counterexamples
 ---------------
 
 Each row was found by ``make model-cex`` with the named switch off, and is the
 shortest trace the checker reports. Registers are named as in the models (r0
-in bank 0, r1 in bank 1, one entry E). Every row is to become a directed RFC
-test.
+in bank 0, r1 in bank 1, one entry E). The directed cases of ``test-rfc`` that
+the Design review lists under cases 1, 2 and R1 drive orders of the same kind
+as the rows below, at both rates. Whether a run produces the exact trace of a
+row is not checked.
+
+* ``FIX_ONE_ALLOC`` and ``FIX_HIT_VICTIM``, case 1 (two misses of one warp in
+  one cycle, then a hit beside a miss)
+* ``FIX_FLUSH_DIRTY`` and ``FIX_STAGE_FLUSH``, case 2 (a demotion at delays 0
+  to 4 while a hit or an allocation of the warp is in flight)
+* ``FIX_STAGE_VICTIM``, case R1 (a miss at offsets 0 to 2 behind an in-place
+  write)
+
+The other rows have no directed case.
 
 .. list-table::
    :header-rows: 1
