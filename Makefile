@@ -136,6 +136,9 @@ $(addprefix synth-,$(VARIANTS)): synth-%: $(BUILD)/synth/halfrate%/top/$(TOP).v 
 	$(SYNTH_TIME) $(BUILD)/synth/halfrate$*/full $(TOP) $(SYN_SDC) $(BUILD)/synth/halfrate$*/top/$(TOP).v \
 	  "$(foreach id,$(SYN_PARTITION_IDS),g_partition[$(id)].u_partition \
 	  $(BUILD)/synth/halfrate$*/partition$(id)/$(SYN_PARTITION).v)" $(SYN_LIBS)
+	@awk '$$1 == "wns" { found = 1; if ($$2 < 0) { print "synth-$*: worst slack " $$2 " ps"; missed = 1 } } \
+	  END { if (!found) print "synth-$*: no worst slack in the report"; exit !found || missed }' \
+	  $(BUILD)/synth/halfrate$*/full/results.rpt
 
 # one unit at the slow corner, timed with the port budgets of the unit constraints
 SYNTH_UNITS := orw_sched orw_scoreboard orw_collect orw_rfc orw_wb orw_rf orw_simt
