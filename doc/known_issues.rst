@@ -231,14 +231,15 @@ two such rows.
        sizes above. Only warp 0 is bound, to slot 0. Results arrive at the ALU and FMA ports only,
        the other warps write only the followed register, so that their results claim its bank while
        the flush waits, operands are read through the first source only, and there are no issues,
-       squashes, SIMT fills or poison. ``formal-orw_rfc-narrowcover`` reached F2 at step 11 after
-       4.6 minutes of search and was stopped while writing its trace, which had taken more than 9
-       minutes on a loaded machine. ``formal-orw_rfc-narrowbmc`` checks every property in cycles 10
-       to 13 after reset, one cycle past F2 (the first 9 cycles are those of
-       ``formal-orw_rfc-bmc``). Run on a copy of the RFC whose flush clear wins over a stage-2 hit,
-       it fails ``rfc_write_lands_a`` of slot 0, way 0 at step 12 after 7 minutes. On the RTL it
-       passes in 396 seconds of processor time, which would take ``make formal`` well past its 13
-       minutes, so F2 at full rate is checked only by ``make formal-slow``.
+       squashes, SIMT fills or poison. ``formal-orw_rfc-narrowcover`` reaches every cover of the
+       RFC and write-back, F2 at step 11, and passed in 634 seconds of processor time, 20 minutes
+       of wall-clock time with its traces, on the current RTL. ``formal-orw_rfc-narrowbmc`` checks
+       every property in cycles 10 to 13 after reset, one cycle past F2 (the first 9 cycles are
+       those of ``formal-orw_rfc-bmc``). Run on a copy of the RFC whose flush clear wins over a
+       stage-2 hit, it fails ``rfc_write_lands_a`` of slot 0, way 0 at step 12 after 7 minutes. On
+       the current RTL it passed in 421 seconds of processor time. Together the two would add about
+       18 minutes of processor time to ``make formal``, which runs its checks one at a time, so F2 at
+       full rate is checked only by ``make formal-slow``.
    * - Stack proof environment
      - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 126 seconds
        of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2 entries,
@@ -287,40 +288,51 @@ two such rows.
        The entry property ``rfc_write_entry_a`` catches it in ``formal-sim-rfc-0``, which is
        therefore a test of that row.
    * - Timing at the slow corner
-     - ``make synth`` misses 2.6 ns at the slow corner. The best joined figures are -171.6 ps at
-       full rate (``synth-0``) and -96.0 ps at half rate (``synth-1``), measured before the cut of
-       write-back stage 1 across the RFC described below.
+     - ``make synth`` misses 2.6 ns at the slow corner on the current RTL. The joined netlist of
+       ``synth-0`` (2,963,468 cells) has -30.8 ps worst and -287.7 ps total negative slack over 11
+       endpoints, and that of ``synth-1`` (2,847,770 cells) has -104.2 ps and -3.7 ns over 78. Every
+       failing endpoint lies in write-back.
 
-       On the current RTL, with that cut, the split of write-back, the bounded warp reads and the
-       new store path, ``synth-0`` gives -515.5 ps and -36.6 ns over 199 failing endpoints
-       (2,975,593 cells) and ``synth-1`` gives -578.3 ps and -52.7 ns over 242 (2,854,340 cells).
-       The partitions alone give -57.0 and -148.2 ps at full rate and -93.9 and -102.5 ps at half
-       rate, every failing endpoint of theirs a bank-write row copy of write-back
-       (``u_wb.u_stage2.write_copy_row_q``) on paths from the stage-2 target register, so the cut
-       moved the worst write-back paths from stage 1 into stage 2 rather than closing them. The
-       joined worst paths are new. They start at the same stage-2 target register, run through
-       the partition and leave it to the warp controller's exit and barrier-count registers
-       (``u_warpctl.exit_q``, ``exit_sent_q`` and ``bar_end_add_q``, 137 of the 199 failing
-       endpoints of ``synth-0``), which the store path's count of a killed warp at its barrier
-       after its drain added to. The path from a write-back release to the drain of a warp and
-       into the warp controller must be registered before the exit logic, which costs a cycle of
-       exit latency and has not been done. These figures are from one run each (``synth-0`` 18
-       minutes, ``synth-1`` 11 minutes, on four cores of a shared machine).
+       At full rate the worst path runs for 42 cells in partition 1 from a stage-2 valid copy
+       (``u_wb.u_stage2.valid_copy_s2_q[2]``) through the stage-1 decision to the output valid
+       copies of skid buffer 2 (``u_wb.u_queue.g_queue[2].u_skid.out_copy_valid_q``), which load
+       the pop of that buffer. The other three failing endpoints are bank-write row copies of
+       partition 0 (``u_wb.u_stage2.write_copy_row_q``, -19.2 ps to -7.6 ps), from a copy of a skid
+       read pointer and from a stage-2 valid copy. At half rate all 78 are bank-write row copies of
+       partition 1, on paths of about 45 cells from the stage-2 valid copies, while partition 0
+       meets with 0.1 ps to spare. Closing these paths needs another register stage between the
+       stage-1 decision and the row copies, or a decision that does not read stage 2 of the same
+       cycle, and neither has been made.
 
-       Each partition is synthesized alone with the
-       unit constraints, the top around them as black boxes, and the joined netlist is timed with
-       the top constraints by ideal clocks and fan-out wire loads before any repair (see the tools
-       README). Both constraint files limit fan-out to 10 loads and transition to 320 ps, and
-       synthesis buffers wide nets to these limits as repair in layout would. The joined netlist
-       is timed with these buffer trees. Synthesis leaves clock, reset and constant nets to layout
-       and does not hold the fan-out limit exactly, so the widest logic net left in a joined
-       netlist has 73 loads.
+       The best joined figure is -19.4 ps on one endpoint, from ``synth-0`` on the RTL before the
+       last change of the scoreboard (three lines that make a full entry table behind a load or
+       store a long wait). Its path ran from the collectors' copy of the issue register
+       (``u_sched.u_issue.issue_copy_collect_read_q[8]``) of partition 0 through the collectors'
+       bank arbitration to a read-row copy of the register file
+       (``u_rf.g_bank[2].read_copy_row_q[26]``), and its first 1.3 ns were a chain of nine
+       single-strength inverters on the fan-out of that bit. The scoreboard change is on none of
+       these paths. In the current netlist the path from the issue register meets, so the two runs
+       differ in how synthesis mapped and buffered the same logic of write-back and the
+       collectors.
 
-       The first figures with the limit were measured on the RTL before the last changes to
-       write-back stage 1, the issue register copies and the stack unit's spill arbiter ("before"
-       in the table). ``synth-0`` and ``synth-1`` were run again on the RTL before the cut of
-       write-back stage 1 across the RFC described below ("current" in the table), and their tops
-       gave the same netlist figures as before. They have not been run since that cut.
+       Two attempts were made at the clock. The first cut write-back stage 1 across the RFC, so
+       that the RFC takes no register load from the decision of stage 1 (see the Register-file
+       cache section of the architecture manual). It moved the worst paths into write-back
+       stage 2 and, through the drain of a warp, into the warp controller. The second registered
+       the drain report before the exit selection and the barrier counts, which costs a cycle of
+       exit latency (see Warp control in the architecture manual), and gave the RFC and write-back
+       stage 2 one-hot write targets, so that the lock, dirty and victim logic of the RFC starts
+       from registers.
+
+       Each partition is synthesized alone with the unit constraints, the top around them as
+       black boxes, and the joined netlist is timed with the top constraints by ideal clocks and
+       fan-out wire loads before any repair (see the README of ``tools``). Both constraint files
+       limit fan-out to 10 loads and transition to 320 ps, and synthesis buffers wide nets to
+       these limits as repair in layout would. The joined netlist is timed with these buffer
+       trees. Synthesis leaves clock, reset and constant nets to layout and does not hold the
+       fan-out limit exactly. The table gives the joined figures on each RTL and the parts of the
+       current runs. The runs of the current RTL took 26.5 minutes (``synth-0``) and 25.4 minutes
+       (``synth-1``) on two cores each of a shared machine, with a peak of 7.0 GB.
 
        .. list-table::
           :header-rows: 1
@@ -331,179 +343,113 @@ two such rows.
             - Worst slack
             - Total negative slack
             - Failing endpoints
-            - Peak memory, time
           * - ``synth-0``, joined
-            - before
-            - 2,941,405 (260 macros)
+            - first with the fan-out limit
+            - 2,941,405
             - -171.6 ps
             - -12.3 ns
             - 300
-            - 3.2 GB, 3 minutes
-          * - ``synth-0``, partition 0
-            - before
-            - 1,419,321
-            - -171.6 ps
-            - -10.3 ns
-            - 241
-            - 7.1 GB, 29 minutes
-          * - ``synth-0``, partition 1
-            - before
-            - 1,441,866
-            - -90.9 ps
-            - -2.0 ns
-            - 59
-            - 6.8 GB, 19 minutes
-          * - ``synth-0``, top
-            - before, current
-            - 80,220
-            - +293.8 ps
-            - 0
-            - 0
-            - 0.9 GB, 2 minutes
           * - ``synth-0``, joined
-            - current
-            - 2,997,473 (260 macros)
+            - before the first attempt
+            - 2,997,473
             - -204.5 ps
             - -21.8 ns
             - 210
-            - 3.2 GB, 3 minutes
+          * - ``synth-0``, joined
+            - first attempt
+            - 2,975,593
+            - -515.5 ps
+            - -36.6 ns
+            - 199
+          * - ``synth-0``, joined
+            - second attempt, before the last change of the scoreboard
+            - 2,972,458
+            - -19.4 ps
+            - -19.4 ps
+            - 1
+          * - ``synth-0``, joined
+            - current
+            - 2,963,468
+            - -30.8 ps
+            - -287.7 ps
+            - 11
           * - ``synth-0``, partition 0
             - current
-            - 1,456,270
-            - -165.0 ps
-            - -10.3 ns
-            - 130
-            - 7.0 GB, 14 minutes
+            - 1,444,779
+            - -19.2 ps
+            - -41.6 ps
+            - 3
           * - ``synth-0``, partition 1
             - current
-            - 1,460,985
-            - -204.5 ps
-            - -11.8 ns
-            - 102
-            - 7.1 GB, 25 minutes
+            - 1,437,686
+            - -30.8 ps
+            - -246.1 ps
+            - 8
+          * - ``synth-0``, top
+            - current
+            - 81,005
+            - +166.6 ps
+            - 0
+            - 0
           * - ``synth-1``, joined
-            - before
-            - 2,845,788 (260 macros)
+            - first with the fan-out limit
+            - 2,845,788
             - -96.0 ps
             - -9.9 ns
             - 372
-            - 3.2 GB, 3 minutes
-          * - ``synth-1``, partition 0
-            - before
-            - 1,378,521
-            - -96.0 ps
-            - -6.0 ns
-            - 211
-            - 6.3 GB, 18 minutes
-          * - ``synth-1``, partition 1
-            - before
-            - 1,386,984
-            - -128.0 ps
-            - -4.0 ns
-            - 162
-            - 6.2 GB, 18 minutes
-          * - ``synth-1``, top
-            - before, current
-            - 80,285
-            - +371.0 ps
-            - 0
-            - 0
-            - 0.9 GB, 1 minute
           * - ``synth-1``, joined
-            - current
-            - 2,891,342 (260 macros)
+            - before the first attempt
+            - 2,891,342
             - -204.5 ps
             - -16.3 ns
             - 247
-            - 3.2 GB, 3 minutes
+          * - ``synth-1``, joined
+            - first attempt
+            - 2,854,340
+            - -578.3 ps
+            - -52.7 ns
+            - 242
+          * - ``synth-1``, joined
+            - current
+            - 2,847,770
+            - -104.2 ps
+            - -3.7 ns
+            - 78
           * - ``synth-1``, partition 0
             - current
-            - 1,405,700
-            - -204.5 ps
-            - -10.8 ns
-            - 175
-            - 7.0 GB, 11 minutes
+            - 1,384,559
+            - +0.1 ps
+            - 0
+            - 0
           * - ``synth-1``, partition 1
             - current
-            - 1,405,359
-            - -137.2 ps
-            - -5.5 ns
-            - 76
-            - 7.0 GB, 11 minutes
+            - 1,382,485
+            - -104.2 ps
+            - -3.8 ns
+            - 78
+          * - ``synth-1``, top
+            - current
+            - 80,728
+            - +388.4 ps
+            - 0
+            - 0
 
-       Before the fan-out limit the joined netlists had -699.6 ps and -852.4 ns (``synth-0``) and
-       -462.9 ps and -808.1 ns (``synth-1``). The worst path then ran from ``sched_issue`` through
-       the collectors' bank arbitration to the read-row copies of ``orw_rf`` and spent 1.6 ns of a
-       3.3 ns arrival on two nets of 244 and 913 loads. With the limit, these paths meet in both
-       joined netlists, as do those of the collector units, the stack unit's spill arbiter and
-       the scoreboard's retire order.
+       Before the fan-out limit the joined netlists had -699.6 ps (``synth-0``) and -462.9 ps
+       (``synth-1``), on paths from ``sched_issue`` through the collectors' bank arbitration to
+       the read-row copies of ``orw_rf`` that spent 1.6 ns of a 3.3 ns arrival on two nets of 244
+       and 913 loads. On the RTL before the first attempt every failing endpoint lay in
+       write-back stage 1, on paths of 44 to 47 cells from a skid-buffer head through the RFC hit
+       and allocation checks and the bank grant to the RFC victim registers, the bank-write row
+       copies and the skid loads. ``make synth-keep-0`` keeps the units of a partition in place,
+       so that such paths can be followed through the unit pins.
 
-       Every failing endpoint of both joined netlists lies in write-back stage 1. The paths run
-       from a skid-buffer head through the scoreboard lookup, the RFC hit and allocation checks
-       and the bank grant to the RFC victim, dirty and lock registers, the bank-write row copies,
-       the stall report and the skid loads, and at half rate to the registers of halves seen and
-       poisoned. They have 44 to 46 cells, and no net on them has more than 31 loads. The worst
-       paths are listed below.
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Target
-            - Start
-            - End
-            - Slack
-          * - ``synth-0``
-            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
-            - partition 0, ``u_rfc.slot_victim_q[20]``, ``[17]``, ``[18]``, ``[19]``, ``[7]``
-            - -171.6 ps to -140.1 ps
-          * - ``synth-1``
-            - partition 0, ``u_wb.g_queue[0].u_skid.main_q[94]``
-            - partition 0, ``u_wb.g_half.half_seen_q[94]``, ``half_poison_q[151]`` and
-              ``u_rfc.slot_victim_q[20]``, ``[21]``, ``[22]``
-            - -96.0 ps to -88.7 ps
-
-       In the current joined ``synth-0`` netlist, 196 of the 210 failing endpoints are bank-write
-       row copies of write-back (``u_wb.write_copy_row_q``, ``write_copy_valid_q``) and 14 are RFC
-       victim registers, in both partitions. In the current ``synth-1`` netlist, 171 of 247 are
-       row copies, 65 are registers of halves seen and poisoned and 11 are RFC victim registers. The worst path runs for 47 cells from the data-read
-       flag of skid buffer 0 (``u_wb.g_queue[0].u_skid.data_read_q``) of partition 1 to
-       ``u_wb.write_copy_row_q[28]`` with -204.5 ps, and no net on it has more than 34 loads.
-       Write-back alone met with 202.9 ps to spare.
-
-       The partition was synthesized once more with its units kept in place, so that the paths
-       could be followed through the unit pins (``synth-keep-0`` and ``synth-keep-1``, partition
-       1 at full rate and partition 0 at half rate). On the RTL of the "current" rows, partition
-       1 at full rate had -43.5 ps and 8 failing endpoints, all bank-write row copies, on a path
-       of 47 cells that stays inside ``orw_wb`` from the read pointer of the ALU skid buffer. The
-       RFC victim registers followed with +2.7 ps, on paths that entered the RFC through the lock
-       marks of write-back. Partition 0 at half rate had -20.8 ps and 4 failing endpoints, a row
-       copy and three registers of halves seen. About a third of the write-back path was the skid
-       select and the fan-out of the destination, whose compares synthesis had copied into every
-       select by slot and way (about 800 gates on each destination bit).
-
-       Write-back stage 1 was then cut across the RFC. The RFC takes no register load from the
-       decision of stage 1 (see the Register-file cache section of the architecture manual), the
-       victim order uses registered first and second choices, the evicted entry is registered in
-       write-back, and the halves seen are written from stage 2. In write-back the control fields
-       of a result are read from the skid buffers through copies of the read pointer, and the
-       compares of the destination and warp are kept as nets. The pipeline, the wake-up rules and
-       the cycle behaviour are unchanged, and ``dv-top-targets`` gave the same counters as before.
-       On this RTL, partition 1 at full rate meets with 51.6 ps to spare (``synth-keep-0``) and
-       partition 0 at half rate with 19.0 ps (``synth-keep-1``), where the worst path is now in
-       the scheduler's SFU credit and write-back's worst has 43.5 ps. The worst write-back paths
-       start at its stage-2 action register, and the worst RFC endpoint of partition 1 has
-       417.8 ps. These runs keep the units apart, so they do not replace ``synth-0`` and
-       ``synth-1``, which flatten each partition.
-
-       Synthesized alone with the unit constraints and the limits, ``orw_wb`` met with 202.9 ps
-       to spare at full rate and 77.7 ps at half rate before the cut and meets with 143.8 ps and
-       115.8 ps after it (``synth-orw_wb``). Its worst paths now start at the RFC entry
-       inputs, which the unit constraints time from 20% of the period. ``orw_sched`` meets
-       with 153.4 ps and 151.9 ps (``synth-orw_sched``, after its split),
-       ``orw_collect`` with 123.6 ps and 37.3 ps (``synth-orw_collect``, after the LSU order), ``orw_simt`` with
-       454.9 ps (``synth-orw_simt``, after its split) and ``orw_scoreboard`` with 652.8 ps
-       (``synth-orw_scoreboard``).
-       The full design has not been through layout.
+       Synthesized alone with the unit constraints and the limits, ``orw_wb`` meets with 143.8 ps
+       to spare at full rate and 115.8 ps at half rate (``synth-orw_wb``), ``orw_sched`` with
+       153.4 ps and 151.9 ps (``synth-orw_sched``), ``orw_collect`` with 123.6 ps and 37.3 ps
+       (``synth-orw_collect``), ``orw_simt`` with 454.9 ps (``synth-orw_simt``) and
+       ``orw_scoreboard`` with 652.8 ps (``synth-orw_scoreboard``). These unit runs were made on
+       earlier RTL and have not been repeated on the current RTL. The full design has
+       not been through layout.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
        but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
@@ -512,12 +458,10 @@ two such rows.
        on its slot bits and up to 146 on the source bits of the RFC's own copy. On
        ``sched_issue``, which the scoreboard reads, a destination-register bit has up to 789
        loads, the fault bit 379, each PC bit 243 and each lane-mask bit 225. Synthesis buffers
-       these nets, and in that partition every endpoint of the scheduler, the collectors, the
-       register file and the scoreboard has at least 222.6 ps of slack. The partition as a whole
-       reports -281.0 ps worst and -177.3 ns total negative slack, at endpoints of the RFC,
-       write-back, decode, fetch and the stack unit. Only partition 0 at full rate was synthesized
-       after the split. The joined timing has not been run since, and the figures of Timing at the
-       slow corner were measured before the split.
+       these nets. These counts are from partition 0 of ``synth-0`` on the RTL just after the
+       issue register was split, where every endpoint of the scheduler, the collectors, the
+       register file and the scoreboard had at least 222.6 ps of slack. The later runs are given
+       in Timing at the slow corner.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
@@ -551,7 +495,7 @@ two such rows.
        two-state, so unknown values are followed only through reset and idle cycles. The
        harness build on a joined netlist needs about 16 GB.
        The routed netlist of every unit laid out was proved equal to its RTL of the same size and
-       variant from reset (``pnr-eqcheck-UNIT``), with the macros compared at their pins. The proofs
+       variant from reset (``pnr-equiv-UNIT``), with the macros compared at their pins. The proofs
        of ``orw_wb`` took 4.2 minutes at full rate and 3.0 minutes at half rate, in 2.6 GB. Where
        the RTL reads past the end of an array, the proof has to find the value that synthesis
        chose there. ``orw_wb`` and ``orw_rfc`` have no such read left (``make elab``), but the
