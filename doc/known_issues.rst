@@ -77,8 +77,8 @@ two such rows.
        asserted. A read by a number past the last warp gives zero in these units, so simulation
        shows no unknown value for it.
    * - Reference decode in the fetch testbench
-     - The decode reference in ``test-fetch`` was written by the decoder's author, so it is not
-       independent. The top-level tests use the independent reference model.
+     - The decode reference in ``test-fetch`` follows the same reading of the Instruction set
+       specification as the decoder, so it is not independent. The top-level tests use the independent reference model.
    * - Hazard checks of the top-level harness
      - The ports do not show when write-back releases a result, and a poisoned result is seen as
        a fault in the cycle of its release. The Architecture manual (Wake-up and operand timing)
@@ -93,8 +93,8 @@ two such rows.
        result that waited longer than 7 cycles for its bank would hold it in the skid buffer and
        make the fault later than taken. Where neither applies, the checks that nothing of the
        warp issues or is presented after its fault use the upper bound, once the retire record
-       has come. In the runs so far the retire record came four cycles after the result, so the
-       bounds never met. The aimed tests (``dv-top-trap_seen_aim``, ``dv-top-sfu_corner``)
+       has come. In the top-level tests of ``make test`` the retire record came four cycles after the
+       result, so the bounds never met. The aimed tests (``dv-top-trap_seen_aim``, ``dv-top-sfu_corner``)
        assume that a program launched alone, or beside the same partner, into empty L0 caches
        and with fixed fetch and load latencies issues in the same cycles each time. A launch
        that does not misses its aim, and each test fails when an aimed case is never reached. A
@@ -471,8 +471,9 @@ two such rows.
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
        the figures of every unit that routes every net with no DRC violation and no negative setup
        or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
-       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. ``orw_collect`` is laid out
-       at full size, and it met in its third run. The first was stopped after global routing,
+       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. On the current RTL every unit met in one run
+       of ``make pnr-UNIT`` with the present constraints. ``orw_collect`` is laid out at full
+       size, and on earlier RTL it met in its third run. The first was stopped after global routing,
        because 42,513 endpoints missed hold after the clock tree, the worst of them the operand
        data flops that load from the register-file and RFC ports, and hold repair stopped at the
        flow's limit of 74,676 buffers with about -400 ps left at WC. In the second its inputs were
@@ -485,26 +486,15 @@ two such rows.
        parameter and have not been laid out, so the paths between units, among them the
        register-file bank paths of the timing item above, have not been through layout.
    * - Gate-level runs limited
-     - The joined netlists of the top from ``make synth-0`` (2,457,252 cells) and
-       ``make synth-1`` (2,421,888 cells) made before the fan-out limit pass ``gl-reset-x`` from
-       unknown values and ``gl-top-trap_illegal``, which are the only tests run on a netlist.
-       The netlists of the current RTL with the limit (2,997,473 and 2,891,342 cells) pass
-       ``gl-reset-x``, and ``gl-top-trap_illegal``, whose build needed about 16 GB on the smaller
-       netlists, has not been run on them. The cells switch with
-       no delay, because the timing of the cell models is turned off, and the harness runs
-       two-state, so unknown values are followed only through reset and idle cycles. The
-       harness build on a joined netlist needs about 16 GB.
-       The routed netlist of every unit laid out was proved equal to its RTL of the same size and
-       variant from reset (``pnr-equiv-UNIT``), with the macros compared at their pins. The proofs
-       of ``orw_wb`` took 4.2 minutes at full rate and 3.0 minutes at half rate, in 2.6 GB. Where
-       the RTL reads past the end of an array, the proof has to find the value that synthesis
-       chose there. ``orw_wb`` and ``orw_rfc`` have no such read left (``make elab``), but the
-       layout proofs of ``orw_wb`` were made when it had one at full rate and two at half rate.
-       The proof of the half-rate synthesized netlist of
-       an earlier version with eight, most of them warp state read by a warp number past its 24
-       entries, gave no answer after 20 minutes, so a new read of this kind can stall the proof
-       again.
-       Every unit but ``orw_port_arb`` changed after its layout in the README (the bounded warp
-       reads, the splits, the cut of write-back stage 1 and the store path), so no other unit has
-       been laid out as it now stands, and ``gl-top-trap_illegal`` has not been run on the joined
-       netlists of the current RTL.
+     - Two tests run on a netlist, ``gl-reset-x`` from unknown values and
+       ``gl-top-trap_illegal``. On the current RTL both pass on the joined netlists of
+       ``make synth-0`` and ``make synth-1``. The cells switch with no delay, because the timing
+       of the cell models is turned off, and the harness runs two-state, so unknown values are
+       followed only through reset and idle cycles. The harness build on a joined netlist needs
+       about 17 GB. The routed netlist of every unit laid out was proved equal to its RTL of the
+       same size and variant from reset (``pnr-equiv-UNIT``), with the macros compared at their
+       pins. Where the RTL reads past the end of an array, the proof has to find the value that
+       synthesis chose there. The current RTL has no such read (``make elab`` fails on one), but
+       the proof of the half-rate synthesized netlist of an earlier version of ``orw_wb`` with
+       eight, most of them warp state read by a warp number past its 24 entries, gave no answer
+       after 20 minutes.
