@@ -304,7 +304,9 @@ two such rows.
        stage-1 decision and the row copies, or a decision that does not read stage 2 of the same
        cycle, and neither has been made.
 
-       The best joined figure is -19.4 ps on one endpoint, from ``synth-0`` on the RTL before the
+       The best joined figure at half rate is -96.0 ps, from the RTL on which the fan-out limit
+       was first applied (see the table). The best at full rate is -19.4 ps on one endpoint, from
+       ``synth-0`` on the RTL before the
        last change of the scoreboard (three lines that make a full entry table behind a load or
        store a long wait). Its path ran from the collectors' copy of the issue register
        (``u_sched.u_issue.issue_copy_collect_read_q[8]``) of partition 0 through the collectors'
