@@ -479,7 +479,7 @@ in double back quotes.
      - none
    * - L5
      - The manual did not define a live warp. If a killed warp were live, a pending killed
-       warp could be promoted and demoted again and again and never be unbound for the three
+       warp could be promoted and demoted again and again and never be unbound for the four
        consecutive cycles its drain needs.
      - low
      - The manual defines a live warp as the RTL has it, launched and neither killed nor

@@ -117,7 +117,11 @@ two such rows.
        accesses of its warp. That is the latest point that the Interface specification allows, and
        earlier points are not exercised. Poison
        aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
-       never poisoned (see Poisoned spill store).
+       never poisoned (see Poisoned spill store). A test can also hold a poisoned result until
+       the next access of its warp is presented (``meet=1`` of a ``.poison`` line), hold the
+       load-store port not ready for a number of cycles from a chosen access of a warp
+       (``lsu_hold``), and reset the block while a discard is open (``--reset-in-discard``).
+       Each is used by its own directed tests only.
    * - Port model counterexamples as tests
      - Every counterexample of ``make model-cex`` but one has a top-level test that produces its
        order of events, listed below. Each of these tests runs at both rates, except
@@ -280,6 +284,19 @@ two such rows.
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
+   * - Checker assertions that restate the RTL
+     - Some assertions of the checkers hold by construction of the RTL they watch, so they
+       cannot catch a fault of that RTL. ``warpctl_end_counted_once_a`` cannot fail, because the
+       end event of a warp needs a warp that has not ended and the second count is masked by
+       the end-counted bit, so only ``warpctl_bar_count_a`` can catch a double count at a barrier
+       (case E1 of the Design review names both). ``warpctl_exit_drained_a`` copies the sampling
+       of the drain confirmation, with its length of four as a literal, so a wrong sampling rule
+       would pass it, and ``warpctl_exit_load_warp_a`` compares two encodings of the same
+       selection. ``collect_drop_output_a`` repeats the equation of the collectors' drop
+       register, and the scoreboard's ``trap_onehot_a`` checks a decoded index. No assertion or
+       cover point watches the long wait of a full entry table or of a BAR behind an unanswered
+       store (cases L1 to L4 of the Design review). These were found by reading the checkers,
+       not by a run.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The cache takes its written and installed entries from the one-hot
