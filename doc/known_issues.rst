@@ -39,13 +39,13 @@ two such rows.
        until the release. For the one cycle between them the warp is promotable, so a demoted
        warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
-     - ``.ci/run`` passed in 39.6 minutes held to two cores by ``taskset``, on a machine whose
-       other cores were busy, against the limit of 120 minutes for a two-core CI machine. The
-       figure was measured once, before the store path, the split of write-back and the
-       half-rate RFC proofs were added, and moves with the load of the machine. The current tree
-       passed in 28.7 minutes held to four cores and has not been timed on two. Every test, proof and
-       mutant added later adds to it, and a deeper bound of the stack or RFC proof can add many
-       minutes, because each step of the bounded proofs takes longer than the one before.
+     - ``.ci/run`` passed on the current tree in 77.3 minutes held to two cores by ``taskset`` on
+       a machine with no other work, against the target of 80 minutes, and in 84.3 minutes when
+       the other cores of the machine were busy. The margin is small. The two simulator builds
+       of the top level take about 20 minutes of the two cores, the mutants 21.6 minutes (of
+       which about 12 are the baseline build of the top level without coverage and 7 the three
+       SymbiYosys miters), and the proofs run beside the tests for 40 minutes. Every test,
+       proof or mutant added later adds to it.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
