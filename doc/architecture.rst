@@ -809,29 +809,38 @@ that source's hint, and a write sets it to the destination hint. The victim
 order is computed in the background from the state after the current cycle. A
 free entry ranks first, then an entry whose last use has passed, then the
 largest distance. Each slot registers a first choice and a second choice that
-leaves out the current victim. The victim is the second choice in a cycle in
-which stage 2 installs into the slot, because that install took the first
-choice in the cycle before, and the first choice otherwise.
+leaves out the current victim, both one-hot over its entries. The victim is the
+second choice in a cycle in which stage 2 installs into the slot, because that
+install took the first choice in the cycle before, and the first choice
+otherwise. Write-back registers the slots that stage 2 installs into as one bit
+per slot at the end of stage 1, and that bit selects between the two choices.
+
+The cache also gives write-back, for every entry, the register number and the
+next-use distance that the entry will hold after the current cycle
+(``rfc_wb_entry_next``). They are the values its registers load, less the
+effect of a flush end, which clears only the valid bits. Write-back prepares its
+register and distance compares from them a cycle ahead (see Write-back).
 
 The cache takes no register load from the decision of write-back stage 1. An
 entry is locked in the cycle in which its install is in write-back stage 2, and
 its dirty bit then reads as clear. Evictions are addressed by the entry that
-write-back registered at the end of stage 1. The only stage-1 signals read in
-the same cycle are the hit marks (``wb_rfc_hit_s1``), which the flush end
-needs. They are formed from registers alone (the stage-1 heads, the squash
-bits, the entries and stage 2), not from the bank grants or the allocation.
-A write port names its entry by a one-hot mask over the slots and entries, and
-an allocation names it again in a one-hot install mask, so the locks, dirty bits
-and victims that stage 1 reads in the same cycle are a few gates from the
-registers of write-back.
+write-back registered one-hot at the end of stage 1. The only stage-1 signals
+read in the same cycle are the hit marks (``wb_rfc_hit_s1``), which the flush
+end needs. They are formed from registers alone (the stage-1 heads and their
+prepared compares, the squash bits, the entries and stage 2), not from the bank
+grants or the allocation. A write port names its entry by a one-hot mask over
+the slots and entries, and an allocation names it again in a one-hot install
+mask. Stage 2 also registers the union of the written and installed entries of
+all buses, so the locks, dirty bits and victims that stage 1 reads in the same
+cycle are a few gates from the registers of write-back.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
 RFC_EN falls. When the warp was demoted because all its lanes exited
 (``sched_rfc_flush_drop``), its entries are dropped without write-back, since
 nothing reads them again. Each bank offers the lowest dirty, unlocked entry of a
-flushing slot in it. In a cycle in which write-back grants the bank to the
-flush (see Write-back), write-back registers the offered entry as the bank's
-eviction, and the entry's data is read in the next cycle, which is the cycle of
+flushing slot in it, one-hot over the entries. In a cycle in which write-back
+grants the bank to the flush (see Write-back), write-back registers the offered
+entry as the bank's eviction, and the entry's data is read in the next cycle, which is the cycle of
 the bank write. From that cycle the entry reads as clean unless stage 2 wrote
 it in the cycle of the grant, and its dirty bit is cleared at the end of the
 bank write unless stage 2 writes it then. The eviction event counter counts the
@@ -866,14 +875,42 @@ the end of stage 1. Its row is the victim's or the flushed entry's, which is
 known in stage 1 and registered with the other bank write fields. The locked
 entry does not change until its install at the end of stage 2.
 
-The RFC entry that a bus writes or installs is decoded from its target in
-stage 1 and registered at the end of the stage as one-hot written and installed
-masks with a stage-2 valid of their own. The encoded target is not kept in
-stage 2. The masks drive the RFC write port, and stage 1 takes its victim
-checks, the refusal of installed entries and the forwarding of a stage-2
-allocation from the same masks. No decode of a target therefore lies on the
-path from the stage-2 registers through the RFC's locks and victims to the bank
-claims and skid pops that stage 1 decides in the same cycle.
+The RFC entry that a bus writes or installs is formed one-hot in stage 1, as
+the slot bound to the result's warp by the hit way or by the victim of that
+slot, and registered at the end of the stage as written and installed masks
+with a stage-2 valid of their own. No encoded entry number exists in write-back.
+The masks drive the RFC write port, and stage 1 takes its victim checks, the
+refusal of installed entries and the forwarding of a stage-2 allocation from
+the same masks. The eviction of each bank is registered one-hot as well.
+
+Prepared compares
+~~~~~~~~~~~~~~~~~
+
+The register and distance compares of stage 1 are made a cycle ahead, in the
+skid stage, for every result that the skid buffers hold and for the result
+being accepted, and registered beside it. Each record is refreshed in every
+cycle, because the cache changes under a waiting result. A record holds, for
+every entry of every slot, whether the entry's register after this cycle equals
+the result's destination and whether the result's hint is no farther than the
+entry's next-use distance after this cycle (an entry whose last use has passed
+counts as farthest), and, for every bus, whether the destination held in stage
+2 after this cycle equals the result's destination. The values after this
+cycle are the cache's ``rfc_wb_entry_next`` and, for stage 2, the head's
+destination of each bus that has a valid head, because the stage-2 destination
+loads on every valid head. The accepted result takes its destination and hint
+from the scoreboard lookup of its tag.
+
+In stage 1 the head's record is read through the buffer's registered read
+pointer, like its control fields. The compares then hold for the registers of
+this cycle exactly, and stage 1 masks them with this cycle's registers: the
+valid bits of the entries, which a flush end of the cycle before may have
+cleared, and the written and installed masks of stage 2. A compare therefore
+never names an entry by an older register number, so no install, eviction or
+flush end between the skid stage and stage 1 needs another correction. The
+squash bits, the slot binding, the warp's slot and activity, the victim and the
+dirty bits are read in stage 1 as before. The bus rotation, the allocation per
+slot, the bank requests and grants, the go and the pops stay in stage 1, and
+the result path keeps its cycles.
 
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
@@ -891,15 +928,17 @@ halves seen at half rate.
      - The result is accepted, its destination, next-use hint and row are
        looked up in the scoreboard by tag (``wb_sb_lookup_*``), and a wake-up
        for its tag may go to the scoreboard (``wb_sb_wake_*``) under the rules
-       below.
-     - skid buffer, with the looked-up fields
+       below. The compares of every held result and of the accepted one are
+       prepared.
+     - skid buffer, with the looked-up fields and the prepared compares
    * - Stage 1 (R+1)
-     - Drop of a squashed result, slot match of the result warp, RFC hit with
-       forwarding of a stage-2 allocation, victim check, eviction-port and
-       bank claims, and the decision: predicate, release only, hit,
-       allocation, bank write or fill.
-     - stage-2 registers, one-hot written and installed entries, bank write
-       grant, evicted entry, row and enable copies, stall report
+     - Drop of a squashed result, slot match of the result warp, RFC hit from
+       the prepared compares with forwarding of a stage-2 allocation, victim
+       check, eviction-port and bank claims, and the decision: predicate,
+       release only, hit, allocation, bank write or fill.
+     - stage-2 registers, one-hot written and installed entries and their
+       unions, installed slots, bank write grant, one-hot evicted entry, row
+       and enable copies, stall report
    * - Stage 2 (R+2)
      - Bank write, RFC write or install, predicate write, fill delivery, and
        scoreboard release in the same cycle.
@@ -917,7 +956,7 @@ always leave stage 1 for the stack unit, and the fields looked up for them are
 not used.
 
 To keep the slot match off the start of the hit and victim checks, stage 1
-compares the destination with every entry of every slot and makes the
+takes the prepared compares of every entry of every slot and makes the
 allocation checks per slot, and the slot of the result warp then selects among
 them. The hits reported to the RFC are those of results that are not squashed,
 each selected by the slot bound to its warp.
