@@ -902,15 +902,30 @@ from the scoreboard lookup of its tag.
 
 In stage 1 the head's record is read through the buffer's registered read
 pointer, like its control fields. The compares then hold for the registers of
-this cycle exactly, and stage 1 masks them with this cycle's registers: the
-valid bits of the entries, which a flush end of the cycle before may have
-cleared, and the written and installed masks of stage 2. A compare therefore
-never names an entry by an older register number, so no install, eviction or
-flush end between the skid stage and stage 1 needs another correction. The
-squash bits, the slot binding, the warp's slot and activity, the victim and the
-dirty bits are read in stage 1 as before. The bus rotation, the allocation per
-slot, the bank requests and grants, the go and the pops stay in stage 1, and
-the result path keeps its cycles.
+this cycle exactly. A register compare counts as a hit only for an entry that
+is valid in this cycle (a flush end of the cycle before may have cleared it)
+and is not installed by stage 2 in this cycle. An entry that stage 2 only
+writes still hits, so the second half of a half-rate result hits the entry that
+its first half writes. A stage-2 install is hit through the bus compare of the
+installing bus alone, with that bus's stage-2 valid and installed mask. A
+distance compare counts only for a valid entry, and a free victim always
+passes. The victim is refused when stage 2 writes or installs it, from the
+union masks. A compare therefore never names an entry by an older register
+number, so no install, eviction or flush end between the skid stage and stage 1
+needs another correction. The squash bits, the slot binding, the warp's slot
+and activity, the victim and the dirty bits are read in stage 1 as before. The
+bus rotation, the allocation per slot, the bank requests and grants, the go and
+the pops stay in stage 1, and the result path keeps its cycles.
+
+The values after this cycle are the ones the cache's registers load, taken from
+the same next-state logic, so a write and an issue of the slot's warp in one
+cycle give the prepared distance the value that the entry then holds. The
+prepared records are not reset, because every record is reloaded in every
+cycle and read only with a valid head. The installed-slot bits and the union
+masks are reset to none, and the one-hot victim choices to the first entry of
+each slot. Spill and fill responses (``tag.simt``) carry records that name
+no register of theirs and are never candidates, so their records are unused.
+
 
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
