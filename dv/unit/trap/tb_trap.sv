@@ -1,33 +1,45 @@
 module tb_trap;
   import orw_pkg::*;
 
+  localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h000;
   localparam logic [ApbAddrWidth-1:0] WatchdogOffset = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] ErrqStatusOffset = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] ErrqLostOffset = 12'h01c;
+  localparam logic [ApbAddrWidth-1:0] ErrqPopOffset = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] ErrqInfoOffset = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] ErrqPcOffset = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] ErrqMaskOffset = 12'h02c;
+  localparam logic [ApbAddrWidth-1:0] CounterClearOffset = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] TrapsOffset = 12'h074;
+  localparam int OverflowBit = 8;
 
-  logic                              clk;
-  logic                              rst_n;
+  logic                               clk;
+  logic                               rst_n;
 
-  logic                              apb_psel;
-  logic                              apb_penable;
-  logic                              apb_pwrite;
-  logic         [  ApbAddrWidth-1:0] apb_paddr;
-  logic         [  ApbDataWidth-1:0] apb_pwdata;
-  logic         [ApbDataWidth/8-1:0] apb_pstrb;
-  logic         [  ApbDataWidth-1:0] apb_prdata;
-  logic                              apb_pready;
-  logic                              apb_pslverr;
-  logic                              irq;
-  ctrl_t                             ctrl;
-  logic         [ NumPartitions-1:0] sb_trap_event_valid;
-  trap_event_t  [ NumPartitions-1:0] sb_trap_event;
-  warp_info_t   [      NumWarps-1:0] warp_info;
-  logic         [      NumWarps-1:0] resident;
-  logic         [      NumWarps-1:0] bar_wait;
-  logic         [      NumWarps-1:0] draining;
-  logic         [      NumWarps-1:0] issued;
-  part_events_t [ NumPartitions-1:0] part_events;
-  logic         [      NumWarps-1:0] trap_warp_kill;
-  cause_e       [      NumWarps-1:0] trap_warpctl_cause;
-  logic         [      NumWarps-1:0] trap_sb_watchdog;
+  logic                               apb_psel;
+  logic                               apb_penable;
+  logic                               apb_pwrite;
+  logic          [  ApbAddrWidth-1:0] apb_paddr;
+  logic          [  ApbDataWidth-1:0] apb_pwdata;
+  logic          [ApbDataWidth/8-1:0] apb_pstrb;
+  logic          [  ApbDataWidth-1:0] apb_prdata;
+  logic                               apb_pready;
+  logic                               apb_pslverr;
+  logic                               irq;
+  ctrl_t                              ctrl;
+  logic          [ NumPartitions-1:0] sb_trap_event_valid;
+  trap_event_t   [ NumPartitions-1:0] sb_trap_event;
+  logic                               launch_error_valid;
+  error_record_t                      launch_error;
+  warp_info_t    [      NumWarps-1:0] warp_info;
+  logic          [      NumWarps-1:0] resident;
+  logic          [      NumWarps-1:0] bar_wait;
+  logic          [      NumWarps-1:0] draining;
+  logic          [      NumWarps-1:0] issued;
+  part_events_t  [ NumPartitions-1:0] part_events;
+  logic          [      NumWarps-1:0] trap_warp_kill;
+  cause_e        [      NumWarps-1:0] trap_warpctl_cause;
+  logic          [      NumWarps-1:0] trap_sb_watchdog;
 
   orw_trap #(
       .HalfRate(1'b0)
@@ -48,8 +60,8 @@ module tb_trap;
       .ctrl                    (ctrl),
       .sb_trap_event_valid     (sb_trap_event_valid),
       .sb_trap_event           (sb_trap_event),
-      .warpctl_trap_error_valid(1'b0),
-      .warpctl_trap_error      ('0),
+      .warpctl_trap_error_valid(launch_error_valid),
+      .warpctl_trap_error      (launch_error),
       .warp_info               (warp_info),
       .warpctl_trap_resident   (resident),
       .warpctl_trap_bar_wait   (bar_wait),
@@ -99,11 +111,110 @@ module tb_trap;
     step();
     apb_penable = 1'b1;
     while (!apb_pready) step();
+    #1;
     if (apb_pslverr) fail($sformatf("write of 0x%03h reports an error", address));
     step();
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_read(logic [ApbAddrWidth-1:0] address, output logic [ApbDataWidth-1:0] data);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b0;
+    apb_paddr  = address;
+    apb_pstrb  = '0;
+    step();
+    apb_penable = 1'b1;
+    while (!apb_pready) step();
+    // the read data is combinational from penable, so it is sampled after it settles
+    #1;
+    data = apb_prdata;
+    if (apb_pslverr) fail($sformatf("read of 0x%03h reports an error", address));
+    step();
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic expect_register(logic [ApbAddrWidth-1:0] address,
+                                 logic [ApbDataWidth-1:0] expected, string name);
+    logic [ApbDataWidth-1:0] data;
+    apb_read(address, data);
+    if (data !== expected)
+      fail($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", name, address, data, expected));
+  endtask
+
+  // error queue as the registers must show it
+  error_record_t queue_model[$];
+  int            lost_model;
+
+  function automatic trap_event_t trap_event_for(int index);
+    trap_event_t trap;
+    trap.warp  = warp_id_t'((index * 7 + 3) % WarpsPerPartition);
+    trap.pc    = 32'h0004_0000 + 32'(index) * 8;
+    trap.cause = cause_e'(1 + index % 12);
+    trap.mask  = 32'h9e37_79b9 * 32'(index + 1);
+    return trap;
+  endfunction
+
+  function automatic error_record_t launch_error_for(int index);
+    error_record_t record;
+    record.warp  = global_warp_t'((index * 5 + 1) % NumWarps);
+    record.cta   = 16'hc000 + 16'(index);
+    record.pc    = 32'h0008_0000 + 32'(index) * 16;
+    record.cause = CauseLaunchError;
+    record.mask  = ~(32'h0001_0001 << (index % 16));
+    return record;
+  endfunction
+
+  function automatic error_record_t partition_record(int partition, trap_event_t trap);
+    error_record_t record;
+    record.warp  = global_warp_t'(partition * WarpsPerPartition + int'(trap.warp));
+    record.cta   = warp_info[record.warp].cta;
+    record.pc    = trap.pc;
+    record.cause = trap.cause;
+    record.mask  = trap.mask;
+    return record;
+  endfunction
+
+  function automatic void model_push(error_record_t record);
+    if (queue_model.size() < ErrorQueueDepth) queue_model.push_back(record);
+    else lost_model++;
+  endfunction
+
+  // one cycle of records from the sources in bits 0 (partition 0), 1 (partition 1) and 2 (launch)
+  task automatic post(logic [2:0] sources, int index);
+    for (int p = 0; p < NumPartitions; p++) begin
+      sb_trap_event_valid[p] = sources[p];
+      sb_trap_event[p] = trap_event_for(2 * index + p);
+      if (sources[p]) model_push(partition_record(p, sb_trap_event[p]));
+    end
+    launch_error_valid = sources[2];
+    launch_error = launch_error_for(index);
+    if (sources[2]) model_push(launch_error);
+    step();
+    sb_trap_event_valid = '0;
+    launch_error_valid  = 1'b0;
+  endtask
+
+  task automatic expect_queue(string name);
+    error_record_t head;
+    logic [ApbDataWidth-1:0] status;
+    logic [ApbDataWidth-1:0] info;
+    head = queue_model.size() != 0 ? queue_model[0] : '0;
+    status = ApbDataWidth'(queue_model.size());
+    status[OverflowBit] = lost_model != 0;
+    info = {head.cta, 4'd0, head.cause, 2'd0, head.warp};
+    expect_register(ErrqStatusOffset, status, {name, ", status"});
+    expect_register(ErrqLostOffset, lost_model, {name, ", lost"});
+    expect_register(ErrqInfoOffset, info, {name, ", head info"});
+    expect_register(ErrqPcOffset, head.pc, {name, ", head pc"});
+    expect_register(ErrqMaskOffset, head.mask, {name, ", head mask"});
+  endtask
+
+  task automatic pop();
+    apb_write(ErrqPopOffset, '0);
+    if (queue_model.size() != 0) void'(queue_model.pop_front());
   endtask
 
   task automatic clear_pulses();
@@ -168,6 +279,9 @@ module tb_trap;
     apb_pstrb           = '0;
     sb_trap_event_valid = '0;
     sb_trap_event       = '0;
+    launch_error_valid  = 1'b0;
+    launch_error        = '0;
+    lost_model          = 0;
     warp_info           = '0;
     resident            = '0;
     bar_wait            = '0;
@@ -224,6 +338,7 @@ module tb_trap;
     draining[11] = 1'b1;
     sb_trap_event_valid[0] = 1'b1;
     sb_trap_event[0] = '{warp: warp_id_t'(12), pc: '0, cause: CausePoison, mask: '1};
+    model_push(partition_record(0, sb_trap_event[0]));
     step();
     sb_trap_event_valid = '0;
     step(2);
@@ -262,6 +377,62 @@ module tb_trap;
            ));
     resident[20] = 1'b0;
     step(4);
+
+    // the record of the killed warp above, then an empty queue
+    expect_queue("record of the killed warp");
+    pop();
+    expect_queue("empty");
+    pop();
+    expect_queue("pop of an empty queue");
+
+    // three records of one cycle enter in source order
+    for (int w = 0; w < NumWarps; w++) warp_info[w].cta = 16'h0100 + 16'(w * 3);
+    apb_write(CounterClearOffset, '0);
+    post(3'b111, 0);
+    step(2);
+    expect_register(TrapsOffset, 2, "traps counted without the launch error");
+    for (int n = 3; n >= 0; n--) begin
+      expect_queue($sformatf("three in one cycle, %0d left", n));
+      if (n != 0) pop();
+    end
+
+    // single sources and the not-empty interrupt
+    apb_write(CtrlOffset, 32'h5);
+    step();
+    if (irq) fail("irq while the queue is empty");
+    post(3'b010, 1);
+    post(3'b100, 2);
+    post(3'b001, 3);
+    step(2);
+    if (!irq) fail("irq low while the queue holds records");
+    for (int n = 3; n > 0; n--) begin
+      expect_queue($sformatf("single sources, %0d left", n));
+      pop();
+    end
+    expect_queue("single sources, drained");
+    if (irq) fail("irq after the queue was emptied");
+
+    // a full queue loses the records that do not fit
+    apb_write(CtrlOffset, 32'h9);
+    for (int index = 4; index < 15; index++) post(3'b111, index);
+    step(2);
+    if (queue_model.size() != ErrorQueueDepth || lost_model != 1)
+      fail($sformatf("fill: model holds %0d, lost %0d", queue_model.size(), lost_model));
+    if (!irq) fail("irq low with the overflow bit set");
+    post(3'b011, 15);
+    step(2);
+    for (int n = ErrorQueueDepth; n > 0; n--) begin
+      expect_queue($sformatf("full queue, %0d left", n));
+      pop();
+    end
+    expect_queue("full queue, drained");
+    if (!irq) fail("irq dropped before the overflow bit was cleared");
+    apb_write(ErrqStatusOffset, 32'(1) << OverflowBit);
+    lost_model = 0;
+    step();
+    expect_queue("overflow cleared");
+    if (irq) fail("irq after the overflow bit was cleared");
+    apb_write(CtrlOffset, 32'h1);
 
     if (errors != 0) begin
       $display("tb_trap: FAIL with %0d errors", errors);

@@ -72,23 +72,27 @@ module tb_warpctl;
   always #5 clk = !clk;
 
   // cycle n runs from the n-th rising edge; inputs change at the falling edge
-  int                           cycle;
-  int                           errors;
-  int                           releases           [NumWarps];
-  int                           last_release       [NumWarps];
-  int                           timeouts           [NumWarps];
-  int                           last_timeout       [NumWarps];
-  int                           exits              [NumWarps];
-  int                           exit_cycle         [NumWarps];
-  int                           free_cycle         [NumWarps];
-  int                           launched           [NumWarps];
-  int                           launch_errors;
-  exit_t                        last_exit          [NumWarps];
-  logic     [     NumWarps-1:0] free_before;
-  int                           done_pulses;
-  int                           accepted_exits;
-  logic     [NumPartitions-1:0] done_expected;
-  warp_id_t                     done_expected_warp;
+  int                                cycle;
+  int                                errors;
+  int                                releases           [NumWarps];
+  int                                last_release       [NumWarps];
+  int                                timeouts           [NumWarps];
+  int                                last_timeout       [NumWarps];
+  int                                exits              [NumWarps];
+  int                                exit_cycle         [NumWarps];
+  int                                free_cycle         [NumWarps];
+  int                                launched           [NumWarps];
+  int                                launch_errors;
+  int                                error_records;
+  int                                refused;
+  error_record_t                     last_error;
+  int                                last_error_cycle;
+  exit_t                             last_exit          [NumWarps];
+  logic          [     NumWarps-1:0] free_before;
+  int                                done_pulses;
+  int                                accepted_exits;
+  logic          [NumPartitions-1:0] done_expected;
+  warp_id_t                          done_expected_warp;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -110,7 +114,12 @@ module tb_warpctl;
         last_exit[exit_record.warp]  = exit_record;
       end
       if (warpctl_launch_valid) launched[warpctl_launch.warp]++;
-      if (error_valid) launch_errors++;
+      if (error_valid) begin
+        launch_errors++;
+        error_records++;
+        last_error       = error_record;
+        last_error_cycle = cycle;
+      end
 
       // the lsu pulse comes exactly in the cycle after each accepted exit record
       if (lsu_warp_done_valid != done_expected)
@@ -155,33 +164,106 @@ module tb_warpctl;
     launch_errors = 0;
   endtask
 
+  function automatic launch_t launch_for(int warp, int cta, int barrier, int cta_warps);
+    launch_t request;
+    request             = '0;
+    request.warp        = global_warp_t'(warp);
+    request.cta         = cta;
+    request.barrier     = barrier;
+    request.cta_warps   = cta_warps;
+    request.start_pc    = 32'h100;
+    request.mask        = '1;
+    request.reg_count   = 16;
+    request.stack_base  = 32'h1000;
+    request.stack_limit = 32'h2000;
+    return request;
+  endfunction
+
   task automatic start_warp(int warp, int cta, int barrier, int cta_warps);
     int accepted_before;
-    accepted_before    = launched[warp];
-    launch             = '0;
-    launch.warp        = global_warp_t'(warp);
-    launch.cta         = cta;
-    launch.barrier     = barrier;
-    launch.cta_warps   = cta_warps;
-    launch.start_pc    = 32'h100;
-    launch.mask        = '1;
-    launch.reg_count   = 16;
-    launch.stack_base  = 32'h1000;
-    launch.stack_limit = 32'h2000;
-    launch_valid       = 1'b1;
+    int errors_before;
+    accepted_before = launched[warp];
+    errors_before   = launch_errors;
+    launch          = launch_for(warp, cta, barrier, cta_warps);
+    launch_valid    = 1'b1;
     while (!launch_ready) step();
     step();
     launch_valid = 1'b0;
     step(2);
-    if (launched[warp] != accepted_before + 1 || launch_errors != 0)
+    if (launched[warp] != accepted_before + 1 || launch_errors != errors_before)
       fail($sformatf(
            "launch of warp %0d into CTA %0d: accepted %0d times, %0d errors",
            warp,
            cta,
            launched[warp] - accepted_before,
-           launch_errors
+           launch_errors - errors_before
            ));
     if (!resident[warp]) fail($sformatf("warp %0d not resident after its launch", warp));
+  endtask
+
+  function automatic string describe(error_record_t record);
+    return $sformatf(
+        "{warp %0d, CTA %0d, PC 0x%08h, cause %0d, mask 0x%08h}",
+        record.warp,
+        record.cta,
+        record.pc,
+        record.cause,
+        record.mask
+    );
+  endfunction
+
+  // a failed launch is accepted, changes no slot or barrier and sends one error record two cycles
+  // after its handshake
+  task automatic refuse(launch_t request, string name);
+    int            accepted_before;
+    int            records_before;
+    int            handshake;
+    logic          was_resident;
+    logic          was_free;
+    warp_info_t    info_before;
+    error_record_t expected;
+    string         seen;
+    accepted_before = launched[request.warp];
+    records_before = error_records;
+    was_resident = resident[request.warp];
+    was_free = barrier_free[request.barrier];
+    info_before = warp_info[request.warp];
+    expected = '{
+        warp: request.warp,
+        cta: request.cta,
+        pc: request.start_pc,
+        cause: CauseLaunchError,
+        mask: request.mask
+    };
+    launch = request;
+    launch_valid = 1'b1;
+    while (!launch_ready) step();
+    handshake = cycle;
+    step();
+    launch_valid = 1'b0;
+    step(3);
+    refused++;
+
+    if (error_records != records_before + 1)
+      fail($sformatf("%s: %0d error records", name, error_records - records_before));
+    else if (last_error_cycle != handshake + 2 || last_error !== expected) begin
+      seen = describe(last_error);
+      fail($sformatf(
+           "%s: error record %s in cycle %0d, expected %s in cycle %0d",
+           name,
+           seen,
+           last_error_cycle,
+           describe(
+               expected
+           ),
+           handshake + 2
+           ));
+    end
+    if (launched[request.warp] != accepted_before) fail($sformatf("%s: launch accepted", name));
+    if (resident[request.warp] != was_resident || warp_info[request.warp] !== info_before)
+      fail($sformatf("%s: slot %0d changed", name, request.warp));
+    if (barrier_free[request.barrier] != was_free)
+      fail($sformatf("%s: barrier %0d changed", name, request.barrier));
   endtask
 
   task automatic arrive(int warp);
@@ -298,10 +380,12 @@ module tb_warpctl;
   endtask
 
   initial begin
-    int arrival;
-    int last_arrival;
-    int ended;
-    int resumed;
+    int      arrival;
+    int      last_arrival;
+    int      ended;
+    int      resumed;
+    int      records_before;
+    launch_t request;
 
     rst_n            = 1'b0;
     ctrl             = '0;
@@ -316,6 +400,9 @@ module tb_warpctl;
     kill             = '0;
     kill_cause       = '{default: CauseNone};
     errors           = 0;
+    error_records    = 0;
+    refused          = 0;
+    last_error_cycle = -1;
     done_pulses      = 0;
     accepted_exits   = 0;
     done_expected    = '0;
@@ -326,6 +413,10 @@ module tb_warpctl;
     step(3);
     rst_n = 1'b1;
     step(3);
+
+    // no error record out of reset
+    if (error_records != 0)
+      fail($sformatf("reset: %0d error records without a launch", error_records));
 
     // release of a two-warp CTA, one warp per partition
     ctrl.barrier_timeout = 24'd1000;
@@ -557,21 +648,53 @@ module tb_warpctl;
 
     // a backing store that is not a multiple of 32 fails the launch
     clear_counts();
-    launch             = '0;
-    launch.warp        = 6'd11;
-    launch.cta         = 8;
-    launch.barrier     = 10;
-    launch.cta_warps   = 1;
-    launch.mask        = '1;
-    launch.reg_count   = 16;
-    launch.stack_base  = 32'h1010;
-    launch.stack_limit = 32'h2000;
-    launch_valid       = 1'b1;
-    step();
-    launch_valid = 1'b0;
-    step(3);
-    if (launch_errors != 1 || launched[11] != 0 || resident[11])
-      fail("misaligned backing store: launch not refused");
+    request = launch_for(11, 8, 10, 1);
+    request.stack_base = 32'h1010;
+    refuse(request, "misaligned backing store");
+
+    // launches refused by slot, barrier and CTA
+    clear_counts();
+    start_warp(21, 40, 4, 2);
+    request = launch_for(21, 41, 0, 1);
+    request.start_pc = 32'h0000_2208;
+    request.mask = 32'h0000_ff00;
+    refuse(request, "slot not free");
+    request = launch_for(45, 41, 4, 1);
+    request.start_pc = 32'h0000_3310;
+    refuse(request, "barrier of another CTA");
+    refuse(launch_for(45, 40, 4, 3), "another warp count for the CTA");
+    start_warp(45, 40, 4, 2);
+    refuse(launch_for(46, 40, 4, 2), "CTA already has its warps");
+
+    // launch fields out of range
+    request = launch_for(46, 42, 0, 1);
+    request.reg_count = 0;
+    refuse(request, "no registers");
+    request = launch_for(46, 42, 0, 1);
+    request.reg_count = 257;
+    refuse(request, "257 registers");
+    request = launch_for(46, 42, 0, 1);
+    request.reg_base = 1000;
+    request.reg_count = 32;
+    refuse(request, "registers past row 1024");
+    request = launch_for(46, 42, 0, 1);
+    request.stack_base = 32'h2020;
+    refuse(request, "backing store above its limit");
+    request = launch_for(46, 42, 0, 0);
+    refuse(request, "no warps in the CTA");
+    request = launch_for(46, 42, 0, 49);
+    refuse(request, "49 warps in the CTA");
+    request = launch_for(46, 42, 0, 1);
+    request.mask = '0;
+    request.start_pc = 32'h0000_4000;
+    refuse(request, "empty mask");
+
+    end_warp(21);
+    end_warp(45);
+    wait_exit(21, 1'b0, CauseNone);
+    wait_exit(45, 1'b0, CauseNone);
+    step(2);
+    if (!barrier_free[4] || !barrier_free[0]) fail("refused launches: barrier 4 or 0 not free");
 
     // a reset while an exit record waits sends no pulse, in reset or after it
     clear_counts();
@@ -580,15 +703,19 @@ module tb_warpctl;
     end_warp(12);
     while (!exit_valid) step();
     step(2);
+    records_before = error_records;
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
     exit_ready = 1'b1;
     step(5);
     if (exit_valid || exits[12] != 0) fail("reset: exit record left after the reset");
+    if (error_records != records_before) fail("reset: error record after the reset");
 
     $display("tb_warpctl: %0d lsu done pulses for %0d exit records", done_pulses, accepted_exits);
     if (done_pulses != accepted_exits || accepted_exits == 0) fail("an lsu done pulse is missing");
+    if (error_records != refused)
+      fail($sformatf("%0d error records for %0d refused launches", error_records, refused));
     if (errors != 0) begin
       $display("tb_warpctl: FAIL with %0d errors", errors);
       $fatal(1);
