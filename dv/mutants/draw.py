@@ -27,7 +27,7 @@ TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 MAKE_ARGS = shlex.split(os.environ.get("MUTANT_MAKE_ARGS", ""))
 FALLBACK_ARGS = shlex.split(os.environ.get("MUTANT_FALLBACK_ARGS", ""))
 
-# the tests that exercise each unit, by file name prefix; trap and warp control exist only at the top
+# the tests that exercise each unit, by file name prefix; trap and warp control add their top-level tests
 TRAP_TESTS = "test-trap dv-top-regs dv-top-trap_timing dv-top-trap_illegal dv-top-trap_barrier dv-top-containment"
 WARPCTL_TESTS = "test-warpctl dv-top-barrier dv-top-launch_error dv-top-trap_barrier dv-top-trap_timing dv-top-first-launch dv-top-mix"
 OWNERS = [("orw_port_arb", "test-port_arb"), ("orw_collect", "test-collect"), ("orw_rfc", "test-rfc"),
