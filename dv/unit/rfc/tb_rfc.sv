@@ -33,7 +33,10 @@ module tb_rfc;
     CmdWait,
     CmdQuiet,
     CmdReadAll,
-    CmdIdleWait
+    CmdIdleWait,
+    CmdGap,
+    CmdSquash,
+    CmdWriteAgain
   } command_e;
 
   typedef struct {
@@ -43,6 +46,13 @@ module tb_rfc;
     int port;
     int hint;
   } command_t;
+
+  // transfer on a result bus
+  typedef struct packed {
+    tag_t tag;
+    int   accept;
+    int   slot;
+  } transfer_t;
 
   typedef enum int {
     ReadFree,
@@ -291,7 +301,55 @@ module tb_rfc;
   // ports
   result_t port_queue[Ports][$];
   logic port_accept[Ports];
+  int port_gap[Ports];
+  int port_hold[Ports];
   result_t fill_expected[$];
+
+  // stage-1 timing, all buses but the shared sfu and media bus
+  transfer_t bus_queue[ResultBuses][$];
+  transfer_t bus_last[ResultBuses];
+  int bus_leave[ResultBuses];
+  int transfer_accept[W][PendingEntries][2];
+  int transfer_leave[W][PendingEntries][2];
+  int transfer_left[W][PendingEntries];
+  int squash_cycle[W][PendingEntries];
+
+  // cache events by cycle
+  int install_cycle[ActiveSlots][Regs];
+  int install_warp[ActiveSlots][Regs];
+  int install_any_cycle[ActiveSlots];
+  int install_any_bus[ActiveSlots];
+  int evict_cycle[ActiveSlots][Regs];
+  int evict_warp[ActiveSlots][Regs];
+  int flush_end_cycle[ActiveSlots];
+  logic [Regs-1:0] flush_end_regs[ActiveSlots];
+  int flush_rise_cycle[ActiveSlots];
+  int flush_rise_warp[ActiveSlots];
+  int bind_cycle[ActiveSlots];
+  int bind_warp[ActiveSlots];
+  int flush_take[NumBanks][$];
+  logic [RfcEntries-1:0] valid_last[ActiveSlots];
+  logic [Regs-1:0] regs_last[ActiveSlots];
+  logic flushing_last[ActiveSlots];
+  logic bound_last[ActiveSlots];
+  rfc_write_t write_last[ResultBuses];
+
+  // aim counts of the scripted cases
+  int aimed[string];
+  int watched_register;
+  string aim_names[] = '{
+      "prep_install_before",
+      "prep_evict_before",
+      "prep_flush_end_before",
+      "prep_head_install",
+      "prep_alloc_then_hit",
+      "prep_alloc_then_alloc",
+      "prep_hit_then_alloc",
+      "prep_flush_victim_bank",
+      "prep_squash_late",
+      "prep_demote_before",
+      "prep_rebind_behind"
+  };
 
   // reads in the manner of a collector
   read_phase_e read_phase[Reads];
@@ -380,7 +438,10 @@ module tb_rfc;
     for (int port = 0; port < Ports; port++) begin
       port_queue[port].delete();
       port_accept[port] = 1'b0;
+      port_gap[port] = 0;
+      port_hold[port] = 0;
     end
+    clear_watch();
     for (int read = 0; read < Reads; read++) begin
       read_phase[read] = ReadFree;
     end
@@ -407,6 +468,38 @@ module tb_rfc;
     sched_warp_slot = '0;
     bank_read_valid = '0;
     bank_read_row = '0;
+  endtask
+
+  task automatic clear_watch();
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      bus_queue[bus].delete();
+      bus_last[bus]   = '0;
+      bus_leave[bus]  = -1;
+      write_last[bus] = '0;
+    end
+    for (int slot = 0; slot < ActiveSlots; slot++) begin
+      for (int register_index = 0; register_index < Regs; register_index++) begin
+        install_cycle[slot][register_index] = -1;
+        install_warp[slot][register_index] = -1;
+        evict_cycle[slot][register_index] = -1;
+        evict_warp[slot][register_index] = -1;
+      end
+      install_any_cycle[slot] = -1;
+      install_any_bus[slot] = -1;
+      flush_end_cycle[slot] = -1;
+      flush_end_regs[slot] = '0;
+      flush_rise_cycle[slot] = -1;
+      flush_rise_warp[slot] = -1;
+      bind_cycle[slot] = -1;
+      bind_warp[slot] = -1;
+      valid_last[slot] = '0;
+      regs_last[slot] = '0;
+      flushing_last[slot] = 1'b0;
+      bound_last[slot] = 1'b0;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      flush_take[bank].delete();
+    end
   endtask
 
   // scoreboard answers by tag, from the results offered at the ports
@@ -457,6 +550,10 @@ module tb_rfc;
     stub_poison[warp][entry] = '0;
     stub_accepted[warp][entry] = 0;
     stub_transfers[warp][entry] = HalfRate ? 2 : 1;
+    transfer_accept[warp][entry] = '{-1, -1};
+    transfer_leave[warp][entry] = '{-1, -1};
+    transfer_left[warp][entry] = 0;
+    squash_cycle[warp][entry] = -1;
     if (predicate) begin
       pred_pending[warp][register_index] = 1'b1;
     end else begin
@@ -533,15 +630,15 @@ module tb_rfc;
       pred_pending[warp][stub_dst[warp][entry]] = 1'b0;
     end else begin
       // a write issued before its warp's registers were dropped leaves nothing to check
-      if (!stub_squashed[warp][entry] && stub_epoch[warp][entry] == drop_epoch[warp]) begin
+      if (stub_epoch[warp][entry] == drop_epoch[warp]) begin
         written = stub_mask[warp][entry];
         if (HalfRate) begin
           for (int half = 0; half < 2; half++) begin
-            if (stub_poison[warp][entry][half]) begin
+            if (stub_poison[warp][entry][half] || dropped(warp, entry, half)) begin
               written[half*HalfLanes+:HalfLanes] = '0;
             end
           end
-        end else if (stub_poison[warp][entry][0]) begin
+        end else if (stub_poison[warp][entry][0] || dropped(warp, entry, 0)) begin
           written = '0;
         end
         for (int lane = 0; lane < NumLanes; lane++) begin
@@ -555,6 +652,259 @@ module tb_rfc;
       release_clear_reg.push_back(stub_dst[warp][entry]);
     end
     stub_valid[warp][entry] = 1'b0;
+  endtask
+
+  // A squash that arrives after a transfer has left stage 1 does not drop it, so at half rate
+  // a squash between the halves leaves the first half written.
+  function automatic bit dropped(int warp, int entry, int half);
+    return stub_squashed[warp][entry] &&
+        (squash_cycle[warp][entry] < 0 || transfer_leave[warp][entry][half] < 0 ||
+         squash_cycle[warp][entry] <= transfer_leave[warp][entry][half]);
+  endfunction
+
+  function automatic int slot_of(rfc_entry_mask_t mask);
+    for (int slot = 0; slot < ActiveSlots; slot++) begin
+      if (mask[slot] != '0) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit falls_within(int event_cycle, int first, int last);
+    return event_cycle >= 0 && event_cycle >= first && event_cycle <= last;
+  endfunction
+
+  // head entered stage 1 last cycle
+  task automatic enter_stage1(int bus, transfer_t head);
+    int first;
+    first = cycle - 1;
+    if (head.slot >= 0 && !head.tag.simt && !bus_last[bus].tag.simt &&
+        bus_leave[bus] == first - 1 && bus_last[bus].tag.warp == head.tag.warp &&
+        bus_last[bus].tag.entry != head.tag.entry && head.accept <= first - 2 &&
+        install_any_cycle[head.slot] == first && install_any_bus[head.slot] != bus) begin
+      aimed["prep_head_install"]++;
+    end
+  endtask
+
+  // head left stage 1 last cycle
+  task automatic leave_stage1(input int bus, input transfer_t head, input int first,
+                              output bit released);
+    int warp;
+    int entry;
+    int last;
+    int slot;
+    int register_index;
+    warp = int'(head.tag.warp);
+    entry = int'(head.tag.entry);
+    last = cycle - 1;
+    slot = head.slot;
+    released = 1'b0;
+    if (head.tag.simt) begin
+      if (!wb_simt_fill_valid) begin
+        $display("ERROR: cycle %0d: fill left stage 1 on bus %0d without a fill", cycle, bus);
+        errors++;
+      end
+      return;
+    end
+    transfer_leave[warp][entry][head.tag.half] = last;
+    transfer_left[warp][entry]++;
+    if (stub_valid[warp][entry] && transfer_left[warp][entry] == stub_transfers[warp][entry]) begin
+      released = 1'b1;
+      if (!wb_sb_release_valid[bus] || wb_sb_release_tag[bus].warp != head.tag.warp ||
+          wb_sb_release_tag[bus].entry != head.tag.entry) begin
+        $display("ERROR: cycle %0d: warp %0d entry %0d left stage 1 on bus %0d, no release", cycle,
+                 warp, entry, bus);
+        errors++;
+      end
+    end
+    if (falls_within(squash_cycle[warp][entry], head.accept + 1, last)) begin
+      aimed["prep_squash_late"]++;
+    end
+    if (slot < 0 || !stub_valid[warp][entry] || stub_predicate[warp][entry]) begin
+      return;
+    end
+
+    register_index = stub_dst[warp][entry];
+    if (install_warp[slot][register_index] == warp && falls_within(
+            install_cycle[slot][register_index] + 1, first, last
+        )) begin
+      aimed["prep_install_before"]++;
+    end
+    if (evict_warp[slot][register_index] == warp && falls_within(
+            evict_cycle[slot][register_index] + 1, first, last
+        )) begin
+      aimed["prep_evict_before"]++;
+    end
+    if (flush_end_regs[slot][register_index] && falls_within(
+            flush_end_cycle[slot] + 1, first, last
+        )) begin
+      aimed["prep_flush_end_before"]++;
+    end
+    if (flush_rise_warp[slot] == warp && falls_within(
+            flush_rise_cycle[slot], head.accept + 1, first
+        )) begin
+      aimed["prep_demote_before"]++;
+    end
+    if (flush_rise_warp[slot] == warp && bind_warp[slot] != warp && falls_within(
+            bind_cycle[slot], flush_rise_cycle[slot], last
+        ) && first - bind_cycle[slot] <= 4) begin
+      aimed["prep_rebind_behind"]++;
+    end
+
+    // victim bank taken by a flush
+    if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        rfc_index_t victim;
+        victim = wb_rfc_evict_s2[bank].index;
+        if (wb_rfc_evict_s2[bank].valid && wb_rfc_write_s2[bus].install[victim.slot][victim.way]) begin
+          foreach (flush_take[bank][index]) begin
+            if (falls_within(flush_take[bank][index], first, last - 1)) begin
+              aimed["prep_flush_victim_bank"]++;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // A head without a stall report has left stage 1, so its release is due in this cycle.
+  task automatic watch_stage1();
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      bit released;
+      released = 1'b0;
+      if (bus == BusSfuMedia) begin
+        continue;
+      end
+      if (bus_queue[bus].size() != 0) begin
+        transfer_t head;
+        int first;
+        head  = bus_queue[bus][0];
+        first = head.accept + 1 > bus_leave[bus] + 1 ? head.accept + 1 : bus_leave[bus] + 1;
+        if (first == cycle - 1) begin
+          enter_stage1(bus, head);
+        end
+        if (first <= cycle - 1 && !wb_sb_stall_valid[bus]) begin
+          leave_stage1(bus, head, first, released);
+          void'(bus_queue[bus].pop_front());
+          bus_leave[bus] = cycle - 1;
+          bus_last[bus]  = head;
+        end else if (wb_sb_stall_valid[bus] &&
+                     (first > cycle - 1 || wb_sb_stall_tag[bus] != head.tag)) begin
+          $display("ERROR: cycle %0d: stall report on bus %0d is not for its stage-1 head", cycle,
+                   bus);
+          errors++;
+        end
+      end else if (wb_sb_stall_valid[bus]) begin
+        $display("ERROR: cycle %0d: stall report on bus %0d with no result", cycle, bus);
+        errors++;
+      end
+      if (wb_sb_release_valid[bus] && !released) begin
+        $display("ERROR: cycle %0d: release on bus %0d with no result leaving stage 1", cycle, bus);
+        errors++;
+      end
+    end
+  endtask
+
+  // cache events of this cycle
+  task automatic watch_cache();
+    rfc_entry_mask_t installed;
+    installed = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
+        installed |= wb_rfc_write_s2[bus].install;
+      end
+    end
+
+    // installs and two-bus pairs
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      rfc_write_t write;
+      int slot;
+      write = wb_rfc_write_s2[bus];
+      if (!write.valid) begin
+        continue;
+      end
+      slot = slot_of(write.entry);
+      if (write.alloc) begin
+        if (int'(write.register_index) < Regs) begin
+          install_cycle[slot][write.register_index] = cycle;
+          install_warp[slot][write.register_index]  = bind_warp[slot];
+        end
+        install_any_cycle[slot] = cycle;
+        install_any_bus[slot]   = bus;
+      end
+      for (int other = 0; other < ResultBuses; other++) begin
+        if ((other != bus || HalfRate) && write_last[other].valid && write_last[other].alloc &&
+            !write.alloc && write_last[other].install == write.entry &&
+            write_last[other].register_index == write.register_index &&
+            int'(write.register_index) == watched_register) begin
+          aimed["prep_alloc_then_hit"]++;
+        end
+        if (other != bus && write_last[other].valid && slot_of(
+                write_last[other].entry
+            ) == slot) begin
+          if (write_last[other].alloc && write.alloc) begin
+            aimed["prep_alloc_then_alloc"]++;
+          end
+          if (!write_last[other].alloc && write.alloc) begin
+            aimed["prep_hit_then_alloc"]++;
+          end
+        end
+      end
+    end
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      write_last[bus] = wb_rfc_write_s2[bus];
+    end
+
+    // victim and flush evictions
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (wb_rfc_evict_s2[bank].valid) begin
+        int slot;
+        int way;
+        slot = int'(wb_rfc_evict_s2[bank].index.slot);
+        way  = int'(wb_rfc_evict_s2[bank].index.way);
+        if (installed[slot][way]) begin
+          if (int'(rfc_wb_entry[slot][way].register_index) < Regs) begin
+            evict_cycle[slot][rfc_wb_entry[slot][way].register_index] = cycle;
+            evict_warp[slot][rfc_wb_entry[slot][way].register_index]  = bind_warp[slot];
+          end
+        end else begin
+          flush_take[bank].push_back(cycle - 1);
+          if (flush_take[bank].size() > 16) begin
+            void'(flush_take[bank].pop_front());
+          end
+        end
+      end
+    end
+
+    for (int slot = 0; slot < ActiveSlots; slot++) begin
+      logic [RfcEntries-1:0] valid;
+      logic [Regs-1:0] regs;
+      regs = '0;
+      for (int way = 0; way < RfcEntries; way++) begin
+        valid[way] = rfc_wb_entry[slot][way].valid;
+        if (valid[way] && int'(rfc_wb_entry[slot][way].register_index) < Regs) begin
+          regs[rfc_wb_entry[slot][way].register_index] = 1'b1;
+        end
+      end
+      if (valid_last[slot] != '0 && valid == '0) begin
+        flush_end_cycle[slot] = cycle - 1;
+        flush_end_regs[slot]  = regs_last[slot];
+      end
+      if (rfc_sched_slot_flushing[slot] && !flushing_last[slot]) begin
+        flush_rise_cycle[slot] = cycle;
+        flush_rise_warp[slot]  = bind_warp[slot];
+      end
+      if (rfc_wb_slot_bound[slot] &&
+          (!bound_last[slot] || int'(rfc_wb_slot_warp[slot]) != bind_warp[slot])) begin
+        bind_cycle[slot] = cycle;
+        bind_warp[slot]  = int'(rfc_wb_slot_warp[slot]);
+      end
+      valid_last[slot] = valid;
+      regs_last[slot] = regs;
+      flushing_last[slot] = rfc_sched_slot_flushing[slot];
+      bound_last[slot] = rfc_wb_slot_bound[slot];
+    end
   endtask
 
   task automatic take_predicate(int port);
@@ -837,6 +1187,32 @@ module tb_rfc;
           issue_write(command.port, command.warp, command.register_index, command.hint, 1'b0, '1,
                       1'b0, 1'b0);
         end
+        CmdWriteAgain: begin
+          if (reg_readers[command.warp][command.register_index] != 0) begin
+            return;
+          end
+          issue_write(command.port, command.warp, command.register_index, command.hint, 1'b0, '1,
+                      1'b0, 1'b0);
+        end
+        CmdGap:  port_gap[command.port] = command.hint;
+        CmdSquash: begin
+          int entry;
+          entry = -1;
+          for (int candidate = 0; candidate < PendingEntries; candidate++) begin
+            if (stub_valid[command.warp][candidate] && !stub_predicate[command.warp][candidate] &&
+                stub_dst[command.warp][candidate] == command.register_index) begin
+              entry = candidate;
+            end
+          end
+          if (entry >= 0) begin
+            if (transfer_accept[command.warp][entry][0] < 0 ||
+                cycle < transfer_accept[command.warp][entry][0] + command.hint) begin
+              return;
+            end
+            stub_squashed[command.warp][entry] = 1'b1;
+            squash_cycle[command.warp][entry]  = cycle;
+          end
+        end
         CmdTouch: begin
           if (sched_issue_valid) begin
             return;
@@ -904,6 +1280,8 @@ module tb_rfc;
     end
 
     // outputs of this cycle
+    watch_stage1();
+    watch_cache();
     for (int port = 0; port < PredPorts; port++) begin
       if (wb_simt_pred_valid[port]) begin
         take_predicate(port);
@@ -955,12 +1333,28 @@ module tb_rfc;
     // accepted transfers leave the ports
     for (int port = 0; port < Ports; port++) begin
       if (port_accept[port]) begin
-        result_t sent;
+        result_t   sent;
+        transfer_t transfer;
         sent = port_payload[port];
+        transfer.tag = sent.tag;
+        transfer.accept = cycle - 1;
+        transfer.slot = -1;
         if (sent.tag.simt) begin
           fill_expected.push_back(sent);
         end else begin
           stub_accepted[sent.tag.warp][sent.tag.entry]++;
+          transfer_accept[sent.tag.warp][sent.tag.entry][sent.tag.half] = cycle - 1;
+          if (warp_state[sent.tag.warp] == WarpActive ||
+              flush_rise_warp[warp_slot[sent.tag.warp]] == int'(sent.tag.warp)) begin
+            transfer.slot = warp_slot[sent.tag.warp];
+          end
+        end
+        if (port_bus(port) != BusSfuMedia) begin
+          bus_queue[port_bus(port)].push_back(transfer);
+        end
+        if (port_gap[port] != 0) begin
+          port_hold[port] = port_gap[port];
+          port_gap[port]  = 0;
         end
         port_valid[port] = 1'b0;
       end
@@ -980,7 +1374,9 @@ module tb_rfc;
     end
 
     for (int port = 0; port < Ports; port++) begin
-      if (!port_valid[port] && port_queue[port].size() != 0 && (!random_traffic || chance(
+      if (port_hold[port] != 0) begin
+        port_hold[port]--;
+      end else if (!port_valid[port] && port_queue[port].size() != 0 && (!random_traffic || chance(
               70
           ))) begin
         port_valid[port]   = 1'b1;
@@ -1083,6 +1479,219 @@ module tb_rfc;
              name, cycle, issued, checks, evictions);
   endtask
 
+  task automatic add_delay(int cycles);
+    if (cycles > 0) begin
+      add(CmdWait, 0, 0, 0, cycles + 1);
+    end
+  endtask
+
+  // cache, then bank readback
+  task automatic add_readback(int warp);
+    add(CmdQuiet);
+    add(CmdReadAll, warp, 0, 12'hfff);
+    add(CmdQuiet);
+    add(CmdDemote, warp);
+    add(CmdIdleWait);
+    add(CmdReadAll, warp, 0, 12'hfff);
+    add(CmdQuiet);
+  endtask
+
+  task automatic run_aimed(string name, string aim = "");
+    int start_count;
+    if (aim == "") begin
+      aim = name;
+    end
+    start_count = aimed[aim];
+    run_script(name);
+    $display("tb_rfc: %s reached its aim %0d times", aim, aimed[aim] - start_count);
+    if (aimed[aim] == start_count) begin
+      $display("ERROR: %s never reached the timing it aims at", aim);
+      errors++;
+    end
+  endtask
+
+  // The halves of r2 are held apart at half rate. At full rate a second write of r2 is issued
+  // while the first is pending, which the scoreboard never allows, because one transfer cannot
+  // follow its own install.
+  task automatic case_install_before();
+    for (int gap = 0; gap < 3; gap++) begin
+      add(CmdPromote, 0);
+      add(CmdGap, 0, 0, PortAluIndex, gap);
+      add(CmdWrite, 0, 2, PortAluIndex, 3);
+      if (!HalfRate) begin
+        add(CmdWriteAgain, 0, 2, PortAluIndex, 3);
+      end
+      add_readback(0);
+    end
+    run_aimed("prep_install_before");
+  endtask
+
+  // result behind its register's eviction
+  task automatic case_evict_before();
+    for (int delay = 0; delay < 4; delay++) begin
+      add(CmdPromote, 1);
+      add_fill(1, 5, 0);
+      add(CmdWrite, 1, 9, PortAluIndex, 3);
+      add_delay(delay);
+      add(CmdWrite, 1, 5, PortFmaIndex, delay % 2 == 0 ? 3 : 0);
+      add_readback(1);
+    end
+    run_aimed("prep_evict_before");
+  endtask
+
+  // late result across a flush end
+  task automatic case_flush_end_before();
+    for (int delay = 0; delay < 12; delay++) begin
+      add(CmdPromote, 2);
+      add_fill(2, -1, 0);
+      add(CmdDemote, 2);
+      add_delay(delay);
+      add(CmdWrite, 2, 1, PortAluIndex, 3);
+      add(CmdIdleWait);
+      add(CmdQuiet);
+      add(CmdReadAll, 2, 0, 12'hfff);
+      add(CmdQuiet);
+    end
+    run_aimed("prep_flush_end_before");
+  endtask
+
+  // Bank-0 writes on the lsu and sfu buses hold the first alu write, so the second waits in the
+  // skid buffer while the fma bus installs r9 over r5.
+  task automatic case_head_install();
+    for (int delay = 0; delay < 24; delay++) begin
+      add(CmdPromote, 3);
+      add_fill(3, 5, 0);
+      add(CmdWrite, 3, 8, PortAluIndex, 0);
+      add(CmdWrite, 3, delay % 2 == 0 ? 5 : 10, PortAluIndex, 3);
+      add(CmdWrite, 8, 0, PortLsuIndex, 0);
+      if (delay < 12) begin
+        add(CmdWrite, 9, 4, PortSfuIndex, 0);
+      end
+      add_delay(delay % 12 / 2);
+      add(CmdWrite, 3, 9, PortFmaIndex, 3);
+      add(CmdQuiet);
+      add(CmdReadAll, 8, 0, 12'hfff);
+      add(CmdReadAll, 9, 0, 12'hfff);
+      add_readback(3);
+    end
+    run_aimed("prep_head_install");
+  endtask
+
+  // For the allocation and hit of r9, full rate issues a second write while the first is
+  // pending, outside the scoreboard's rules, because one register reaches two buses in no other
+  // way. Half rate uses the halves of one write on one bus instead, since halves on two buses
+  // would write one entry in the same cycle.
+  task automatic case_two_buses();
+    for (int delay = 0; delay < 3; delay++) begin
+      add(CmdPromote, 4);
+      add_fill(4, 5, 0);
+      if (HalfRate) begin
+        add(CmdGap, 0, 0, PortAluIndex, delay);
+        add(CmdWrite, 4, 9, PortAluIndex, 3);
+      end else begin
+        add(CmdWrite, 4, 9, PortAluIndex, 3);
+        add_delay(delay);
+        add(CmdWriteAgain, 4, 9, PortFmaIndex, 3);
+      end
+      add_readback(4);
+    end
+    watched_register = 9;
+    run_aimed("prep_alloc_then_hit");
+    watched_register = -1;
+    for (int delay = 0; delay < 3; delay++) begin
+      add(CmdPromote, 4);
+      add_fill(4, 5, 0);
+      add(CmdWrite, 4, 10, PortAluIndex, 3);
+      add_delay(delay);
+      add(CmdWrite, 4, 11, PortFmaIndex, 3);
+      add_readback(4);
+    end
+    run_aimed("prep_alloc_then_alloc");
+    for (int delay = 0; delay < 6; delay++) begin
+      add(CmdPromote, 4);
+      add_fill(4, 0, 0);
+      add(CmdWrite, 4, delay < 3 ? 1 : 0, PortAluIndex, delay < 3 ? 3 : 0);
+      add_delay(delay % 3);
+      add(CmdWrite, 4, 8, PortFmaIndex, 3);
+      add_readback(4);
+    end
+    run_aimed("prep_hit_then_alloc");
+  endtask
+
+  // Unbound warps keep bank 0 busy, so the flush of warp 5 takes it only after its wait, against
+  // the dirty victim r4 of warp 6.
+  task automatic case_flush_victim_bank();
+    for (int delay = 0; delay < 12; delay++) begin
+      add(CmdPromote, 5);
+      add_fill(5, -1, 0);
+      add(CmdPromote, 6);
+      add_fill(6, 4, 0);
+      add(CmdDemote, 5);
+      for (int warp = 8; warp < 10; warp++) begin
+        for (int register_index = 0; register_index < Regs; register_index += NumBanks) begin
+          add(CmdWrite, warp, register_index, PortAluIndex, 0);
+        end
+      end
+      add_delay(delay);
+      add(CmdWrite, 6, 9, PortFmaIndex, 3);
+      add(CmdIdleWait);
+      add(CmdQuiet);
+      for (int warp = 5; warp < 10; warp++) begin
+        add(CmdReadAll, warp, 0, 12'hfff);
+      end
+      add_readback(6);
+    end
+    run_aimed("prep_flush_victim_bank");
+  endtask
+
+  // squash after acceptance
+  task automatic case_squash_late();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int delay = 1; delay < 4; delay++) begin
+        int register_index;
+        register_index = kind == 0 ? 1 : (kind == 1 ? 9 : 8);
+        add(CmdPromote, 7);
+        add(CmdWrite, 7, 8, PortAluIndex, 0);
+        add(CmdWrite, 7, 9, PortAluIndex, 0);
+        add(CmdQuiet);
+        add_fill(7, 5, 0);
+        add(CmdWrite, 7, register_index, PortAluIndex, kind == 2 ? 0 : 3);
+        add(CmdSquash, 7, register_index, 0, delay);
+        add_readback(7);
+      end
+    end
+    run_aimed("prep_squash_late");
+  endtask
+
+  // demotion behind an accepted result, then a rebind
+  task automatic case_demote_rebind();
+    int rebind_start;
+    add(CmdWrite, 1, 2, PortAluIndex, 0);
+    add(CmdQuiet);
+    for (int delay = 0; delay < 6; delay++) begin
+      add(CmdPromote, 0);
+      add_fill(0, -1, 0);
+      add(CmdWrite, 0, 1, PortAluIndex, 3);
+      add(CmdDemote, 0);
+      add(CmdIdleWait);
+      add(CmdPromote, 1);
+      add(CmdWrite, 1, 2, PortFmaIndex, 3);
+      add_delay(delay);
+      add(CmdWrite, 0, 2, PortAluIndex, 3);
+      add(CmdQuiet);
+      add(CmdReadAll, 0, 0, 12'hfff);
+      add_readback(1);
+    end
+    rebind_start = aimed["prep_rebind_behind"];
+    run_aimed("prep_demote_rebind", "prep_demote_before");
+    $display("tb_rfc: prep_rebind_behind reached its aim %0d times",
+             aimed["prep_rebind_behind"] - rebind_start);
+    if (aimed["prep_rebind_behind"] == rebind_start) begin
+      $display("ERROR: prep_rebind_behind never reached the timing it aims at");
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     int four_before;
@@ -1098,6 +1707,10 @@ module tb_rfc;
     first_after_reset = 1'b0;
     ctrl = '0;
     ctrl.rfc_enable = 1'b1;
+    foreach (aim_names[index]) begin
+      aimed[aim_names[index]] = 0;
+    end
+    watched_register = -1;
     for (int warp = 0; warp < W; warp++) begin
       warp_info[warp] = '0;
       warp_info[warp].reg_base = row_addr_t'(warp * RegStride);
@@ -1186,6 +1799,16 @@ module tb_rfc;
     add(CmdIdleWait);
     add(CmdQuiet);
     run_script("demote all");
+
+    // prepared-compare cases
+    case_install_before();
+    case_evict_before();
+    case_flush_end_before();
+    case_head_install();
+    case_two_buses();
+    case_flush_victim_bank();
+    case_squash_late();
+    case_demote_rebind();
 
     // random traffic with two resets in mid-traffic
     random_traffic = 1'b1;
