@@ -81,8 +81,8 @@ module orw_rfc_formal
   warp_id_t         [      Slots-1:0]                                  rfc_wb_slot_warp;
   logic             [      Slots-1:0]                                  rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [      Slots-1:0][          Ways-1:0]              rfc_wb_entry;
-  way_t             [      Slots-1:0]                                  rfc_wb_victim;
-  rfc_index_t       [   NumBanks-1:0]                                  rfc_wb_flush_index_s1;
+  logic             [      Slots-1:0][          Ways-1:0]              rfc_wb_victim;
+  logic             [   NumBanks-1:0][         Slots-1:0][   Ways-1:0] rfc_wb_flush_entry_s1;
   logic             [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1;
   rfc_evict_t       [   NumBanks-1:0]                                  wb_rfc_evict_s2;
   row_addr_t        [   NumBanks-1:0]                                  rfc_wb_flush_row_s1;
@@ -91,6 +91,9 @@ module orw_rfc_formal
   logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_hit_s1;
   rfc_write_t       [ResultBuses-1:0]                                  wb_rfc_write_s2;
   row_data_t        [ResultBuses-1:0]                                  wb_rfc_write_data_s2;
+  logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_written_s2;
+  logic             [      Slots-1:0][          Ways-1:0]              wb_rfc_installed_s2;
+  logic             [      Slots-1:0]                                  wb_rfc_install_slot_s2;
   logic             [            2:0]                                  rfc_event_allocation;
   logic             [            2:0]                                  rfc_event_evictions;
   logic             [      Ports-1:0]                                  result_ready;
@@ -228,7 +231,7 @@ module orw_rfc_formal
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_victim           (rfc_wb_victim),
-      .rfc_wb_flush_index_s1   (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1   (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2         (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
@@ -237,6 +240,9 @@ module orw_rfc_formal
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
       .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2       (wb_rfc_written_s2),
+      .wb_rfc_installed_s2     (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2  (wb_rfc_install_slot_s2),
       .rfc_event_allocation    (rfc_event_allocation),
       .rfc_event_evictions     (rfc_event_evictions)
   );
@@ -286,7 +292,7 @@ module orw_rfc_formal
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_victim             (rfc_wb_victim),
-      .rfc_wb_flush_index_s1     (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1     (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2           (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
@@ -295,6 +301,9 @@ module orw_rfc_formal
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
       .wb_rfc_write_data_s2      (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2         (wb_rfc_written_s2),
+      .wb_rfc_installed_s2       (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2    (wb_rfc_install_slot_s2),
       .wb_rf_write_valid         (wb_rf_write_valid),
       .wb_rf_write_row           (wb_rf_write_row),
       .wb_rf_write_mask          (wb_rf_write_mask),

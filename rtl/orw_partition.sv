@@ -242,8 +242,8 @@ module orw_partition
   warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
-  way_t [ActiveSlots-1:0] rfc_wb_victim;
-  rfc_index_t [NumBanks-1:0] rfc_wb_flush_index_s1;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_victim;
+  logic [NumBanks-1:0][ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_flush_entry_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
   rfc_evict_t [NumBanks-1:0] wb_rfc_evict_s2;
   row_addr_t [NumBanks-1:0] rfc_wb_flush_row_s1;
@@ -252,6 +252,9 @@ module orw_partition
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
   rfc_write_t [ResultBuses-1:0] wb_rfc_write_s2;
   row_data_t [ResultBuses-1:0] wb_rfc_write_data_s2;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_written_s2;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_installed_s2;
+  logic [ActiveSlots-1:0] wb_rfc_install_slot_s2;
 
   orw_fetch #(
       .PartitionId(PartitionId)
@@ -582,7 +585,7 @@ module orw_partition
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_victim           (rfc_wb_victim),
-      .rfc_wb_flush_index_s1   (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1   (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2         (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
@@ -591,6 +594,9 @@ module orw_partition
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
       .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2       (wb_rfc_written_s2),
+      .wb_rfc_installed_s2     (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2  (wb_rfc_install_slot_s2),
       .rfc_event_allocation    (rfc_event_allocation),
       .rfc_event_evictions     (rfc_event_evictions)
   );
@@ -636,7 +642,7 @@ module orw_partition
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_victim             (rfc_wb_victim),
-      .rfc_wb_flush_index_s1     (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1     (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2           (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
@@ -645,6 +651,9 @@ module orw_partition
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
       .wb_rfc_write_data_s2      (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2         (wb_rfc_written_s2),
+      .wb_rfc_installed_s2       (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2    (wb_rfc_install_slot_s2),
       .wb_rf_write_valid         (wb_rf_write_valid),
       .wb_rf_write_row           (wb_rf_write_row),
       .wb_rf_write_mask          (wb_rf_write_mask),

@@ -39,20 +39,23 @@ module orw_rfc
     output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp,
     output logic             [Slots-1:0]           rfc_wb_slot_alloc_ok,
     output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
-    output way_t             [Slots-1:0]           rfc_wb_victim,
+    output logic             [Slots-1:0][Ways-1:0] rfc_wb_victim,
 
     // flush offers and eviction read ports, one per bank
-    output logic       [NumBanks-1:0] rfc_wb_flush_valid_s1,
-    output rfc_index_t [NumBanks-1:0] rfc_wb_flush_index_s1,
-    output row_addr_t  [NumBanks-1:0] rfc_wb_flush_row_s1,
-    input  rfc_evict_t [NumBanks-1:0] wb_rfc_evict_s2,
-    output lane_mask_t [NumBanks-1:0] rfc_wb_evict_mask_s2,
-    output row_data_t  [NumBanks-1:0] rfc_wb_evict_data_s2,
+    output logic       [NumBanks-1:0]                      rfc_wb_flush_valid_s1,
+    output logic       [NumBanks-1:0][Slots-1:0][Ways-1:0] rfc_wb_flush_entry_s1,
+    output row_addr_t  [NumBanks-1:0]                      rfc_wb_flush_row_s1,
+    input  rfc_evict_t [NumBanks-1:0]                      wb_rfc_evict_s2,
+    output lane_mask_t [NumBanks-1:0]                      rfc_wb_evict_mask_s2,
+    output row_data_t  [NumBanks-1:0]                      rfc_wb_evict_data_s2,
 
     // stage-1 hits and stage-2 writes from write-back
     input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
     input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
     input row_data_t  [ResultBuses-1:0]           wb_rfc_write_data_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_written_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_installed_s2,
+    input logic       [      Slots-1:0]           wb_rfc_install_slot_s2,
 
     // events
     output logic [2:0] rfc_event_allocation,
@@ -81,12 +84,11 @@ module orw_rfc
   logic       [   Slots-1:0]                                                slot_flush_q;
   logic       [   Slots-1:0]                                                slot_unbind_q;
   logic       [   Slots-1:0]                                                slot_drop_q;
-  way_t       [   Slots-1:0]                                                victim_first_q;
-  way_t       [   Slots-1:0]                                                victim_second_q;
-  way_t       [   Slots-1:0]                                                slot_victim;
-  logic       [   Slots-1:0]                                                slot_install;
-  way_t       [   Slots-1:0]                                                victim_all;
-  way_t       [   Slots-1:0]                                                victim_other;
+  logic       [   Slots-1:0][     Ways-1:0]                                 victim_first_q;
+  logic       [   Slots-1:0][     Ways-1:0]                                 victim_second_q;
+  logic       [   Slots-1:0][     Ways-1:0]                                 slot_victim;
+  logic       [   Slots-1:0][     Ways-1:0]                                 victim_all;
+  logic       [   Slots-1:0][     Ways-1:0]                                 victim_other;
   logic                                                                     enable_q;
 
   // per-entry views of this cycle
@@ -104,6 +106,7 @@ module orw_rfc
   logic       [   Slots-1:0]                                                flush_end;
   logic       [   Slots-1:0]                                                issue_slot;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 issue_distance;
+  hint_t      [   Slots-1:0][     Ways-1:0]                                 distance_next;
   logic                                                                     enable_fall;
 
   // flush offers and eviction reads
@@ -117,7 +120,6 @@ module orw_rfc
   logic       [ Entries-1:0]                                                flat_lock;
   logic       [ Entries-1:0]                                                flat_flush;
   logic       [ Entries-1:0][SlotWidth-1:0]                                 flat_slot;
-  rfc_index_t [ Entries-1:0]                                                flat_index;
   reg_idx_t   [ Entries-1:0]                                                flat_reg;
   row_addr_t  [ Entries-1:0]                                                flat_row;
   lanes_t     [ Entries-1:0]                                                flat_lanes;
@@ -125,18 +127,16 @@ module orw_rfc
 
   // Write-back registers its installs, writes and evictions at the end of stage 1, and the cache
   // takes them from those registers, so no register here waits on the decision of stage 1. The
-  // written and installed entries arrive one-hot, so the locks, dirty bits and victims that stage 1
-  // reads are a few gates from the flops of write-back. An entry is locked in the cycle its
-  // install is in stage 2. The dirty bit of an entry that a flush takes is cleared in the cycle of
-  // its bank write, and until then it reads as clean unless stage 2 wrote the entry in the cycle
-  // of the take.
+  // locks, dirty bits and victims that stage 1 reads start from the union masks and installed
+  // slots of write-back stage 2. An entry is locked in the cycle its install is in stage 2. The
+  // dirty bit of an entry that a flush takes is cleared in the cycle of its bank write, and until
+  // then it reads as clean unless stage 2 wrote the entry in the cycle of the take.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int way = 0; way < Ways; way++) begin
         evict_entry[slot][way] = 1'b0;
         for (int bank = 0; bank < NumBanks; bank++) begin
-          if (wb_rfc_evict_s2[bank].valid && wb_rfc_evict_s2[bank].index.slot == SlotWidth'(slot) &&
-              wb_rfc_evict_s2[bank].index.way == WayWidth'(way)) begin
+          if (wb_rfc_evict_s2[bank].valid && wb_rfc_evict_s2[bank].entry[slot][way]) begin
             evict_entry[slot][way] = 1'b1;
           end
         end
@@ -153,15 +153,13 @@ module orw_rfc
       for (int way = 0; way < Ways; way++) begin
         flat_valid[slot*Ways+way] = entry_valid_q[slot][way];
         flat_dirty[slot*Ways+way] = entry_dirty[slot][way];
-        flat_lock[slot*Ways+way] = entry_lock[slot][way];
+        flat_lock[slot*Ways+way]  = entry_lock[slot][way];
         flat_flush[slot*Ways+way] = slot_flush_q[slot] && !slot_drop_q[slot];
-        flat_slot[slot*Ways+way] = SlotWidth'(slot);
-        flat_index[slot*Ways+way].slot = SlotWidth'(slot);
-        flat_index[slot*Ways+way].way = WayWidth'(way);
-        flat_reg[slot*Ways+way] = entry_reg_q[slot][way];
-        flat_row[slot*Ways+way] = entry_row_q[slot][way];
+        flat_slot[slot*Ways+way]  = SlotWidth'(slot);
+        flat_reg[slot*Ways+way]   = entry_reg_q[slot][way];
+        flat_row[slot*Ways+way]   = entry_row_q[slot][way];
         flat_lanes[slot*Ways+way] = entry_lanes_q[slot][way];
-        flat_data[slot*Ways+way] = entry_data_q[slot][way];
+        flat_data[slot*Ways+way]  = entry_data_q[slot][way];
       end
     end
   end
@@ -202,12 +200,15 @@ module orw_rfc
   // the entry and row of each offer, so write-back registers the eviction and bank address
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      rfc_wb_flush_index_s1[bank] = '0;
-      rfc_wb_flush_row_s1[bank]   = '0;
+      rfc_wb_flush_row_s1[bank] = '0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (flush_select[bank][entry]) begin
-          rfc_wb_flush_index_s1[bank] = rfc_wb_flush_index_s1[bank] | flat_index[entry];
-          rfc_wb_flush_row_s1[bank]   = rfc_wb_flush_row_s1[bank] | flat_row[entry];
+          rfc_wb_flush_row_s1[bank] = rfc_wb_flush_row_s1[bank] | flat_row[entry];
+        end
+      end
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          rfc_wb_flush_entry_s1[bank][slot][way] = flush_select[bank][slot*Ways+way];
         end
       end
     end
@@ -216,9 +217,11 @@ module orw_rfc
   // eviction reads through the entry that write-back registered in stage 1
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        evict_select[bank][entry] = wb_rfc_evict_s2[bank].valid &&
-            wb_rfc_evict_s2[bank].index == flat_index[entry];
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int way = 0; way < Ways; way++) begin
+          evict_select[bank][slot*Ways+way] = wb_rfc_evict_s2[bank].valid &&
+              wb_rfc_evict_s2[bank].entry[slot][way];
+        end
       end
     end
   end
@@ -236,22 +239,21 @@ module orw_rfc
     end
   end
 
-  // stage-2 writes by entry
+  // Stage-2 writes by entry. Whether an entry is written or installed comes from the union
+  // masks, and only its fields and data are chosen by bus.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int way = 0; way < Ways; way++) begin
-        write_hit[slot][way]   = 1'b0;
-        write_alloc[slot][way] = 1'b0;
+        write_alloc[slot][way] = wb_rfc_installed_s2[slot][way];
+        write_hit[slot][way]   = wb_rfc_written_s2[slot][way] && !wb_rfc_installed_s2[slot][way];
         write_mask[slot][way]  = '0;
         write_hint[slot][way]  = '0;
         write_reg[slot][way]   = '0;
         write_row[slot][way]   = '0;
         write_bus[slot][way]   = '0;
         for (int bus = 0; bus < ResultBuses; bus++) begin
-          write_alloc[slot][way] = write_alloc[slot][way] | wb_rfc_write_s2[bus].install[slot][way];
           if (wb_rfc_write_s2[bus].entry[slot][way]) begin
             write_bus[slot][way][bus] = 1'b1;
-            write_hit[slot][way]      = write_hit[slot][way] | !wb_rfc_write_s2[bus].alloc;
             write_mask[slot][way]     = write_mask[slot][way] | lanes_t'(wb_rfc_write_s2[bus].mask);
             write_hint[slot][way]     = write_hint[slot][way] | wb_rfc_write_s2[bus].hint;
             write_reg[slot][way]      = write_reg[slot][way] | wb_rfc_write_s2[bus].register_index;
@@ -410,8 +412,22 @@ module orw_rfc
   // the slot, because the install is the allocation that took the first choice in stage 1.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      slot_install[slot] = |write_alloc[slot];
-      slot_victim[slot]  = slot_install[slot] ? victim_second_q[slot] : victim_first_q[slot];
+      slot_victim[slot] = wb_rfc_install_slot_s2[slot] ? victim_second_q[slot] : victim_first_q[slot];
+    end
+  end
+
+  // next-use distance loaded at the end of this cycle, which a flush end leaves alone
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        if (write_alloc[slot][way] || write_hit[slot][way]) begin
+          distance_next[slot][way] = write_hint[slot][way];
+        end else if (issue_slot[slot]) begin
+          distance_next[slot][way] = issue_distance[slot][way];
+        end else begin
+          distance_next[slot][way] = entry_distance_q[slot][way];
+        end
+      end
     end
   end
 
@@ -420,63 +436,43 @@ module orw_rfc
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       logic [Ways-1:0][3:0] rank;
-      logic [Ways-1:0] best;
-      logic [Ways-1:0] other;
       for (int way = 0; way < Ways; way++) begin
-        hint_t distance;
-        if (write_alloc[slot][way] || write_hit[slot][way]) begin
-          distance = write_hint[slot][way];
-        end else if (issue_slot[slot]) begin
-          distance = issue_distance[slot][way];
-        end else begin
-          distance = entry_distance_q[slot][way];
-        end
         if (!entry_valid_q[slot][way] && !write_alloc[slot][way]) begin
           rank[way] = 4'd9;
-        end else if (distance == DistanceDead) begin
+        end else if (distance_next[slot][way] == DistanceDead) begin
           rank[way] = 4'd8;
         end else begin
-          rank[way] = {1'b0, distance};
+          rank[way] = {1'b0, distance_next[slot][way]};
         end
       end
 
       // the lowest way of the highest rank, compared in pairs
       for (int way = 0; way < Ways; way++) begin
-        best[way]  = 1'b1;
-        other[way] = WayWidth'(way) != slot_victim[slot];
+        victim_all[slot][way]   = 1'b1;
+        victim_other[slot][way] = !slot_victim[slot][way];
         for (int rival = 0; rival < Ways; rival++) begin
           if (rival < way && rank[rival] >= rank[way]) begin
-            best[way] = 1'b0;
-            if (WayWidth'(rival) != slot_victim[slot]) begin
-              other[way] = 1'b0;
+            victim_all[slot][way] = 1'b0;
+            if (!slot_victim[slot][rival]) begin
+              victim_other[slot][way] = 1'b0;
             end
           end
           if (rival > way && rank[rival] > rank[way]) begin
-            best[way] = 1'b0;
-            if (WayWidth'(rival) != slot_victim[slot]) begin
-              other[way] = 1'b0;
+            victim_all[slot][way] = 1'b0;
+            if (!slot_victim[slot][rival]) begin
+              victim_other[slot][way] = 1'b0;
             end
           end
-        end
-      end
-
-      victim_all[slot]   = '0;
-      victim_other[slot] = '0;
-      for (int way = 0; way < Ways; way++) begin
-        if (best[way]) begin
-          victim_all[slot] = victim_all[slot] | WayWidth'(way);
-        end
-        if (other[way]) begin
-          victim_other[slot] = victim_other[slot] | WayWidth'(way);
         end
       end
     end
   end
 
+  // both choices one-hot, and way 0 after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      victim_first_q  <= '0;
-      victim_second_q <= '0;
+      victim_first_q  <= '{default: Ways'(1)};
+      victim_second_q <= '{default: Ways'(1)};
     end else begin
       victim_first_q  <= victim_all;
       victim_second_q <= victim_other;
@@ -494,9 +490,7 @@ module orw_rfc
       allocations = '0;
       evictions   = '0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
-          allocations = allocations + 1'b1;
-        end
+        allocations = allocations + 3'(|wb_rfc_write_s2[bus].install);
       end
       for (int bank = 0; bank < NumBanks; bank++) begin
         evictions = evictions + 3'(wb_rfc_evict_s2[bank].valid);

@@ -2,7 +2,6 @@ package orw_rfcwb_pkg;
 
   import orw_pkg::*;
 
-  localparam int WayWidth = $clog2(RfcEntries);
   localparam int BusWidth = $clog2(ResultBuses);
   localparam int PredPorts = 2;
 
@@ -31,14 +30,6 @@ package orw_rfcwb_pkg;
   localparam logic [HintWidth-1:0] DistanceDead = 3'd0;
   localparam logic [HintWidth-1:0] DistanceFar = 3'd7;
 
-  typedef logic [WayWidth-1:0] way_t;
-
-  // one entry of the cache
-  typedef struct packed {
-    slot_id_t slot;
-    way_t     way;
-  } rfc_index_t;
-
   // what write-back stage 2 does with a result
   typedef enum logic [2:0] {
     ActionRelease = 3'd0,
@@ -63,8 +54,6 @@ package orw_rfcwb_pkg;
 
   // stage-2 write into the cache, its entry one-hot and repeated in install by an allocation
   typedef struct packed {
-    logic valid;
-    logic alloc;
     rfc_entry_mask_t entry;
     rfc_entry_mask_t install;
     reg_idx_t register_index;
@@ -76,7 +65,7 @@ package orw_rfcwb_pkg;
   // eviction registered at the end of stage 1 and read in stage 2
   typedef struct packed {
     logic valid;
-    rfc_index_t index;
+    rfc_entry_mask_t entry;
   } rfc_evict_t;
 
   // Control fields of a result, held apart from its lanes in the write-back skid buffers. The

@@ -19,32 +19,34 @@ module orw_wb_decide
     input slot_id_t [Warps-1:0]                     sched_warp_slot,
 
     // register-file cache
-    input  logic             [   Slots-1:0]           rfc_wb_slot_bound,
-    input  warp_id_t         [   Slots-1:0]           rfc_wb_slot_warp,
-    input  logic             [   Slots-1:0]           rfc_wb_slot_alloc_ok,
-    input  rfc_entry_state_t [   Slots-1:0][Ways-1:0] rfc_wb_entry,
-    input  way_t             [   Slots-1:0]           rfc_wb_victim,
-    input  logic             [NumBanks-1:0]           rfc_wb_flush_valid_s1,
-    input  rfc_index_t       [NumBanks-1:0]           rfc_wb_flush_index_s1,
-    input  row_addr_t        [NumBanks-1:0]           rfc_wb_flush_row_s1,
-    output logic             [   Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
+    input  logic             [   Slots-1:0]                      rfc_wb_slot_bound,
+    input  warp_id_t         [   Slots-1:0]                      rfc_wb_slot_warp,
+    input  logic             [   Slots-1:0]                      rfc_wb_slot_alloc_ok,
+    input  rfc_entry_state_t [   Slots-1:0][ Ways-1:0]           rfc_wb_entry,
+    input  logic             [   Slots-1:0][ Ways-1:0]           rfc_wb_victim,
+    input  logic             [NumBanks-1:0]                      rfc_wb_flush_valid_s1,
+    input  logic             [NumBanks-1:0][Slots-1:0][Ways-1:0] rfc_wb_flush_entry_s1,
+    input  row_addr_t        [NumBanks-1:0]                      rfc_wb_flush_row_s1,
+    output logic             [   Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
 
     // stage 2 as registered, and the halves seen at half rate
-    input logic     [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s2,
-    input logic     [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s2,
-    input reg_idx_t [ResultBuses-1:0]                      dst_s2,
-    input logic     [ResultBuses-1:0]                      half_seen_s1,
-    input logic     [ResultBuses-1:0]                      half_poison_s1,
+    input logic     [      Slots-1:0][ Ways-1:0] written_s2,
+    input logic     [      Slots-1:0][ Ways-1:0] installed_s2,
+    input logic     [ResultBuses-1:0][Slots-1:0] install_slot_s2,
+    input reg_idx_t [ResultBuses-1:0]            dst_s2,
+    input logic     [ResultBuses-1:0]            half_seen_s1,
+    input logic     [ResultBuses-1:0]            half_poison_s1,
 
     // decision
-    output logic        [ResultBuses-1:0]                  go_s1,
-    output wb_action_e  [ResultBuses-1:0]                  action_s1,
-    output rfc_index_t  [ResultBuses-1:0]                  target_s1,
-    output logic        [ResultBuses-1:0]                  release_s1,
-    output logic        [ResultBuses-1:0]                  poison_s1,
-    output bank_write_t [   NumBanks-1:0]                  bank_write_s1,
-    output logic        [   NumBanks-1:0][ResultBuses-1:0] bank_bus_s1,
-    output rfc_evict_t  [   NumBanks-1:0]                  evict_s1,
+    output logic        [ResultBuses-1:0]                            go_s1,
+    output wb_action_e  [ResultBuses-1:0]                            action_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1,
+    output logic        [ResultBuses-1:0]                            release_s1,
+    output logic        [ResultBuses-1:0]                            poison_s1,
+    output bank_write_t [   NumBanks-1:0]                            bank_write_s1,
+    output logic        [   NumBanks-1:0][ResultBuses-1:0]           bank_bus_s1,
+    output rfc_evict_t  [   NumBanks-1:0]                            evict_s1,
 
     // stall report
     output logic [ResultBuses-1:0] wb_sb_stall_valid,
@@ -52,6 +54,7 @@ module orw_wb_decide
 );
 
   typedef logic [Ways-1:0] way_mask_t;
+  typedef logic [Slots-1:0][Ways-1:0] entry_mask_t;
 
   // head fields
   logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
@@ -71,10 +74,7 @@ module orw_wb_decide
   logic             [ResultBuses-1:0]                     writing_s1;
 
   // terms of each slot, formed before the slot of a result is known
-  way_mask_t        [      Slots-1:0]                     slot_victim_way;
   rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
-  way_mask_t        [      Slots-1:0]                     slot_written_s2;
-  way_mask_t        [      Slots-1:0]                     slot_install_s2;
 
   // Compares of the destination with the tags and of the warp with the slots, kept as nets so
   // that synthesis does not copy them into every select behind them, which loaded each
@@ -90,11 +90,9 @@ module orw_wb_decide
   logic             [ResultBuses-1:0][         Slots-1:0] slot_alloc_open_s1;
 
   // hits and allocations
-  slot_id_t         [ResultBuses-1:0]                     slot_s1;
-  logic             [ResultBuses-1:0][          Ways-1:0] hit_way_s1;
+  entry_mask_t      [ResultBuses-1:0]                     hit_entry_s1;
   logic             [ResultBuses-1:0]                     hit_s1;
-  way_t             [ResultBuses-1:0]                     hit_index_s1;
-  way_t             [ResultBuses-1:0]                     victim_s1;
+  entry_mask_t      [ResultBuses-1:0]                     victim_entry_s1;
   rfc_entry_state_t [ResultBuses-1:0]                     victim_state_s1;
   logic             [ResultBuses-1:0]                     victim_dirty_s1;
   logic             [ResultBuses-1:0][     BankWidth-1:0] victim_bank_s1;
@@ -167,23 +165,12 @@ module orw_wb_decide
     end
   end
 
-  // entries that stage 2 writes or installs
-  always_comb begin
-    slot_written_s2 = '0;
-    slot_install_s2 = '0;
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      slot_written_s2 = slot_written_s2 | write_entry_s2[bus];
-      slot_install_s2 = slot_install_s2 | install_entry_s2[bus];
-    end
-  end
-
-  // victim of each slot from the background order, selected one-hot
+  // victim of each slot from the background order, one-hot
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       slot_victim_state[slot] = '0;
       for (int way = 0; way < Ways; way++) begin
-        slot_victim_way[slot][way] = rfc_wb_victim[slot] == WayWidth'(way);
-        if (slot_victim_way[slot][way]) begin
+        if (rfc_wb_victim[slot][way]) begin
           slot_victim_state[slot] = slot_victim_state[slot] | rfc_wb_entry[slot][way];
         end
       end
@@ -209,7 +196,7 @@ module orw_wb_decide
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           entry_hit_way_s1[bus][slot][way] = rfc_wb_entry[slot][way].valid &&
-              !slot_install_s2[slot][way] &&
+              !installed_s2[slot][way] &&
               rfc_wb_entry[slot][way].register_index == dst_s1[bus];
         end
         slot_hit_s1[bus][slot] = |entry_hit_way_s1[bus][slot];
@@ -223,7 +210,7 @@ module orw_wb_decide
         logic same_slot;
         same_slot = 1'b0;
         for (int slot = 0; slot < Slots; slot++) begin
-          same_slot = same_slot || (slot_match_s1[bus][slot] && |install_entry_s2[other][slot]);
+          same_slot = same_slot || (slot_match_s1[bus][slot] && install_slot_s2[other][slot]);
         end
         forward_s1[bus][other] = same_slot && install_match_s1[bus][other];
       end
@@ -248,7 +235,7 @@ module orw_wb_decide
           end else begin
             distance = {1'b0, rfc_wb_entry[slot][way].distance};
           end
-          way_open = !slot_written_s2[slot][way] &&
+          way_open = !written_s2[slot][way] &&
               (!rfc_wb_entry[slot][way].valid || {1'b0, hint_s1[bus]} <= distance);
           for (int other = 0; other < ResultBuses; other++) begin
             if (same_warp_s1[bus][other] && writing_s1[other] &&
@@ -256,7 +243,7 @@ module orw_wb_decide
               way_open = 1'b0;
             end
           end
-          victim_open = victim_open | (slot_victim_way[slot][way] && way_open);
+          victim_open = victim_open | (rfc_wb_victim[slot][way] && way_open);
         end
         slot_alloc_open_s1[bus][slot] = rfc_wb_slot_alloc_ok[slot] &&
             warp_slot_s1[bus] == SlotWidth'(slot) && !slot_hit_s1[bus][slot] && victim_open;
@@ -274,45 +261,30 @@ module orw_wb_decide
     end
   end
 
+  // victim entry of the slot of the result warp, one-hot
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      slot_s1[bus] = '0;
-      victim_s1[bus] = '0;
       victim_state_s1[bus] = '0;
-      victim_open_s1[bus] = 1'b0;
+      victim_open_s1[bus]  = 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
+        victim_entry_s1[bus][slot] = rfc_wb_victim[slot] & {Ways{slot_match_s1[bus][slot]}};
         if (slot_match_s1[bus][slot]) begin
-          slot_s1[bus] = slot_s1[bus] | SlotWidth'(slot);
-          victim_s1[bus] = victim_s1[bus] | rfc_wb_victim[slot];
           victim_state_s1[bus] = victim_state_s1[bus] | slot_victim_state[slot];
-          victim_open_s1[bus] = victim_open_s1[bus] | slot_alloc_open_s1[bus][slot];
+          victim_open_s1[bus]  = victim_open_s1[bus] | slot_alloc_open_s1[bus][slot];
         end
       end
     end
   end
 
-  // hits, including an allocation of the same register still in stage 2
+  // Hits, including an allocation of the same register still in stage 2. A forwarded hit takes
+  // the entry that stage 2 installs into the slot of the result, which is one at most.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       hit_s1[bus] = candidate_s1[bus] && (|(slot_match_s1[bus] & slot_hit_s1[bus]) ||
           |forward_s1[bus]);
-      hit_way_s1[bus] = '0;
       for (int slot = 0; slot < Slots; slot++) begin
-        if (slot_match_s1[bus][slot]) begin
-          hit_way_s1[bus] = hit_way_s1[bus] | entry_hit_way_s1[bus][slot];
-        end
-        for (int other = 0; other < ResultBuses; other++) begin
-          if (forward_s1[bus][other]) begin
-            hit_way_s1[bus] = hit_way_s1[bus] | install_entry_s2[other][slot];
-          end
-        end
-      end
-      hit_way_s1[bus]   = hit_way_s1[bus] & {Ways{hit_s1[bus]}};
-      hit_index_s1[bus] = '0;
-      for (int way = 0; way < Ways; way++) begin
-        if (hit_way_s1[bus][way]) begin
-          hit_index_s1[bus] = hit_index_s1[bus] | WayWidth'(way);
-        end
+        hit_entry_s1[bus][slot] = (entry_hit_way_s1[bus][slot] |
+            (installed_s2[slot] & {Ways{|forward_s1[bus]}})) & {Ways{slot_match_s1[bus][slot]}};
       end
     end
   end
@@ -329,15 +301,8 @@ module orw_wb_decide
   always_comb begin
     wb_rfc_hit_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (candidate_s1[bus] && slot_match_s1[bus][slot]) begin
-          wb_rfc_hit_s1[slot] = wb_rfc_hit_s1[slot] | entry_hit_way_s1[bus][slot];
-        end
-        for (int other = 0; other < ResultBuses; other++) begin
-          if (candidate_s1[bus] && forward_s1[bus][other]) begin
-            wb_rfc_hit_s1[slot] = wb_rfc_hit_s1[slot] | install_entry_s2[other][slot];
-          end
-        end
+      if (candidate_s1[bus]) begin
+        wb_rfc_hit_s1 = wb_rfc_hit_s1 | hit_entry_s1[bus];
       end
     end
   end
@@ -447,20 +412,24 @@ module orw_wb_decide
   // the eviction of each bank, a taken flush offer or the dirty victim of the granted bus
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
+      entry_mask_t entry;
       evict_load_s1[bank] = 1'b0;
-      evict_s1[bank] = '0;
+      entry = '0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
         bank_bus_s1[bank][bus] = bank_grant_s1[bank][bus] && !evict_request_s1[bus];
         if (bank_grant_s1[bank][bus] && evict_request_s1[bus]) begin
           evict_load_s1[bank] = 1'b1;
-          evict_s1[bank].index.slot = evict_s1[bank].index.slot | slot_s1[bus];
-          evict_s1[bank].index.way = evict_s1[bank].index.way | victim_s1[bus];
+          entry = entry | victim_entry_s1[bus];
         end
       end
       if (flush_take_s1[bank]) begin
-        evict_s1[bank].index = rfc_wb_flush_index_s1[bank];
+        entry = rfc_wb_flush_entry_s1[bank];
       end
+      evict_s1[bank] = '0;
       evict_s1[bank].valid = flush_take_s1[bank] || evict_load_s1[bank];
+      for (int slot = 0; slot < Slots; slot++) begin
+        evict_s1[bank].entry[slot][Ways-1:0] = entry[slot];
+      end
     end
   end
 
@@ -474,7 +443,6 @@ module orw_wb_decide
       end
       go_s1[bus] = 1'b0;
       action_s1[bus] = ActionRelease;
-      target_s1[bus] = '0;
       if (head_valid_s1[bus]) begin
         if (fill_s1[bus]) begin
           go_s1[bus] = 1'b1;
@@ -487,17 +455,28 @@ module orw_wb_decide
         end else if (hit_s1[bus]) begin
           go_s1[bus] = 1'b1;
           action_s1[bus] = ActionHit;
-          target_s1[bus].slot = slot_s1[bus];
-          target_s1[bus].way = hit_index_s1[bus];
         end else if (alloc_s1[bus]) begin
           go_s1[bus] = !victim_dirty_s1[bus] || granted;
           action_s1[bus] = ActionAlloc;
-          target_s1[bus].slot = slot_s1[bus];
-          target_s1[bus].way = victim_s1[bus];
         end else begin
           go_s1[bus] = granted;
           action_s1[bus] = ActionBank;
         end
+      end
+    end
+  end
+
+  // entries that a hit writes and an allocation writes and installs, one-hot
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      write_entry_s1[bus]   = '0;
+      install_entry_s1[bus] = '0;
+      if (action_s1[bus] == ActionHit) begin
+        write_entry_s1[bus] = hit_entry_s1[bus];
+      end
+      if (action_s1[bus] == ActionAlloc) begin
+        write_entry_s1[bus]   = victim_entry_s1[bus];
+        install_entry_s1[bus] = victim_entry_s1[bus];
       end
     end
   end
@@ -507,10 +486,8 @@ module orw_wb_decide
   always_comb begin
     lock_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (go_s1[bus] && action_s1[bus] == ActionAlloc && slot_match_s1[bus][slot]) begin
-          lock_s1[slot] = lock_s1[slot] | slot_victim_way[slot];
-        end
+      if (go_s1[bus]) begin
+        lock_s1 = lock_s1 | install_entry_s1[bus];
       end
     end
   end

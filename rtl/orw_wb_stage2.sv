@@ -11,19 +11,20 @@ module orw_wb_stage2
     input logic rst_n,
 
     // stage-1 heads and decision
-    input logic        [ResultBuses-1:0]                  head_valid_s1,
-    input wb_control_t [ResultBuses-1:0]                  control_s1,
-    input result_t     [ResultBuses-1:0]                  head_s1,
-    input lane_mask_t  [ResultBuses-1:0]                  mask_s1,
-    input lane_mask_t  [ResultBuses-1:0]                  pred_s1,
-    input logic        [ResultBuses-1:0]                  go_s1,
-    input wb_action_e  [ResultBuses-1:0]                  action_s1,
-    input rfc_index_t  [ResultBuses-1:0]                  target_s1,
-    input logic        [ResultBuses-1:0]                  release_s1,
-    input logic        [ResultBuses-1:0]                  poison_s1,
-    input bank_write_t [   NumBanks-1:0]                  bank_write_s1,
-    input logic        [   NumBanks-1:0][ResultBuses-1:0] bank_bus_s1,
-    input rfc_evict_t  [   NumBanks-1:0]                  evict_s1,
+    input logic        [ResultBuses-1:0]                            head_valid_s1,
+    input wb_control_t [ResultBuses-1:0]                            control_s1,
+    input result_t     [ResultBuses-1:0]                            head_s1,
+    input lane_mask_t  [ResultBuses-1:0]                            mask_s1,
+    input lane_mask_t  [ResultBuses-1:0]                            pred_s1,
+    input logic        [ResultBuses-1:0]                            go_s1,
+    input wb_action_e  [ResultBuses-1:0]                            action_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1,
+    input logic        [ResultBuses-1:0]                            release_s1,
+    input logic        [ResultBuses-1:0]                            poison_s1,
+    input bank_write_t [   NumBanks-1:0]                            bank_write_s1,
+    input logic        [   NumBanks-1:0][ResultBuses-1:0]           bank_bus_s1,
+    input rfc_evict_t  [   NumBanks-1:0]                            evict_s1,
 
     // stage 2 as registered, for stage 1 and the halves seen
     output logic       [ResultBuses-1:0] valid_s2,
@@ -33,9 +34,11 @@ module orw_wb_stage2
     output logic       [ResultBuses-1:0] release_s2,
     output logic       [ResultBuses-1:0] poison_s2,
 
-    // cache entries that stage 2 writes or installs
-    output logic [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s2,
-    output logic [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s2,
+    // cache entries that stage 2 writes or installs on any bus, and the slots it installs into
+    output logic [      Slots-1:0][ Ways-1:0] written_s2,
+    output logic [      Slots-1:0][ Ways-1:0] installed_s2,
+    output logic [ResultBuses-1:0][Slots-1:0] install_slot_s2,
+    output logic [      Slots-1:0]            wb_rfc_install_slot_s2,
 
     // register-file cache
     output rfc_evict_t [   NumBanks-1:0] wb_rfc_evict_s2,
@@ -86,14 +89,22 @@ module orw_wb_stage2
   logic       [   NumBanks-1:0][ BankGroups-1:0] write_copy_valid_q;
   bank_row_t  [   NumBanks-1:0][ BankGroups-1:0] write_copy_row_q;
   logic       [   NumBanks-1:0]                  bank_evict_q;
-  rfc_index_t [   NumBanks-1:0]                  evict_index_q;
 
   typedef logic [Slots-1:0][Ways-1:0] entry_mask_t;
-  entry_mask_t [ResultBuses-1:0] write_entry_s1;
-  entry_mask_t [ResultBuses-1:0] install_entry_s1;
-  entry_mask_t [ResultBuses-1:0] write_entry_s2_q;
-  entry_mask_t [ResultBuses-1:0] install_entry_s2_q;
-  logic        [ResultBuses-1:0] valid_copy_s2_q;
+  entry_mask_t [   NumBanks-1:0]            evict_entry_q;
+  entry_mask_t [ResultBuses-1:0]            write_entry_s2_q;
+  entry_mask_t [ResultBuses-1:0]            install_entry_s2_q;
+  entry_mask_t [ResultBuses-1:0]            write_entry_s2;
+  entry_mask_t [ResultBuses-1:0]            install_entry_s2;
+  logic        [ResultBuses-1:0]            valid_copy_s2_q;
+  entry_mask_t                              written_s1;
+  entry_mask_t                              installed_s1;
+  logic        [ResultBuses-1:0][Slots-1:0] install_slot_s1;
+  logic        [      Slots-1:0]            install_slot_union_s1;
+  entry_mask_t                              written_s2_q;
+  entry_mask_t                              installed_s2_q;
+  logic        [ResultBuses-1:0][Slots-1:0] install_slot_s2_q;
+  logic        [      Slots-1:0]            install_slot_union_s2_q;
 
   // stage 2 control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,23 +154,8 @@ module orw_wb_stage2
   assign release_s2 = release_s2_q;
   assign poison_s2  = poison_s2_q;
 
-  // The entry of a cache write or install is registered one-hot, with a copy of the valid, so that
-  // the cache and the next stage-1 decision start from flops and no decode of the target lies on
-  // the path from the cache's locks and victims into stage 1.
-  always_comb begin
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        for (int way = 0; way < Ways; way++) begin
-          logic entry;
-          entry = target_s1[bus].slot == SlotWidth'(slot) && target_s1[bus].way == WayWidth'(way);
-          write_entry_s1[bus][slot][way] = entry &&
-              (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc);
-          install_entry_s1[bus][slot][way] = entry && action_s1[bus] == ActionAlloc;
-        end
-      end
-    end
-  end
-
+  // The entry of each bus's cache write or install is registered one-hot with a copy of the
+  // valid, for the fields and data of the write ports.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_copy_s2_q    <= '0;
@@ -183,27 +179,70 @@ module orw_wb_stage2
     end
   end
 
+  // The union over the buses of the written and installed entries, and the slots installed into,
+  // are registered with go_s1 at their inputs, so the locks, dirty bits and victims that the next
+  // stage 1 reads start from these flops.
+  always_comb begin
+    written_s1            = '0;
+    installed_s1          = '0;
+    install_slot_union_s1 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        install_slot_s1[bus][slot] = go_s1[bus] && |install_entry_s1[bus][slot];
+      end
+      if (go_s1[bus]) begin
+        written_s1   = written_s1 | write_entry_s1[bus];
+        installed_s1 = installed_s1 | install_entry_s1[bus];
+      end
+      install_slot_union_s1 = install_slot_union_s1 | install_slot_s1[bus];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_s2_q            <= '0;
+      installed_s2_q          <= '0;
+      install_slot_s2_q       <= '0;
+      install_slot_union_s2_q <= '0;
+    end else begin
+      written_s2_q            <= written_s1;
+      installed_s2_q          <= installed_s1;
+      install_slot_s2_q       <= install_slot_s1;
+      install_slot_union_s2_q <= install_slot_union_s1;
+    end
+  end
+
+  assign written_s2             = written_s2_q;
+  assign installed_s2           = installed_s2_q;
+  assign install_slot_s2        = install_slot_s2_q;
+  assign wb_rfc_install_slot_s2 = install_slot_union_s2_q;
+
   // bank writes and evictions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_busy_q   <= '0;
       bank_bus_q    <= '0;
       bank_evict_q  <= '0;
-      evict_index_q <= '0;
+      evict_entry_q <= '0;
     end else begin
       bank_bus_q <= bank_bus_s1;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        bank_busy_q[bank]   <= bank_write_s1[bank].valid;
-        bank_evict_q[bank]  <= evict_s1[bank].valid;
-        evict_index_q[bank] <= evict_s1[bank].index;
+        bank_busy_q[bank]  <= bank_write_s1[bank].valid;
+        bank_evict_q[bank] <= evict_s1[bank].valid;
+        for (int slot = 0; slot < Slots; slot++) begin
+          evict_entry_q[bank][slot] <= evict_s1[bank].entry[slot][Ways-1:0];
+        end
       end
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
+      wb_rfc_evict_s2[bank] = '0;
       wb_rfc_evict_s2[bank].valid = bank_evict_q[bank];
-      wb_rfc_evict_s2[bank].index = evict_index_q[bank];
+      for (int slot = 0; slot < Slots; slot++) begin
+        wb_rfc_evict_s2[bank].entry[slot][Ways-1:0] = evict_entry_q[bank][slot];
+      end
     end
   end
 
@@ -265,10 +304,7 @@ module orw_wb_stage2
   // cache writes
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      wb_rfc_write_s2[bus].valid = valid_s2_q[bus] &&
-          (action_s2_q[bus] == ActionHit || action_s2_q[bus] == ActionAlloc);
-      wb_rfc_write_s2[bus].alloc = action_s2_q[bus] == ActionAlloc;
-      wb_rfc_write_s2[bus].entry = '0;
+      wb_rfc_write_s2[bus].entry   = '0;
       wb_rfc_write_s2[bus].install = '0;
       for (int slot = 0; slot < Slots; slot++) begin
         wb_rfc_write_s2[bus].entry[slot][Ways-1:0]   = write_entry_s2[bus][slot];

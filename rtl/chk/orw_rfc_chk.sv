@@ -29,7 +29,7 @@ module orw_rfc_chk
     input logic [ActiveSlots-1:0] slot_drop_q,
     input logic [ActiveSlots-1:0][RfcEntries-1:0] entry_dirty,
     input logic [ActiveSlots-1:0] flush_end,
-    input way_t [ActiveSlots-1:0] slot_victim
+    input logic [ActiveSlots-1:0][RfcEntries-1:0] slot_victim
 );
 
   localparam int Slots = ActiveSlots;
@@ -40,7 +40,7 @@ module orw_rfc_chk
   logic                                            warp_shared;
   logic [     Slots-1:0][                Ways-1:0] write_collision;
   logic [     Slots-1:0]                           drop_offer;
-  way_t [     Slots-1:0]                           victim_q;
+  logic [     Slots-1:0][                Ways-1:0] victim_q;
   logic [     Slots-1:0][                Ways-1:0] evict_allowed_q;
   logic [NumSources-1:0]                           lookup_multiple;
   logic [     Slots-1:0][$clog2(FlushBound+1)-1:0] flush_cycles_q;
@@ -109,8 +109,10 @@ module orw_rfc_chk
 
   for (genvar slot = 0; slot < ActiveSlots; slot++) begin : g_victim_lock
     rfc_install_victim_only_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (write_alloc[slot] & ~(RfcEntries'(1) << victim_q[slot])) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) (write_alloc[slot] & ~victim_q[slot]) == '0);
+
+    rfc_victim_onehot_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot(slot_victim[slot]));
   end
 
   rfc_evict_dirty_a :

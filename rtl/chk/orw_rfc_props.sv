@@ -11,9 +11,12 @@ module orw_rfc_props
 
     // write-back at the ports
     input logic       [      Slots-1:0]           rfc_wb_slot_alloc_ok,
-    input way_t       [      Slots-1:0]           rfc_wb_victim,
+    input logic       [      Slots-1:0][Ways-1:0] rfc_wb_victim,
     input logic       [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
     input rfc_write_t [ResultBuses-1:0]           wb_rfc_write_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_written_s2,
+    input logic       [      Slots-1:0][Ways-1:0] wb_rfc_installed_s2,
+    input logic       [      Slots-1:0]           wb_rfc_install_slot_s2,
 
     // entry and slot state
     input logic     [Slots-1:0][Ways-1:0]            entry_valid_q,
@@ -43,16 +46,19 @@ module orw_rfc_props
   logic                                  hit_unmarked;
   logic                                  hit_wrong;
   logic                                  flush_drop;
+  logic                                  union_wrong;
 
-  // contract of write-back: a write names exactly one entry of the cache and an install is that
+  // contract of write-back: a write names at most one entry of the cache and an install is that
   // entry, each entry takes one write and each slot one install a cycle, an install goes only into
   // an entry that could be locked for it one cycle before and never makes a second copy of its
-  // register, and a hit goes only into the entry marked in stage 1
+  // register, a hit goes only into the entry marked in stage 1, and the union masks and installed
+  // slots are those of the write ports
   always_comb begin
     double_write   = 1'b0;
     double_install = 1'b0;
     second_copy    = 1'b0;
     bad_entry      = 1'b0;
+    union_wrong    = 1'b0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
       rfc_entry_mask_t present;
       rfc_entry_mask_t named;
@@ -61,17 +67,9 @@ module orw_rfc_props
         present[slot][Ways-1:0] = '1;
       end
       named = wb_rfc_write_s2[bus].entry & present;
-      if (wb_rfc_write_s2[bus].valid) begin
-        bad_entry |= named == '0 || (named & (named - 1'b1)) != '0 ||
-            named != wb_rfc_write_s2[bus].entry;
-      end else begin
-        bad_entry |= wb_rfc_write_s2[bus].entry != '0;
-      end
-      if (wb_rfc_write_s2[bus].alloc) begin
-        bad_entry |= wb_rfc_write_s2[bus].install != wb_rfc_write_s2[bus].entry;
-      end else begin
-        bad_entry |= wb_rfc_write_s2[bus].install != '0;
-      end
+      bad_entry |= (named & (named - 1'b1)) != '0 || named != wb_rfc_write_s2[bus].entry;
+      bad_entry |= wb_rfc_write_s2[bus].install != '0 &&
+          wb_rfc_write_s2[bus].install != wb_rfc_write_s2[bus].entry;
       for (int other = bus + 1; other < ResultBuses; other++) begin
         double_write |= (wb_rfc_write_s2[bus].entry & wb_rfc_write_s2[other].entry) != '0;
         for (int slot = 0; slot < Slots; slot++) begin
@@ -94,12 +92,26 @@ module orw_rfc_props
     hit_unmarked     = 1'b0;
     hit_wrong        = 1'b0;
     for (int slot = 0; slot < Slots; slot++) begin
+      logic installing;
+      installing = 1'b0;
       for (int way = 0; way < Ways; way++) begin
+        logic written;
+        logic installed;
+        written   = 1'b0;
+        installed = 1'b0;
+        for (int bus = 0; bus < ResultBuses; bus++) begin
+          written |= wb_rfc_write_s2[bus].entry[slot][way];
+          installed |= wb_rfc_write_s2[bus].install[slot][way];
+        end
+        installing |= installed;
+        union_wrong |= wb_rfc_written_s2[slot][way] != written ||
+            wb_rfc_installed_s2[slot][way] != installed;
         install_unlocked |= write_alloc[slot][way] && !lock_allowed_q[slot][way];
         hit_unmarked |= write_hit[slot][way] && !hit_s1_q[slot][way];
         hit_wrong |= wb_rfc_hit_s1[slot][way] && !write_alloc[slot][way] &&
             !(entry_valid_q[slot][way] && !entry_lock[slot][way]);
       end
+      union_wrong |= wb_rfc_install_slot_s2[slot] != installing;
     end
   end
 
@@ -124,6 +136,9 @@ module orw_rfc_props
   rfc_hit_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) !hit_wrong);
 
+  rfc_write_union_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !union_wrong);
+
   // history of every entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,7 +156,7 @@ module orw_rfc_props
           held_q[slot][way] <= entry_valid_q[slot][way] && entry_dirty[slot][way];
           copied_q[slot][way] <= flush_end[slot] && slot_drop_q[slot];
           lock_allowed_q[slot][way] <= rfc_wb_slot_alloc_ok[slot] &&
-              rfc_wb_victim[slot] == way_t'(way) && !wb_rfc_hit_s1[slot][way] &&
+              rfc_wb_victim[slot][way] && !wb_rfc_hit_s1[slot][way] &&
               !write_hit[slot][way] && !write_alloc[slot][way];
         end
       end
@@ -195,21 +210,24 @@ bind orw_rfc orw_rfc_props #(
     .Slots(Slots),
     .Ways (Ways)
 ) u_orw_rfc_props (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .rfc_wb_slot_alloc_ok(rfc_wb_slot_alloc_ok),
-    .rfc_wb_victim       (rfc_wb_victim),
-    .wb_rfc_hit_s1       (wb_rfc_hit_s1),
-    .wb_rfc_write_s2     (wb_rfc_write_s2),
-    .entry_valid_q       (entry_valid_q),
-    .entry_lock          (entry_lock),
-    .entry_dirty         (entry_dirty),
-    .entry_reg_q         (entry_reg_q),
-    .entry_lanes_q       (entry_lanes_q),
-    .write_hit           (write_hit),
-    .write_alloc         (write_alloc),
-    .write_mask          (write_mask),
-    .evict_entry         (evict_entry),
-    .flush_end           (flush_end),
-    .slot_drop_q         (slot_drop_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rfc_wb_slot_alloc_ok  (rfc_wb_slot_alloc_ok),
+    .rfc_wb_victim         (rfc_wb_victim),
+    .wb_rfc_hit_s1         (wb_rfc_hit_s1),
+    .wb_rfc_write_s2       (wb_rfc_write_s2),
+    .wb_rfc_written_s2     (wb_rfc_written_s2),
+    .wb_rfc_installed_s2   (wb_rfc_installed_s2),
+    .wb_rfc_install_slot_s2(wb_rfc_install_slot_s2),
+    .entry_valid_q         (entry_valid_q),
+    .entry_lock            (entry_lock),
+    .entry_dirty           (entry_dirty),
+    .entry_reg_q           (entry_reg_q),
+    .entry_lanes_q         (entry_lanes_q),
+    .write_hit             (write_hit),
+    .write_alloc           (write_alloc),
+    .write_mask            (write_mask),
+    .evict_entry           (evict_entry),
+    .flush_end             (flush_end),
+    .slot_drop_q           (slot_drop_q)
 );

@@ -8,18 +8,19 @@ module orw_wb_decide_chk
     input logic clk,
     input logic rst_n,
 
-    input logic        [ResultBuses-1:0]           head_valid_s1,
-    input wb_control_t [ResultBuses-1:0]           control_s1,
-    input logic        [ResultBuses-1:0]           go_s1,
-    input wb_action_e  [ResultBuses-1:0]           action_s1,
-    input rfc_index_t  [ResultBuses-1:0]           target_s1,
-    input logic        [ResultBuses-1:0]           predicate_s1,
-    input logic        [ResultBuses-1:0]           fill_s1,
-    input logic        [ResultBuses-1:0]           drop_s1,
-    input logic        [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    input logic        [      Slots-1:0][Ways-1:0] lock_s1,
-    input logic        [      Slots-1:0]           rfc_wb_slot_bound,
-    input warp_id_t    [      Slots-1:0]           rfc_wb_slot_warp,
+    input logic        [ResultBuses-1:0]                      head_valid_s1,
+    input wb_control_t [ResultBuses-1:0]                      control_s1,
+    input logic        [ResultBuses-1:0]                      go_s1,
+    input wb_action_e  [ResultBuses-1:0]                      action_s1,
+    input logic        [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s1,
+    input logic        [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s1,
+    input logic        [ResultBuses-1:0]                      predicate_s1,
+    input logic        [ResultBuses-1:0]                      fill_s1,
+    input logic        [ResultBuses-1:0]                      drop_s1,
+    input logic        [      Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
+    input logic        [      Slots-1:0][ Ways-1:0]           lock_s1,
+    input logic        [      Slots-1:0]                      rfc_wb_slot_bound,
+    input warp_id_t    [      Slots-1:0]                      rfc_wb_slot_warp,
 
     input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
     input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1,
@@ -31,6 +32,7 @@ module orw_wb_decide_chk
   logic [      Slots-1:0] alloc_twice;
   logic [      Slots-1:0] lock_unclaimed;
   logic [      Slots-1:0] hit_unclaimed;
+  logic [ResultBuses-1:0] entry_wrong;
 
   // predicates come from the alu and fma buses, stack fills from the lsu bus
   always_comb begin
@@ -53,7 +55,7 @@ module orw_wb_decide_chk
       int count;
       count = 0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (go_s1[bus] && action_s1[bus] == ActionAlloc && target_s1[bus].slot == SlotWidth'(slot)) begin
+        if (go_s1[bus] && install_entry_s1[bus][slot] != '0) begin
           count++;
         end
       end
@@ -63,6 +65,21 @@ module orw_wb_decide_chk
 
   wb_one_alloc_a :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_twice == '0);
+
+  // a hit or an allocation names one entry, which an allocation also installs
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      if (go_s1[bus] && (action_s1[bus] == ActionHit || action_s1[bus] == ActionAlloc)) begin
+        entry_wrong[bus] = !$onehot(write_entry_s1[bus]) ||
+            install_entry_s1[bus] != (action_s1[bus] == ActionAlloc ? write_entry_s1[bus] : '0);
+      end else begin
+        entry_wrong[bus] = go_s1[bus] && (write_entry_s1[bus] != '0 || install_entry_s1[bus] != '0);
+      end
+    end
+  end
+
+  wb_entry_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_wrong == '0);
 
   wb_victim_not_hit_a :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_s1 & wb_rfc_hit_s1) == '0);
@@ -103,7 +120,7 @@ module orw_wb_decide_chk
       allocating = 1'b0;
       bound_live = 1'b0;
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (go_s1[bus] && action_s1[bus] == ActionAlloc && target_s1[bus].slot == SlotWidth'(slot)) begin
+        if (go_s1[bus] && install_entry_s1[bus][slot] != '0) begin
           allocating = 1'b1;
         end
         if (head_valid_s1[bus] && !drop_s1[bus] && !fill_s1[bus] && rfc_wb_slot_bound[slot] &&
@@ -170,7 +187,8 @@ bind orw_wb_decide orw_wb_decide_chk #(
     .control_s1            (control_s1),
     .go_s1                 (go_s1),
     .action_s1             (action_s1),
-    .target_s1             (target_s1),
+    .write_entry_s1        (write_entry_s1),
+    .install_entry_s1      (install_entry_s1),
     .predicate_s1          (predicate_s1),
     .fill_s1               (fill_s1),
     .drop_s1               (drop_s1),

@@ -113,8 +113,8 @@ module tb_rfc;
   warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
-  way_t [ActiveSlots-1:0] rfc_wb_victim;
-  rfc_index_t [NumBanks-1:0] rfc_wb_flush_index_s1;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_victim;
+  logic [NumBanks-1:0][ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_flush_entry_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
   rfc_evict_t [NumBanks-1:0] wb_rfc_evict_s2;
   row_addr_t [NumBanks-1:0] rfc_wb_flush_row_s1;
@@ -123,6 +123,9 @@ module tb_rfc;
   logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_hit_s1;
   rfc_write_t [ResultBuses-1:0] wb_rfc_write_s2;
   row_data_t [ResultBuses-1:0] wb_rfc_write_data_s2;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_written_s2;
+  logic [ActiveSlots-1:0][RfcEntries-1:0] wb_rfc_installed_s2;
+  logic [ActiveSlots-1:0] wb_rfc_install_slot_s2;
 
   // bank model
   row_data_t bank_memory[NumBanks][BankRows];
@@ -156,7 +159,7 @@ module tb_rfc;
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_victim           (rfc_wb_victim),
-      .rfc_wb_flush_index_s1   (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1   (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2         (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1     (rfc_wb_flush_row_s1),
@@ -165,6 +168,9 @@ module tb_rfc;
       .wb_rfc_hit_s1           (wb_rfc_hit_s1),
       .wb_rfc_write_s2         (wb_rfc_write_s2),
       .wb_rfc_write_data_s2    (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2       (wb_rfc_written_s2),
+      .wb_rfc_installed_s2     (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2  (wb_rfc_install_slot_s2),
       .rfc_event_allocation    (rfc_event_allocation),
       .rfc_event_evictions     (rfc_event_evictions)
   );
@@ -210,7 +216,7 @@ module tb_rfc;
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_victim             (rfc_wb_victim),
-      .rfc_wb_flush_index_s1     (rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1     (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
       .wb_rfc_evict_s2           (wb_rfc_evict_s2),
       .rfc_wb_flush_row_s1       (rfc_wb_flush_row_s1),
@@ -219,6 +225,9 @@ module tb_rfc;
       .wb_rfc_hit_s1             (wb_rfc_hit_s1),
       .wb_rfc_write_s2           (wb_rfc_write_s2),
       .wb_rfc_write_data_s2      (wb_rfc_write_data_s2),
+      .wb_rfc_written_s2         (wb_rfc_written_s2),
+      .wb_rfc_installed_s2       (wb_rfc_installed_s2),
+      .wb_rfc_install_slot_s2    (wb_rfc_install_slot_s2),
       .wb_rf_write_valid         (wb_rf_write_valid),
       .wb_rf_write_row           (wb_rf_write_row),
       .wb_rf_write_mask          (wb_rf_write_mask),
@@ -1237,11 +1246,10 @@ module tb_rfc;
       for (int bus = 0; bus < ResultBuses; bus++) begin
         if (u_wb.head_valid_s1[bus]) begin
           $display(
-              "%0d bus %0d warp %0d dst %0d go %0b action %0d slot %0d way %0d victim %0d ready %0b dirty %0b",
-              cycle, bus, u_wb.head_s1[bus].tag.warp, u_wb.u_decide.dst_s1[bus], u_wb.go_s1[bus],
-              u_wb.action_s1[bus], u_wb.u_decide.slot_s1[bus], u_wb.target_s1[bus].way,
-              u_wb.u_decide.victim_s1[bus], u_wb.u_decide.alloc_ready_s1[bus],
-              u_wb.u_decide.victim_dirty_s1[bus]);
+              "%0d bus %0d warp %0d dst %0d go %0b action %0d entry %h victim %h ready %0b dirty %0b",
+              cycle, bus, u_wb.head_s1[bus].tag.warp, u_wb.control_s1[bus].dst, u_wb.go_s1[bus],
+              u_wb.action_s1[bus], u_wb.write_entry_s1[bus], u_wb.u_decide.victim_entry_s1[bus],
+              u_wb.u_decide.alloc_ready_s1[bus], u_wb.u_decide.victim_dirty_s1[bus]);
         end
       end
     end
