@@ -81,6 +81,7 @@ module orw_rfc_formal
   warp_id_t         [      Slots-1:0]                                  rfc_wb_slot_warp;
   logic             [      Slots-1:0]                                  rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [      Slots-1:0][          Ways-1:0]              rfc_wb_entry;
+  rfc_entry_next_t  [      Slots-1:0][          Ways-1:0]              rfc_wb_entry_next;
   logic             [      Slots-1:0][          Ways-1:0]              rfc_wb_victim;
   logic             [   NumBanks-1:0][         Slots-1:0][   Ways-1:0] rfc_wb_flush_entry_s1;
   logic             [   NumBanks-1:0]                                  rfc_wb_flush_valid_s1;
@@ -230,6 +231,7 @@ module orw_rfc_formal
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
+      .rfc_wb_entry_next       (rfc_wb_entry_next),
       .rfc_wb_victim           (rfc_wb_victim),
       .rfc_wb_flush_entry_s1   (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
@@ -291,6 +293,7 @@ module orw_rfc_formal
       .rfc_wb_slot_warp          (rfc_wb_slot_warp),
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
+      .rfc_wb_entry_next         (rfc_wb_entry_next),
       .rfc_wb_victim             (rfc_wb_victim),
       .rfc_wb_flush_entry_s1     (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),
@@ -322,7 +325,9 @@ module orw_rfc_formal
   // the units move each lane whole, so the checks compare only the bits the proof drives
   orw_rfcwb_props #(
       .Lanes(Lanes),
+      .Warps(Warps),
       .Slots(Slots),
+      .Ways(Ways),
       .CompareBits(DataBits)
   ) u_orw_rfcwb_props (
       .clk                     (clk),
@@ -331,12 +336,28 @@ module orw_rfc_formal
       .track_reg               (reg_idx_t'(track_reg)),
       .track_row               (warp_info[track_warp].reg_base + row_addr_t'(track_reg)),
       .track_owned             ('1),
+      .wb_head_valid_s1        (u_wb.head_valid_s1),
+      .wb_control_s1           (u_wb.control_s1),
       .wb_go_s1                (u_wb.go_s1),
       .wb_action_s1            (u_wb.action_s1),
       .wb_head_s1              (u_wb.head_s1),
-      .wb_dst_s1               (u_wb.u_decide.dst_s1),
       .wb_mask_s1              (u_wb.mask_s1),
       .wb_data_s1              (u_wb.data_s1),
+      .wb_match_s1             (u_wb.match_s1),
+      .wb_fits_s1              (u_wb.fits_s1),
+      .wb_install_match_s1     (u_wb.install_match_s1),
+      .wb_dst_s2               (u_wb.dst_s2),
+      .rfc_wb_entry            (rfc_wb_entry),
+      .wb_rfc_installed_s2     (wb_rfc_installed_s2),
+      .rfc_flush_end           (u_rfc.flush_end),
+      .rfc_slot_flushing       (rfc_sched_slot_flushing),
+      .sb_squash               (sb_squash),
+      .wb_queue_valid          (u_wb.u_queue.queue_out_valid),
+      .wb_queue_ready          (u_wb.u_queue.queue_in_ready),
+      .wb_queue_pop            (u_wb.u_queue.queue_pop),
+      .wb_flush_take_s1        (u_wb.u_decide.flush_take_s1),
+      .wb_evict_request_s1     (u_wb.u_decide.evict_request_s1),
+      .wb_bank_request_s1      (u_wb.u_decide.bank_request_s1),
       .collect_rfc_lookup_valid(collect_rfc_lookup_valid),
       .collect_rfc_lookup_slot (collect_rfc_lookup_slot),
       .collect_rfc_lookup_reg  (collect_rfc_lookup_reg),

@@ -242,6 +242,7 @@ module orw_partition
   warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
+  rfc_entry_next_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry_next;
   logic [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_victim;
   logic [NumBanks-1:0][ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_flush_entry_s1;
   logic [NumBanks-1:0] rfc_wb_flush_valid_s1;
@@ -584,6 +585,7 @@ module orw_partition
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
+      .rfc_wb_entry_next       (rfc_wb_entry_next),
       .rfc_wb_victim           (rfc_wb_victim),
       .rfc_wb_flush_entry_s1   (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1   (rfc_wb_flush_valid_s1),
@@ -641,6 +643,7 @@ module orw_partition
       .rfc_wb_slot_warp          (rfc_wb_slot_warp),
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
+      .rfc_wb_entry_next         (rfc_wb_entry_next),
       .rfc_wb_victim             (rfc_wb_victim),
       .rfc_wb_flush_entry_s1     (rfc_wb_flush_entry_s1),
       .rfc_wb_flush_valid_s1     (rfc_wb_flush_valid_s1),

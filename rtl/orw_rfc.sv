@@ -39,6 +39,7 @@ module orw_rfc
     output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp,
     output logic             [Slots-1:0]           rfc_wb_slot_alloc_ok,
     output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
+    output rfc_entry_next_t  [Slots-1:0][Ways-1:0] rfc_wb_entry_next,
     output logic             [Slots-1:0][Ways-1:0] rfc_wb_victim,
 
     // flush offers and eviction read ports, one per bank
@@ -516,6 +517,9 @@ module orw_rfc
         rfc_wb_entry[slot][way].register_index = entry_reg_q[slot][way];
         rfc_wb_entry[slot][way].row = entry_row_q[slot][way];
         rfc_wb_entry[slot][way].distance = entry_distance_q[slot][way];
+        rfc_wb_entry_next[slot][way].register_index = write_alloc[slot][way] ?
+            write_reg[slot][way] : entry_reg_q[slot][way];
+        rfc_wb_entry_next[slot][way].distance = distance_next[slot][way];
         if ((entry_valid_q[slot][way] && entry_dirty[slot][way]) || entry_lock[slot][way]) begin
           rfc_sched_slot_clean[slot] = 1'b0;
         end

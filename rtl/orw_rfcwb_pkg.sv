@@ -49,6 +49,12 @@ package orw_rfcwb_pkg;
     logic [HintWidth-1:0] distance;
   } rfc_entry_state_t;
 
+  // register and next-use distance that an entry holds after this cycle
+  typedef struct packed {
+    reg_idx_t register_index;
+    logic [HintWidth-1:0] distance;
+  } rfc_entry_next_t;
+
   // one bit per entry of the whole cache, of which a smaller cache uses the low slots and ways
   typedef logic [ActiveSlots-1:0][RfcEntries-1:0] rfc_entry_mask_t;
 
@@ -94,6 +100,9 @@ package orw_rfcwb_pkg;
   // copies of the skid read pointer, each for a slice of the control fields
   localparam int ControlCopies = 16;
   localparam int ControlSlice = ($bits(wb_control_t) + ControlCopies - 1) / ControlCopies;
+
+  // bits of the prepared compares read through one copy of the skid read pointer
+  localparam int CompareSlice = 8;
 
   // bank write loaded in stage 1 and performed in stage 2
   typedef struct packed {

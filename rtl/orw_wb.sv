@@ -53,6 +53,7 @@ module orw_wb
     input  warp_id_t         [      Slots-1:0]                      rfc_wb_slot_warp,
     input  logic             [      Slots-1:0]                      rfc_wb_slot_alloc_ok,
     input  rfc_entry_state_t [      Slots-1:0][ Ways-1:0]           rfc_wb_entry,
+    input  rfc_entry_next_t  [      Slots-1:0][ Ways-1:0]           rfc_wb_entry_next,
     input  logic             [      Slots-1:0][ Ways-1:0]           rfc_wb_victim,
     input  logic             [   NumBanks-1:0]                      rfc_wb_flush_valid_s1,
     input  logic             [   NumBanks-1:0][Slots-1:0][Ways-1:0] rfc_wb_flush_entry_s1,
@@ -88,10 +89,16 @@ module orw_wb
 
   // stage 1
   logic        [ResultBuses-1:0]                            head_valid_s1;
-  // the head control fields, kept as nets so that the skid selects are not copied into the logic
-  // behind them
+  // the head control fields and prepared compares, kept as nets so that the skid selects are not
+  // copied into the logic behind them
   (* keep *)
   wb_control_t [ResultBuses-1:0]                            control_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1;
   result_t     [ResultBuses-1:0]                            head_s1;
   lane_mask_t  [ResultBuses-1:0]                            mask_s1;
   lane_mask_t  [ResultBuses-1:0]                            pred_s1;
@@ -124,7 +131,9 @@ module orw_wb
   orw_wb_queue #(
       .HalfRate(HalfRate),
       .Lanes   (Lanes),
-      .Warps   (Warps)
+      .Warps   (Warps),
+      .Slots   (Slots),
+      .Ways    (Ways)
   ) u_queue (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -152,12 +161,17 @@ module orw_wb
       .queue_completes           (queue_completes),
       .wb_sb_wake_valid          (wb_sb_wake_valid),
       .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .rfc_wb_entry_next         (rfc_wb_entry_next),
+      .dst_s2                    (dst_s2),
       .head_valid_s1             (head_valid_s1),
       .control_s1                (control_s1),
       .head_s1                   (head_s1),
       .mask_s1                   (mask_s1),
       .pred_s1                   (pred_s1),
       .data_s1                   (data_s1),
+      .match_s1                  (match_s1),
+      .fits_s1                   (fits_s1),
+      .install_match_s1          (install_match_s1),
       .go_s1                     (go_s1)
   );
 
@@ -170,6 +184,9 @@ module orw_wb
       .rst_n                (rst_n),
       .head_valid_s1        (head_valid_s1),
       .control_s1           (control_s1),
+      .match_s1             (match_s1),
+      .fits_s1              (fits_s1),
+      .install_match_s1     (install_match_s1),
       .sb_squash            (sb_squash),
       .sched_warp_active    (sched_warp_active),
       .sched_warp_slot      (sched_warp_slot),
@@ -185,7 +202,6 @@ module orw_wb
       .written_s2           (wb_rfc_written_s2),
       .installed_s2         (wb_rfc_installed_s2),
       .install_slot_s2      (install_slot_s2),
-      .dst_s2               (dst_s2),
       .half_seen_s1         (half_seen_s1),
       .half_poison_s1       (half_poison_s1),
       .go_s1                (go_s1),

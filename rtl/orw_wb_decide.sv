@@ -9,9 +9,12 @@ module orw_wb_decide
     input logic clk,
     input logic rst_n,
 
-    // bus heads
-    input logic        [ResultBuses-1:0] head_valid_s1,
-    input wb_control_t [ResultBuses-1:0] control_s1,
+    // bus heads and their prepared compares
+    input logic        [ResultBuses-1:0]                            head_valid_s1,
+    input wb_control_t [ResultBuses-1:0]                            control_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1,
+    input logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1,
 
     // warps and squash bits
     input logic     [Warps-1:0][PendingEntries-1:0] sb_squash,
@@ -30,12 +33,11 @@ module orw_wb_decide
     output logic             [   Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
 
     // stage 2 as registered, and the halves seen at half rate
-    input logic     [      Slots-1:0][ Ways-1:0] written_s2,
-    input logic     [      Slots-1:0][ Ways-1:0] installed_s2,
-    input logic     [ResultBuses-1:0][Slots-1:0] install_slot_s2,
-    input reg_idx_t [ResultBuses-1:0]            dst_s2,
-    input logic     [ResultBuses-1:0]            half_seen_s1,
-    input logic     [ResultBuses-1:0]            half_poison_s1,
+    input logic [      Slots-1:0][ Ways-1:0] written_s2,
+    input logic [      Slots-1:0][ Ways-1:0] installed_s2,
+    input logic [ResultBuses-1:0][Slots-1:0] install_slot_s2,
+    input logic [ResultBuses-1:0]            half_seen_s1,
+    input logic [ResultBuses-1:0]            half_poison_s1,
 
     // decision
     output logic        [ResultBuses-1:0]                            go_s1,
@@ -58,7 +60,6 @@ module orw_wb_decide
 
   // head fields
   logic             [ResultBuses-1:0][         Warps-1:0] warp_s1;
-  reg_idx_t         [ResultBuses-1:0]                     dst_s1;
   hint_t            [ResultBuses-1:0]                     hint_s1;
   row_addr_t        [ResultBuses-1:0]                     row_s1;
   logic             [ResultBuses-1:0][PendingEntries-1:0] squash_row_s1;
@@ -76,13 +77,10 @@ module orw_wb_decide
   // terms of each slot, formed before the slot of a result is known
   rfc_entry_state_t [      Slots-1:0]                     slot_victim_state;
 
-  // Compares of the destination with the tags and of the warp with the slots, kept as nets so
-  // that synthesis does not copy them into every select behind them, which loaded each
-  // destination bit with some 800 gates.
+  // Hits of the entries and compares of the warp with the slots, kept as nets so that synthesis
+  // does not copy them into every select behind them.
   (* keep *)
   way_mask_t        [ResultBuses-1:0][         Slots-1:0] entry_hit_way_s1;
-  (* keep *)
-  logic             [ResultBuses-1:0][   ResultBuses-1:0] install_match_s1;
   (* keep *)
   logic             [ResultBuses-1:0][         Slots-1:0] slot_match_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] forward_s1;
@@ -120,7 +118,6 @@ module orw_wb_decide
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       warp_s1[bus] = control_s1[bus].warp_onehot[Warps-1:0];
-      dst_s1[bus]  = control_s1[bus].dst;
       hint_s1[bus] = control_s1[bus].hint;
       row_s1[bus]  = control_s1[bus].row;
     end
@@ -177,27 +174,17 @@ module orw_wb_decide
     end
   end
 
-  // Every entry of every slot is compared with each destination before the slot of the result is
-  // known, and the allocation checks are made per slot as well, so the slot match only selects.
-  // An entry installed in stage 2 matches its new register only, which is compared once per bus.
-  always_comb begin
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int other = 0; other < ResultBuses; other++) begin
-        install_match_s1[bus][other] = dst_s2[other] == dst_s1[bus];
-      end
-    end
-  end
-
-  // Hits of the entries, and of an install in stage 2 into the slot of the result. The victim
-  // checks take the hits of the entries only, because an entry installed in stage 2 is refused
-  // as written whatever matches it.
+  // Hits of the entries, and of an install in stage 2 into the slot of the result. Every entry
+  // of every slot was compared with each destination in the skid stage, and the allocation checks
+  // are made per slot as well, so the slot match only selects. The victim checks take the hits of
+  // the entries only, because an entry installed in stage 2 is refused as written whatever
+  // matches it.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           entry_hit_way_s1[bus][slot][way] = rfc_wb_entry[slot][way].valid &&
-              !installed_s2[slot][way] &&
-              rfc_wb_entry[slot][way].register_index == dst_s1[bus];
+              !installed_s2[slot][way] && match_s1[bus][slot][way];
         end
         slot_hit_s1[bus][slot] = |entry_hit_way_s1[bus][slot];
       end
@@ -228,15 +215,9 @@ module orw_wb_decide
         logic victim_open;
         victim_open = 1'b0;
         for (int way = 0; way < Ways; way++) begin
-          logic [HintWidth:0] distance;
           logic way_open;
-          if (rfc_wb_entry[slot][way].distance == DistanceDead) begin
-            distance = {1'b1, {HintWidth{1'b0}}};
-          end else begin
-            distance = {1'b0, rfc_wb_entry[slot][way].distance};
-          end
           way_open = !written_s2[slot][way] &&
-              (!rfc_wb_entry[slot][way].valid || {1'b0, hint_s1[bus]} <= distance);
+              (!rfc_wb_entry[slot][way].valid || fits_s1[bus][slot][way]);
           for (int other = 0; other < ResultBuses; other++) begin
             if (same_warp_s1[bus][other] && writing_s1[other] &&
                 entry_hit_way_s1[other][slot][way]) begin

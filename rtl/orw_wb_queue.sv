@@ -4,7 +4,9 @@ module orw_wb_queue
 #(
     parameter bit HalfRate = 1'b0,
     parameter int Lanes    = NumLanes,
-    parameter int Warps    = WarpsPerPartition
+    parameter int Warps    = WarpsPerPartition,
+    parameter int Slots    = ActiveSlots,
+    parameter int Ways     = RfcEntries
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,18 +39,60 @@ module orw_wb_queue
     output logic       [ResultBuses-1:0] wb_sb_wake_valid,
     output tag_t       [ResultBuses-1:0] wb_sb_wake_tag,
 
+    // cache entries and stage-2 destinations after this cycle, for the prepared compares
+    input rfc_entry_next_t [      Slots-1:0][Ways-1:0] rfc_wb_entry_next,
+    input reg_idx_t        [ResultBuses-1:0]           dst_s2,
+
     // bus heads in stage 1
-    output logic        [ResultBuses-1:0] head_valid_s1,
-    output wb_control_t [ResultBuses-1:0] control_s1,
-    output result_t     [ResultBuses-1:0] head_s1,
-    output lane_mask_t  [ResultBuses-1:0] mask_s1,
-    output lane_mask_t  [ResultBuses-1:0] pred_s1,
-    output row_data_t   [ResultBuses-1:0] data_s1,
-    input  logic        [ResultBuses-1:0] go_s1
+    output logic        [ResultBuses-1:0]                            head_valid_s1,
+    output wb_control_t [ResultBuses-1:0]                            control_s1,
+    output result_t     [ResultBuses-1:0]                            head_s1,
+    output lane_mask_t  [ResultBuses-1:0]                            mask_s1,
+    output lane_mask_t  [ResultBuses-1:0]                            pred_s1,
+    output row_data_t   [ResultBuses-1:0]                            data_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1,
+    output logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1,
+    input  logic        [ResultBuses-1:0]                            go_s1
 );
 
   localparam int HalfLanes = Lanes / 2;
   localparam int HalfBits = HalfLanes * DataWidth;
+
+  // compares of a result with every cache entry and every stage-2 destination
+  typedef struct packed {
+    logic [Slots-1:0][Ways-1:0] match;
+    logic [Slots-1:0][Ways-1:0] fits;
+    logic [ResultBuses-1:0]     install_match;
+  } compare_t;
+
+  localparam int CompareBits = $bits(compare_t);
+  localparam int CompareCopies = (CompareBits + CompareSlice - 1) / CompareSlice;
+  localparam int CompareSliceBits = (CompareBits + CompareCopies - 1) / CompareCopies;
+
+  // The entry's register and distance after this cycle are compared with the result's
+  // destination and hint. A distance of 0 (last use passed) ranks farthest.
+  function automatic compare_t prepare(input reg_idx_t dst, input hint_t hint,
+                                       input rfc_entry_next_t [Slots-1:0][Ways-1:0] entry,
+                                       input reg_idx_t [ResultBuses-1:0] stage2_dst);
+    compare_t compare;
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        logic [HintWidth:0] distance;
+        if (entry[slot][way].distance == DistanceDead) begin
+          distance = {1'b1, {HintWidth{1'b0}}};
+        end else begin
+          distance = {1'b0, entry[slot][way].distance};
+        end
+        compare.match[slot][way] = entry[slot][way].register_index == dst;
+        compare.fits[slot][way]  = {1'b0, hint} <= distance;
+      end
+    end
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      compare.install_match[bus] = stage2_dst[bus] == dst;
+    end
+    return compare;
+  endfunction
 
   logic        [     Queues-1:0]                    queue_in_valid;
   logic        [     Queues-1:0]                    queue_in_ready;
@@ -62,6 +106,18 @@ module orw_wb_queue
   wb_lanes_t   [     Queues-1:0]                    queue_lanes;
   wb_control_t                                      control_sfu_media;
   wb_lanes_t   [ResultBuses-1:0]                    lanes_s1;
+  logic        [     Queues-1:0][CompareCopies-1:0] queue_compare_valid_copy;
+  compare_t    [     Queues-1:0]                    queue_compare;
+  compare_t                                         compare_sfu_media;
+  compare_t    [ResultBuses-1:0]                    compare_s1;
+  reg_idx_t    [ResultBuses-1:0]                    dst_s2_next;
+
+  // stage-2 destinations load on every valid head
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      dst_s2_next[bus] = head_valid_s1[bus] ? control_s1[bus].dst : dst_s2[bus];
+    end
+  end
 
   // skid buffers
   assign queue_in_valid = {
@@ -70,8 +126,11 @@ module orw_wb_queue
   assign queue_in = {lsu_result, media_result, sfu_result, fma_result, alu_result};
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
-    wb_control_t in_control;
-    wb_lanes_t   in_lanes;
+    wb_control_t       in_control;
+    wb_lanes_t         in_lanes;
+    compare_t          in_compare;
+    wb_control_t [1:0] held_control;
+    compare_t    [1:0] held_compare;
 
     assign wb_sb_lookup_tag[queue] = queue_in[queue].tag;
 
@@ -107,22 +166,39 @@ module orw_wb_queue
           (queue == QueueAlu || queue == QueueFma);
     end
 
+    // compares of the accepted result and of the held ones, against the cache after this cycle
+    always_comb begin
+      in_compare = prepare(sb_wb_lookup_dst[queue], sb_wb_lookup_hint[queue], rfc_wb_entry_next,
+                           dst_s2_next);
+      for (int entry = 0; entry < 2; entry++) begin
+        held_compare[entry] = prepare(held_control[entry].dst, held_control[entry].hint,
+                                      rfc_wb_entry_next, dst_s2_next);
+      end
+    end
+
     orw_skid #(
         .payload_t    (wb_control_t),
         .data_t       (wb_lanes_t),
-        .PayloadCopies(ControlCopies)
+        .record_t     (compare_t),
+        .PayloadCopies(ControlCopies),
+        .RecordCopies (CompareCopies)
     ) u_skid (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .in_valid      (queue_in_valid[queue]),
-        .in_ready      (queue_in_ready[queue]),
-        .in_payload    (in_control),
-        .in_data       (in_lanes),
-        .out_valid     (queue_out_valid[queue]),
-        .out_valid_copy(queue_out_valid_copy[queue]),
-        .out_ready     (queue_pop[queue]),
-        .out_payload   (queue_control[queue]),
-        .out_data      (queue_lanes[queue])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .in_valid             (queue_in_valid[queue]),
+        .in_ready             (queue_in_ready[queue]),
+        .in_payload           (in_control),
+        .in_data              (in_lanes),
+        .in_record            (in_compare),
+        .held_payload         (held_control),
+        .held_record          (held_compare),
+        .out_valid            (queue_out_valid[queue]),
+        .out_valid_copy       (queue_out_valid_copy[queue]),
+        .out_record_valid_copy(queue_compare_valid_copy[queue]),
+        .out_ready            (queue_pop[queue]),
+        .out_payload          (queue_control[queue]),
+        .out_data             (queue_lanes[queue]),
+        .out_record           (queue_compare[queue])
     );
   end
 
@@ -148,18 +224,35 @@ module orw_wb_queue
   end
 
   always_comb begin
+    logic [CompareBits-1:0] sfu_bits;
+    logic [CompareBits-1:0] media_bits;
+    logic [CompareBits-1:0] chosen_bits;
+    sfu_bits   = queue_compare[QueueSfu];
+    media_bits = queue_compare[QueueMedia];
+    for (int bit_index = 0; bit_index < CompareBits; bit_index++) begin
+      chosen_bits[bit_index] = queue_compare_valid_copy[QueueSfu][bit_index/CompareSliceBits] ?
+          sfu_bits[bit_index] : media_bits[bit_index];
+    end
+    compare_sfu_media = compare_t'(chosen_bits);
+  end
+
+  always_comb begin
     head_valid_s1[BusAlu] = queue_out_valid[QueueAlu];
     control_s1[BusAlu] = queue_control[QueueAlu];
+    compare_s1[BusAlu] = queue_compare[QueueAlu];
     lanes_s1[BusAlu] = queue_lanes[QueueAlu];
     head_valid_s1[BusFma] = queue_out_valid[QueueFma];
     control_s1[BusFma] = queue_control[QueueFma];
+    compare_s1[BusFma] = queue_compare[QueueFma];
     lanes_s1[BusFma] = queue_lanes[QueueFma];
     head_valid_s1[BusSfuMedia] = queue_out_valid[QueueSfu] || queue_out_valid[QueueMedia];
     control_s1[BusSfuMedia] = control_sfu_media;
+    compare_s1[BusSfuMedia] = compare_sfu_media;
     lanes_s1[BusSfuMedia] = queue_out_valid[QueueSfu] ? queue_lanes[QueueSfu] :
         queue_lanes[QueueMedia];
     head_valid_s1[BusLsu] = queue_out_valid[QueueLsu];
     control_s1[BusLsu] = queue_control[QueueLsu];
+    compare_s1[BusLsu] = queue_compare[QueueLsu];
     lanes_s1[BusLsu] = queue_lanes[QueueLsu];
 
     for (int bus = 0; bus < ResultBuses; bus++) begin
@@ -168,6 +261,9 @@ module orw_wb_queue
       head_s1[bus].data       = lanes_s1[bus].data;
       head_s1[bus].pred_value = lanes_s1[bus].pred_value;
       head_s1[bus].poison     = control_s1[bus].poison;
+      match_s1[bus]           = compare_s1[bus].match;
+      fits_s1[bus]            = compare_s1[bus].fits;
+      install_match_s1[bus]   = compare_s1[bus].install_match;
     end
 
     queue_pop[QueueAlu]   = go_s1[BusAlu];

@@ -1,5 +1,6 @@
 module orw_skid_chk #(
-    parameter int PayloadCopies = 1
+    parameter int PayloadCopies = 1,
+    parameter int RecordCopies  = 1
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -8,7 +9,9 @@ module orw_skid_chk #(
     input logic                     skid_valid_q,
     input logic                     data_write_q,
     input logic                     data_read_q,
-    input logic [PayloadCopies-1:0] read_copy_pointer_q
+    input logic [PayloadCopies-1:0] read_copy_pointer_q,
+    input logic [ RecordCopies-1:0] record_copy_valid_q,
+    input logic [ RecordCopies-1:0] record_copy_pointer_q
 );
 
   // the skid register holds the second entry only
@@ -24,7 +27,9 @@ module orw_skid_chk #(
   skid_copies_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_copy_valid_q == {PayloadCopies{main_valid_q}} &&
-      read_copy_pointer_q == {PayloadCopies{data_read_q}});
+      read_copy_pointer_q == {PayloadCopies{data_read_q}} &&
+      record_copy_valid_q == {RecordCopies{main_valid_q}} &&
+      record_copy_pointer_q == {RecordCopies{data_read_q}});
 
   skid_full_c :
   cover property (@(posedge clk) disable iff (!rst_n) skid_valid_q);
@@ -32,14 +37,17 @@ module orw_skid_chk #(
 endmodule
 
 bind orw_skid orw_skid_chk #(
-    .PayloadCopies(PayloadCopies)
+    .PayloadCopies(PayloadCopies),
+    .RecordCopies (RecordCopies)
 ) u_orw_skid_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .main_valid_q       (main_valid_q),
-    .out_copy_valid_q   (out_copy_valid_q),
-    .skid_valid_q       (skid_valid_q),
-    .data_write_q       (data_write_q),
-    .data_read_q        (data_read_q),
-    .read_copy_pointer_q(read_copy_pointer_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .main_valid_q         (main_valid_q),
+    .out_copy_valid_q     (out_copy_valid_q),
+    .skid_valid_q         (skid_valid_q),
+    .data_write_q         (data_write_q),
+    .data_read_q          (data_read_q),
+    .read_copy_pointer_q  (read_copy_pointer_q),
+    .record_copy_valid_q  (record_copy_valid_q),
+    .record_copy_pointer_q(record_copy_pointer_q)
 );
