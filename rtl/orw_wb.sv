@@ -49,20 +49,24 @@ module orw_wb
     input warp_info_t [Warps-1:0] warp_info,
 
     // register-file cache
-    input  logic             [      Slots-1:0]           rfc_wb_slot_bound,
-    input  warp_id_t         [      Slots-1:0]           rfc_wb_slot_warp,
-    input  logic             [      Slots-1:0]           rfc_wb_slot_alloc_ok,
-    input  rfc_entry_state_t [      Slots-1:0][Ways-1:0] rfc_wb_entry,
-    input  way_t             [      Slots-1:0]           rfc_wb_victim,
-    input  logic             [   NumBanks-1:0]           rfc_wb_flush_valid_s1,
-    input  rfc_index_t       [   NumBanks-1:0]           rfc_wb_flush_index_s1,
-    input  row_addr_t        [   NumBanks-1:0]           rfc_wb_flush_row_s1,
-    output rfc_evict_t       [   NumBanks-1:0]           wb_rfc_evict_s2,
-    input  lane_mask_t       [   NumBanks-1:0]           rfc_wb_evict_mask_s2,
-    input  row_data_t        [   NumBanks-1:0]           rfc_wb_evict_data_s2,
-    output logic             [      Slots-1:0][Ways-1:0] wb_rfc_hit_s1,
-    output rfc_write_t       [ResultBuses-1:0]           wb_rfc_write_s2,
-    output row_data_t        [ResultBuses-1:0]           wb_rfc_write_data_s2,
+    input  logic             [      Slots-1:0]                      rfc_wb_slot_bound,
+    input  warp_id_t         [      Slots-1:0]                      rfc_wb_slot_warp,
+    input  logic             [      Slots-1:0]                      rfc_wb_slot_alloc_ok,
+    input  rfc_entry_state_t [      Slots-1:0][ Ways-1:0]           rfc_wb_entry,
+    input  rfc_entry_next_t  [      Slots-1:0][ Ways-1:0]           rfc_wb_entry_next,
+    input  logic             [      Slots-1:0][ Ways-1:0]           rfc_wb_victim,
+    input  logic             [   NumBanks-1:0]                      rfc_wb_flush_valid_s1,
+    input  logic             [   NumBanks-1:0][Slots-1:0][Ways-1:0] rfc_wb_flush_entry_s1,
+    input  row_addr_t        [   NumBanks-1:0]                      rfc_wb_flush_row_s1,
+    output rfc_evict_t       [   NumBanks-1:0]                      wb_rfc_evict_s2,
+    input  lane_mask_t       [   NumBanks-1:0]                      rfc_wb_evict_mask_s2,
+    input  row_data_t        [   NumBanks-1:0]                      rfc_wb_evict_data_s2,
+    output logic             [      Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
+    output rfc_write_t       [ResultBuses-1:0]                      wb_rfc_write_s2,
+    output row_data_t        [ResultBuses-1:0]                      wb_rfc_write_data_s2,
+    output logic             [      Slots-1:0][ Ways-1:0]           wb_rfc_written_s2,
+    output logic             [      Slots-1:0][ Ways-1:0]           wb_rfc_installed_s2,
+    output logic             [      Slots-1:0]                      wb_rfc_install_slot_s2,
 
     // register banks
     output logic       [NumBanks-1:0][BankGroups-1:0] wb_rf_write_valid,
@@ -85,10 +89,16 @@ module orw_wb
 
   // stage 1
   logic        [ResultBuses-1:0]                            head_valid_s1;
-  // the head control fields, kept as nets so that the skid selects are not copied into the logic
-  // behind them
+  // the head control fields and prepared compares, kept as nets so that the skid selects are not
+  // copied into the logic behind them
   (* keep *)
   wb_control_t [ResultBuses-1:0]                            control_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1;
+  (* keep *)
+  logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1;
   result_t     [ResultBuses-1:0]                            head_s1;
   lane_mask_t  [ResultBuses-1:0]                            mask_s1;
   lane_mask_t  [ResultBuses-1:0]                            pred_s1;
@@ -98,7 +108,8 @@ module orw_wb
   logic        [ResultBuses-1:0]                            half_poison_s1;
   logic        [ResultBuses-1:0]                            go_s1;
   wb_action_e  [ResultBuses-1:0]                            action_s1;
-  rfc_index_t  [ResultBuses-1:0]                            target_s1;
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1;
+  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1;
   logic        [ResultBuses-1:0]                            release_s1;
   logic        [ResultBuses-1:0]                            poison_s1;
   bank_write_t [   NumBanks-1:0]                            bank_write_s1;
@@ -107,8 +118,7 @@ module orw_wb
 
   // stage 2
   reg_idx_t    [ResultBuses-1:0]                            dst_s2;
-  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s2;
-  logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s2;
+  logic        [ResultBuses-1:0][      Slots-1:0]           install_slot_s2;
   // read by the record of halves at half rate only
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [ResultBuses-1:0]                            valid_s2;
@@ -121,7 +131,9 @@ module orw_wb
   orw_wb_queue #(
       .HalfRate(HalfRate),
       .Lanes   (Lanes),
-      .Warps   (Warps)
+      .Warps   (Warps),
+      .Slots   (Slots),
+      .Ways    (Ways)
   ) u_queue (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -149,12 +161,17 @@ module orw_wb
       .queue_completes           (queue_completes),
       .wb_sb_wake_valid          (wb_sb_wake_valid),
       .wb_sb_wake_tag            (wb_sb_wake_tag),
+      .rfc_wb_entry_next         (rfc_wb_entry_next),
+      .dst_s2                    (dst_s2),
       .head_valid_s1             (head_valid_s1),
       .control_s1                (control_s1),
       .head_s1                   (head_s1),
       .mask_s1                   (mask_s1),
       .pred_s1                   (pred_s1),
       .data_s1                   (data_s1),
+      .match_s1                  (match_s1),
+      .fits_s1                   (fits_s1),
+      .install_match_s1          (install_match_s1),
       .go_s1                     (go_s1)
   );
 
@@ -167,6 +184,9 @@ module orw_wb
       .rst_n                (rst_n),
       .head_valid_s1        (head_valid_s1),
       .control_s1           (control_s1),
+      .match_s1             (match_s1),
+      .fits_s1              (fits_s1),
+      .install_match_s1     (install_match_s1),
       .sb_squash            (sb_squash),
       .sched_warp_active    (sched_warp_active),
       .sched_warp_slot      (sched_warp_slot),
@@ -176,17 +196,18 @@ module orw_wb
       .rfc_wb_entry         (rfc_wb_entry),
       .rfc_wb_victim        (rfc_wb_victim),
       .rfc_wb_flush_valid_s1(rfc_wb_flush_valid_s1),
-      .rfc_wb_flush_index_s1(rfc_wb_flush_index_s1),
+      .rfc_wb_flush_entry_s1(rfc_wb_flush_entry_s1),
       .rfc_wb_flush_row_s1  (rfc_wb_flush_row_s1),
       .wb_rfc_hit_s1        (wb_rfc_hit_s1),
-      .write_entry_s2       (write_entry_s2),
-      .install_entry_s2     (install_entry_s2),
-      .dst_s2               (dst_s2),
+      .written_s2           (wb_rfc_written_s2),
+      .installed_s2         (wb_rfc_installed_s2),
+      .install_slot_s2      (install_slot_s2),
       .half_seen_s1         (half_seen_s1),
       .half_poison_s1       (half_poison_s1),
       .go_s1                (go_s1),
       .action_s1            (action_s1),
-      .target_s1            (target_s1),
+      .write_entry_s1       (write_entry_s1),
+      .install_entry_s1     (install_entry_s1),
       .release_s1           (release_s1),
       .poison_s1            (poison_s1),
       .bank_write_s1        (bank_write_s1),
@@ -226,50 +247,53 @@ module orw_wb
       .Slots   (Slots),
       .Ways    (Ways)
   ) u_stage2 (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .head_valid_s1       (head_valid_s1),
-      .control_s1          (control_s1),
-      .head_s1             (head_s1),
-      .mask_s1             (mask_s1),
-      .pred_s1             (pred_s1),
-      .go_s1               (go_s1),
-      .action_s1           (action_s1),
-      .target_s1           (target_s1),
-      .release_s1          (release_s1),
-      .poison_s1           (poison_s1),
-      .bank_write_s1       (bank_write_s1),
-      .bank_bus_s1         (bank_bus_s1),
-      .evict_s1            (evict_s1),
-      .valid_s2            (valid_s2),
-      .action_s2           (action_s2),
-      .dst_s2              (dst_s2),
-      .tag_s2              (tag_s2),
-      .release_s2          (release_s2),
-      .poison_s2           (poison_s2),
-      .write_entry_s2      (write_entry_s2),
-      .install_entry_s2    (install_entry_s2),
-      .wb_rfc_evict_s2     (wb_rfc_evict_s2),
-      .rfc_wb_evict_mask_s2(rfc_wb_evict_mask_s2),
-      .rfc_wb_evict_data_s2(rfc_wb_evict_data_s2),
-      .wb_rfc_write_s2     (wb_rfc_write_s2),
-      .wb_rfc_write_data_s2(wb_rfc_write_data_s2),
-      .wb_rf_write_valid   (wb_rf_write_valid),
-      .wb_rf_write_row     (wb_rf_write_row),
-      .wb_rf_write_mask    (wb_rf_write_mask),
-      .wb_rf_write_data    (wb_rf_write_data),
-      .wb_collect_bank_busy(wb_collect_bank_busy),
-      .wb_sb_release_valid (wb_sb_release_valid),
-      .wb_sb_release_tag   (wb_sb_release_tag),
-      .wb_sb_release_poison(wb_sb_release_poison),
-      .wb_simt_pred_valid  (wb_simt_pred_valid),
-      .wb_simt_pred_warp   (wb_simt_pred_warp),
-      .wb_simt_pred_index  (wb_simt_pred_index),
-      .wb_simt_pred_mask   (wb_simt_pred_mask),
-      .wb_simt_pred_value  (wb_simt_pred_value),
-      .wb_simt_fill_valid  (wb_simt_fill_valid),
-      .wb_simt_fill        (wb_simt_fill),
-      .wb_event_bank_writes(wb_event_bank_writes)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .head_valid_s1         (head_valid_s1),
+      .control_s1            (control_s1),
+      .head_s1               (head_s1),
+      .mask_s1               (mask_s1),
+      .pred_s1               (pred_s1),
+      .go_s1                 (go_s1),
+      .action_s1             (action_s1),
+      .write_entry_s1        (write_entry_s1),
+      .install_entry_s1      (install_entry_s1),
+      .release_s1            (release_s1),
+      .poison_s1             (poison_s1),
+      .bank_write_s1         (bank_write_s1),
+      .bank_bus_s1           (bank_bus_s1),
+      .evict_s1              (evict_s1),
+      .valid_s2              (valid_s2),
+      .action_s2             (action_s2),
+      .dst_s2                (dst_s2),
+      .tag_s2                (tag_s2),
+      .release_s2            (release_s2),
+      .poison_s2             (poison_s2),
+      .written_s2            (wb_rfc_written_s2),
+      .installed_s2          (wb_rfc_installed_s2),
+      .install_slot_s2       (install_slot_s2),
+      .wb_rfc_install_slot_s2(wb_rfc_install_slot_s2),
+      .wb_rfc_evict_s2       (wb_rfc_evict_s2),
+      .rfc_wb_evict_mask_s2  (rfc_wb_evict_mask_s2),
+      .rfc_wb_evict_data_s2  (rfc_wb_evict_data_s2),
+      .wb_rfc_write_s2       (wb_rfc_write_s2),
+      .wb_rfc_write_data_s2  (wb_rfc_write_data_s2),
+      .wb_rf_write_valid     (wb_rf_write_valid),
+      .wb_rf_write_row       (wb_rf_write_row),
+      .wb_rf_write_mask      (wb_rf_write_mask),
+      .wb_rf_write_data      (wb_rf_write_data),
+      .wb_collect_bank_busy  (wb_collect_bank_busy),
+      .wb_sb_release_valid   (wb_sb_release_valid),
+      .wb_sb_release_tag     (wb_sb_release_tag),
+      .wb_sb_release_poison  (wb_sb_release_poison),
+      .wb_simt_pred_valid    (wb_simt_pred_valid),
+      .wb_simt_pred_warp     (wb_simt_pred_warp),
+      .wb_simt_pred_index    (wb_simt_pred_index),
+      .wb_simt_pred_mask     (wb_simt_pred_mask),
+      .wb_simt_pred_value    (wb_simt_pred_value),
+      .wb_simt_fill_valid    (wb_simt_fill_valid),
+      .wb_simt_fill          (wb_simt_fill),
+      .wb_event_bank_writes  (wb_event_bank_writes)
   );
 
 endmodule
