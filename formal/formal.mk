@@ -62,8 +62,9 @@ FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/
   rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
   dv/unit/rfc/tb_rfc.sv
 FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv \
-  rtl/ram/orw_ram_sp.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \
-  rtl/orw_simt_spill.sv rtl/orw_simt_slot.sv rtl/orw_simt_step.sv rtl/orw_simt.sv \
+  rtl/ram/orw_ram_sp.sv rtl/orw_pick_lowest.sv rtl/orw_pick_rotate.sv rtl/orw_simt_arb.sv \
+  rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv rtl/orw_simt_spill.sv rtl/orw_simt_slot.sv \
+  rtl/orw_simt_step.sv rtl/orw_simt.sv \
   rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_spill_chk.sv \
   rtl/chk/orw_simt_props.sv \
   dv/unit/simt/tb_simt.sv

@@ -16,6 +16,8 @@ rtl/orw_decode.sv
 rtl/orw_decode_word.sv
 rtl/orw_fetch.sv
 rtl/orw_fetch_miss.sv
+rtl/orw_pick_lowest.sv
+rtl/orw_pick_rotate.sv
 rtl/orw_port_arb.sv
 rtl/orw_port_arb_port.sv
 rtl/orw_rf.sv

@@ -50,7 +50,6 @@ module orw_fetch
 
   localparam int W = WarpsPerPartition;
   localparam int HalfSelectBit = $clog2(InstBytes);
-  localparam int RequestWidth = 4 * W;
 
   typedef logic [BufferCountWidth-1:0] credit_t;
 
@@ -72,8 +71,6 @@ module orw_fetch
 
   // selection
   logic         [              W-1:0]                      rr_above_q;
-  logic         [   RequestWidth-1:0]                      ordered_request;
-  logic         [   RequestWidth-1:0]                      ordered_grant;
   logic         [              W-1:0]                      grant;
   logic         [              W-1:0]                      grant_above;
   logic                                                    select_valid;
@@ -139,16 +136,6 @@ module orw_fetch
   set_idx_t                                                miss_fill_done_set;
   logic         [       WayWidth-1:0]                      miss_fill_done_way;
 
-  // or of the lower bits by a log-depth prefix
-  function automatic logic [RequestWidth-1:0] lower_or(logic [RequestWidth-1:0] bits);
-    logic [RequestWidth-1:0] lower;
-    lower = bits << 1;
-    for (int step = 1; step < RequestWidth; step = step * 2) begin
-      lower = lower | (lower << step);
-    end
-    return lower;
-  endfunction
-
   function automatic warp_id_t one_hot_index(logic [W-1:0] one);
     warp_id_t index;
     index = '0;
@@ -198,15 +185,18 @@ module orw_fetch
   end
 
   // round robin among the waiters of a refilled line, else among the others
-  assign ordered_request = {
-    normal_request, normal_request & rr_above_q, priority_request, priority_request & rr_above_q
-  };
-  assign ordered_grant = ordered_request & ~lower_or(ordered_request);
-  assign grant = ordered_grant[3*W+:W] | ordered_grant[2*W+:W] | ordered_grant[W+:W] |
-      ordered_grant[0+:W];
-  assign grant_above = W'(lower_or(RequestWidth'(grant)));
-  assign select_valid = |ordered_request;
-  assign select_warp = one_hot_index(grant);
+  orw_pick_rotate #(
+      .Width (W),
+      .Levels(2)
+  ) u_select_pick (
+      .request    ({normal_request, priority_request}),
+      .above      (rr_above_q),
+      .grant      (grant),
+      .grant_above(grant_above)
+  );
+
+  assign select_valid = |(normal_request | priority_request);
+  assign select_warp  = one_hot_index(grant);
 
   always_comb begin
     select_pc    = '0;

@@ -60,6 +60,7 @@ module orw_sched_pick
   warp_id_t                             greedy_q;
   logic     [W-1:0]                     oldest_all;
   logic     [W-1:0]                     first_starved;
+  logic     [W-1:0]                     first_starved_above;
   logic     [W-1:0]                     starve_above_q;
 
   assign eligible = inst_valid & inst_ready & ~stack_wait_q & ~held_q & ~control_barred & warp_run_q
@@ -84,16 +85,6 @@ module orw_sched_pick
     end
   end
 
-  // or of the lower bits by a log-depth prefix
-  function automatic logic [2*W-1:0] lower_or(logic [2*W-1:0] bits);
-    logic [2*W-1:0] lower;
-    lower = bits << 1;
-    for (int step = 1; step < 2 * W; step = step * 2) begin
-      lower = lower | (lower << step);
-    end
-    return lower;
-  endfunction
-
   // the greedy warp's state, zero past the last warp
   logic greedy_run;
   logic greedy_barred;
@@ -111,13 +102,14 @@ module orw_sched_pick
   end
 
   // starved candidates are served in rotation, so that older warps cannot hold one back
-  always_comb begin
-    logic [2*W-1:0] ordered;
-    logic [2*W-1:0] first;
-    ordered = {starved, starved & starve_above_q};
-    first = ordered & ~lower_or(ordered);
-    first_starved = first[W+:W] | first[0+:W];
-  end
+  orw_pick_rotate #(
+      .Width(W)
+  ) u_starved_pick (
+      .request    (starved),
+      .above      (starve_above_q),
+      .grant      (first_starved),
+      .grant_above(first_starved_above)
+  );
 
   always_comb begin
     if (|starved) begin
@@ -190,7 +182,7 @@ module orw_sched_pick
       starve_above_q <= '0;
     end else begin
       if (|starved) begin
-        starve_above_q <= W'(lower_or((2 * W)'(pick)));
+        starve_above_q <= first_starved_above;
       end
 
       if (pick_any) begin

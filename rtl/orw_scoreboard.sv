@@ -375,6 +375,7 @@ module orw_scoreboard
       .done_now               (done_now),
       .woken_now              (woken_now),
       .entry_q                (entry_q),
+      .head_q                 (head_q),
       .tail_q                 (tail_q),
       .stopped_q              (stopped_q),
       .trapped_q              (trapped_q),

@@ -25,6 +25,7 @@ module orw_scoreboard_ready
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] done_now,
     input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] woken_now,
     input sb_entry_t [WarpsPerPartition-1:0][PendingEntries-1:0] entry_q,
+    input entry_id_t [WarpsPerPartition-1:0]                     head_q,
     input entry_id_t [WarpsPerPartition-1:0]                     tail_q,
     input logic      [WarpsPerPartition-1:0]                     stopped_q,
     input logic      [WarpsPerPartition-1:0]                     trapped_q,
@@ -75,6 +76,7 @@ module orw_scoreboard_ready
     logic      [          E-1:0]                 in_use;
     logic      [          E-1:0]                 oldest;
     logic      [          E-1:0]                 free_entries;
+    logic      [          E-1:0]                 free_above;
     logic                                        two_free;
     logic      [    Readers-1:0][NumSources-1:0] reader_pending;
     reg_idx_t  [    Readers-1:0][NumSources-1:0] reader_reg;
@@ -86,10 +88,12 @@ module orw_scoreboard_ready
     logic                                        next_valid;
     logic                                        next_ready;
     // verilator lint_off UNUSEDSIGNAL
-    // the issuing instruction and the head never wake, and the head's long wait is reported
+    // the issuing instruction and the head never wake, the head's long wait is reported, and only
+    // the free entries above the first one are read
     logic      [            E:0]                 depend;
     logic      [          E+1:0]                 next_depend;
     logic                                        unused_long;
+    logic      [          E-1:0]                 first_free;
     // verilator lint_on UNUSEDSIGNAL
 
     // the issuing instruction stands in as a ninth entry until it is written
@@ -100,13 +104,20 @@ module orw_scoreboard_ready
     assign entry = {sb_entry_of(sched_issue.inst), entry_q[w]};
     assign in_use = valid_q[w] | (issuing ? E'(1) << tail_q[w] : '0);
 
-    // in a full table the oldest entry is at the tail, or at the next one when the issuing
-    // instruction takes the tail
-    assign oldest = E'(1) << entry_id_t'(tail_q[w] + entry_id_t'(issuing));
+    assign oldest = E'(1) << head_q[w];
 
     // the entry behind the head needs the two entries from the tail on
     assign free_entries = ~in_use;
-    assign two_free = |(free_entries & ~(free_entries & (~free_entries + 1'b1)));
+
+    orw_pick_lowest #(
+        .Width(E)
+    ) u_first_free (
+        .request(free_entries),
+        .grant  (first_free),
+        .above  (free_above)
+    );
+
+    assign two_free = |(free_entries & free_above);
 
     always_comb begin
       for (int c = 0; c < NumCollectors; c++) begin

@@ -48,31 +48,24 @@ module orw_scoreboard_retire
   end
 
   // retire, round robin over warps with a done head
-  logic     [  W-1:0] retire_above_q;
-  logic     [2*W-1:0] retire_ordered;
-  logic     [2*W-1:0] retire_ordered_grant;
-  logic               retire_any;
-  warp_id_t           retire_pick;
-  seq_t     [  W-1:0] retire_seq_now;
-  seq_t               retire_seq;
-  logic               retire_squashed;
+  logic     [W-1:0] retire_above_q;
+  logic     [W-1:0] retire_grant_above;
+  logic             retire_any;
+  warp_id_t         retire_pick;
+  seq_t     [W-1:0] retire_seq_now;
+  seq_t             retire_seq;
+  logic             retire_squashed;
 
-  // or of the lower bits by a log-depth prefix
-  function automatic logic [2*W-1:0] lower_or(logic [2*W-1:0] bits);
-    logic [2*W-1:0] lower;
-    lower = bits << 1;
-    for (int step = 1; step < 2 * W; step = step * 2) begin
-      lower = lower | (lower << step);
-    end
-    return lower;
-  endfunction
+  orw_pick_rotate #(
+      .Width(W)
+  ) u_retire_pick (
+      .request    (retire_request),
+      .above      (retire_above_q),
+      .grant      (retire_grant),
+      .grant_above(retire_grant_above)
+  );
 
-  always_comb begin
-    retire_ordered       = {retire_request, retire_request & retire_above_q};
-    retire_ordered_grant = retire_ordered & ~lower_or(retire_ordered);
-    retire_grant         = retire_ordered_grant[W+:W] | retire_ordered_grant[0+:W];
-    retire_any           = |retire_request;
-  end
+  assign retire_any = |retire_request;
 
   // the squashed bit is the warp's own trap or head fault, so one bit per warp is muxed
   always_comb begin
@@ -95,7 +88,7 @@ module orw_scoreboard_retire
     end else begin
       sb_trace_retire_valid <= retire_any;
       if (retire_any) begin
-        retire_above_q <= W'(lower_or((2 * W)'(retire_grant)));
+        retire_above_q <= retire_grant_above;
         sb_trace_retire.warp <= global_warp(retire_pick, PartitionId);
         sb_trace_retire.seq <= retire_seq;
         sb_trace_retire.squashed <= retire_squashed;

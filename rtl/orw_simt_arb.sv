@@ -16,30 +16,6 @@ module orw_simt_arb #(
 
   localparam vector_t AboveFirst = ~vector_t'(1);
 
-  // lowest request above the mask, else lowest request, as one-hot
-  function automatic vector_t first_above(vector_t request, vector_t above);
-    vector_t request_above;
-    vector_t candidates;
-    vector_t lower;
-    request_above = request & above;
-    candidates = request_above != '0 ? request_above : request;
-    lower = candidates << 1;
-    for (int step = 1; step < Count; step = step * 2) begin
-      lower = lower | (lower << step);
-    end
-    return candidates & ~lower;
-  endfunction
-
-  // every position above the one-hot grant
-  function automatic vector_t mask_above(vector_t grant);
-    vector_t above;
-    above = grant << 1;
-    for (int step = 1; step < Count; step = step * 2) begin
-      above = above | (above << step);
-    end
-    return above;
-  endfunction
-
   function automatic logic [IndexWidth-1:0] encode(vector_t grant);
     logic [IndexWidth-1:0] index;
     index = '0;
@@ -52,8 +28,19 @@ module orw_simt_arb #(
   logic [Count-1:0] above_q;
   logic             pick_valid;
   logic [Count-1:0] pick_grant;
+  logic [Count-1:0] pick_stay;
+  logic [Count-1:0] pick_stay_above;
 
   assign pick_valid = arb_request != '0;
+
+  orw_pick_rotate #(
+      .Width(Count)
+  ) u_stay (
+      .request    (arb_request),
+      .above      (above_q),
+      .grant      (pick_stay),
+      .grant_above(pick_stay_above)
+  );
 
   // A registered pick is one cycle old, so the user checks that it still requests. The picks
   // for the old and for the advanced pointer are both made ahead, and the advance only
@@ -63,12 +50,19 @@ module orw_simt_arb #(
     logic [IndexWidth-1:0] index_q;
     logic [     Count-1:0] grant_q;
     logic [     Count-1:0] grant_above_q;
-    logic [     Count-1:0] pick_stay;
     logic [     Count-1:0] pick_moved;
+    logic [     Count-1:0] pick_moved_above;
     logic                  moved;
 
-    assign pick_stay  = first_above(arb_request, above_q);
-    assign pick_moved = first_above(arb_request, grant_above_q);
+    orw_pick_rotate #(
+        .Width(Count)
+    ) u_moved (
+        .request    (arb_request),
+        .above      (grant_above_q),
+        .grant      (pick_moved),
+        .grant_above(pick_moved_above)
+    );
+
     assign moved      = arb_advance && valid_q;
     assign pick_grant = moved ? pick_moved : pick_stay;
 
@@ -89,9 +83,9 @@ module orw_simt_arb #(
         if (!pick_valid) begin
           grant_above_q <= AboveFirst;
         end else if (moved) begin
-          grant_above_q <= mask_above(pick_moved);
+          grant_above_q <= pick_moved_above;
         end else begin
-          grant_above_q <= mask_above(pick_stay);
+          grant_above_q <= pick_stay_above;
         end
       end
     end
@@ -100,13 +94,13 @@ module orw_simt_arb #(
     assign arb_index = index_q;
     assign arb_grant = grant_q;
   end else begin : g_direct
-    assign pick_grant = first_above(arb_request, above_q);
+    assign pick_grant = pick_stay;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         above_q <= '0;
       end else if (arb_advance && pick_valid) begin
-        above_q <= mask_above(pick_grant);
+        above_q <= pick_stay_above;
       end
     end
 

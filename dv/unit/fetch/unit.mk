@@ -2,8 +2,9 @@ FETCH_TB_DIR := dv/unit/fetch
 FETCH_BUILD := $(BUILD)/fetch
 FETCH_SEEDS := 1 2
 FETCH_SOURCES := rtl/orw_pkg.sv rtl/orw_front_pkg.sv rtl/ram/orw_ram_sp.sv \
-  rtl/models/fakeram_256x128.sv rtl/orw_fetch_miss.sv rtl/orw_fetch.sv rtl/orw_decode_word.sv \
-  rtl/orw_decode.sv rtl/chk/orw_ram_sp_chk.sv rtl/chk/orw_fetch_chk.sv rtl/chk/orw_decode_chk.sv \
+  rtl/models/fakeram_256x128.sv rtl/orw_pick_lowest.sv rtl/orw_pick_rotate.sv \
+  rtl/orw_fetch_miss.sv rtl/orw_fetch.sv rtl/orw_decode_word.sv rtl/orw_decode.sv \
+  rtl/chk/orw_ram_sp_chk.sv rtl/chk/orw_fetch_chk.sv rtl/chk/orw_decode_chk.sv \
   rtl/chk/orw_binds.sv $(FETCH_TB_DIR)/tb_front.sv
 
 .PHONY: test-fetch

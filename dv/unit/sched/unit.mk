@@ -1,7 +1,8 @@
 SCHED_BUILD := $(BUILD)/sched
-SCHED_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_sched_pkg.sv rtl/orw_scoreboard_hazard.sv \
-  rtl/orw_scoreboard_ready.sv rtl/orw_scoreboard_retire.sv rtl/orw_scoreboard.sv rtl/orw_sched_pick.sv \
-  rtl/orw_sched_issue.sv rtl/orw_sched_slot.sv rtl/orw_sched.sv rtl/chk/orw_scoreboard_chk.sv \
+SCHED_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_sched_pkg.sv rtl/orw_pick_lowest.sv \
+  rtl/orw_pick_rotate.sv rtl/orw_scoreboard_hazard.sv rtl/orw_scoreboard_ready.sv \
+  rtl/orw_scoreboard_retire.sv rtl/orw_scoreboard.sv rtl/orw_sched_pick.sv rtl/orw_sched_issue.sv \
+  rtl/orw_sched_slot.sv rtl/orw_sched.sv rtl/chk/orw_scoreboard_chk.sv \
   rtl/chk/orw_scoreboard_retire_chk.sv rtl/chk/orw_complete_chk.sv rtl/chk/orw_sched_chk.sv \
   rtl/chk/orw_sched_slot_chk.sv \
   dv/unit/sched/orw_sched_tb.sv
