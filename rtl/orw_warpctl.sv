@@ -272,7 +272,7 @@ module orw_warpctl
 
   // exit selection
   logic [NumWarps-1:0] exit_ready_warp;
-  logic exit_pick_valid;
+  logic [NumWarps-1:0] exit_pick_onehot;
   global_warp_t exit_pick;
   logic exit_load;
 
@@ -285,21 +285,18 @@ module orw_warpctl
     end
   end
 
+  // lowest ready slot
+  assign exit_pick_onehot = exit_ready_warp & (~exit_ready_warp + NumWarps'(1));
+
   always_comb begin
-    exit_pick_valid = 1'b0;
     exit_pick = '0;
-    for (int w = NumWarps - 1; w >= 0; w--) begin
-      if (exit_ready_warp[w]) begin
-        exit_pick_valid = 1'b1;
-        exit_pick = GlobalWarpWidth'(w);
-      end
+    for (int w = 0; w < NumWarps; w++) begin
+      exit_pick = exit_pick | (exit_pick_onehot[w] ? GlobalWarpWidth'(w) : '0);
     end
   end
 
-  assign exit_load = exit_pick_valid && (!exit_valid_q || exit_ready);
-
-  // lowest ready slot, the same warp as exit_pick
-  assign exit_load_warp = {NumWarps{exit_load}} & exit_ready_warp & (~exit_ready_warp + NumWarps'(1));
+  assign exit_load = |exit_ready_warp && (!exit_valid_q || exit_ready);
+  assign exit_load_warp = {NumWarps{exit_load}} & exit_pick_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
