@@ -16,8 +16,12 @@ from the changed manuals, and their cases are marked as follows.
 * E, the change that registers the drain report before the exit logic
 * L, the change that counts a full entry table or a BAR behind an unanswered
   load or store as a long wait
+* W, the prepared compares of write-back stage 1, the one-hot RFC entries and
+  the union masks of stage 2
 
-The store path was reviewed before its RTL was written. The RTL of the timing
+The store path and the prepared compares were reviewed before their RTL was
+written. Rows W2 to W7 are the cases that the review was asked to work through,
+which held, and each names the check that now covers it. The RTL of the timing
 change already carried each fix when it was reviewed. Case T7 had failed in the
 random programs at the top level before that review, and its fix was in the
 reviewed manual. The table gives each failing case, its severity, the fix that
@@ -495,3 +499,56 @@ in double back quotes.
        older result and a BAR behind older entries as separate classes, and says that no
        class exists for a load behind a store.
      - ``dv-top-targets``, which prints the breakdown by these classes
+   * - W1
+     - At half rate the second half of a result finds the entry that its first half writes in
+       stage 2. If the prepared compares were masked with the written entries of stage 2, the
+       second half would miss, write its bank or install a second entry of the register, and
+       the cached lanes of the first entry would be stale.
+     - high
+     - A register compare is masked only with this cycle's valid bits and installed entries.
+       The written entries refuse a victim only. The manual also states that forwarding is
+       taken per bus, that a free victim always passes and which new registers are reset.
+     - ``rfc_prepared_match_a`` in ``formal-orw_rfc-halfbmc`` and every simulation,
+       ``test-rfc`` (``prep_install_before`` at half rate, two halves on one bus)
+   * - W2
+     - A result whose prepared hit names an entry that was installed, evicted or dropped by a
+       flush end in the cycle before its stage 1.
+     - none
+     - None needed. The compare is made against the register that the entry holds after the
+       install, an eviction leaves the register alone, and the valid bit of this cycle drops
+       a flushed entry.
+     - ``rfc_prepared_match_a`` and ``rfc_prepared_installed_c``, ``test-rfc``
+       (``prep_install_before``, ``prep_evict_before``, ``prep_flush_end_before``). At full
+       rate the install case needs two pending writes of one register, which the scoreboard
+       never allows, and the unit test drives it outside that rule.
+   * - W3
+     - The entry behind the head becomes the head in the cycle a stage-2 install changes an
+       entry of its warp's slot.
+     - none
+     - None needed. Every held result's record is refreshed in every cycle.
+     - ``rfc_prepared_behind_c``, ``test-rfc`` (``prep_head_install``)
+   * - W4
+     - Two buses of one warp have results in stage 1 in consecutive cycles (allocation then
+       hit, allocation then allocation, hit then allocation).
+     - none
+     - None needed. The later result sees the earlier one's stage-2 install through the
+       installed mask and the bus compare, and its victim is the second choice.
+     - ``rfc_prepared_install_match_a``, ``rfc_prepared_consecutive_c``, ``test-rfc``
+       (``prep_alloc_then_hit``, ``prep_alloc_then_alloc``, ``prep_hit_then_alloc``)
+   * - W5
+     - A flush take meets an allocation with a dirty victim on its bank.
+     - none
+     - None needed. The bank claims are made in stage 1 as before.
+     - ``rfc_prepared_flush_victim_c``, ``test-rfc`` (``prep_flush_victim_bank``)
+   * - W6
+     - A squash arrives between the skid stage and stage 1.
+     - none
+     - None needed. The squash bits are read in stage 1, and no record depends on them.
+     - ``rfc_prepared_squash_c``, ``test-rfc`` (``prep_squash_late``)
+   * - W7
+     - The result's warp is demoted, or its slot is bound to another warp, between the skid
+       stage and stage 1.
+     - none
+     - None needed. A record covers every slot, and the slot binding and the warp's slot and
+       activity are read in stage 1.
+     - ``rfc_prepared_demoted_c``, ``test-rfc`` (``prep_demote_rebind``)

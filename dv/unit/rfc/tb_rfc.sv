@@ -765,11 +765,10 @@ module tb_rfc;
     end
 
     // victim bank taken by a flush
-    if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
+    if (|wb_rfc_write_s2[bus].install) begin
       for (int bank = 0; bank < NumBanks; bank++) begin
-        rfc_index_t victim;
-        victim = wb_rfc_evict_s2[bank].index;
-        if (wb_rfc_evict_s2[bank].valid && wb_rfc_write_s2[bus].install[victim.slot][victim.way]) begin
+        if (wb_rfc_evict_s2[bank].valid &&
+            |(wb_rfc_evict_s2[bank].entry & wb_rfc_write_s2[bus].install)) begin
           foreach (flush_take[bank][index]) begin
             if (falls_within(flush_take[bank][index], first, last - 1)) begin
               aimed["prep_flush_victim_bank"]++;
@@ -823,7 +822,7 @@ module tb_rfc;
     rfc_entry_mask_t installed;
     installed = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      if (wb_rfc_write_s2[bus].valid && wb_rfc_write_s2[bus].alloc) begin
+      if (|wb_rfc_write_s2[bus].install) begin
         installed |= wb_rfc_write_s2[bus].install;
       end
     end
@@ -833,11 +832,11 @@ module tb_rfc;
       rfc_write_t write;
       int slot;
       write = wb_rfc_write_s2[bus];
-      if (!write.valid) begin
+      if (write.entry == '0) begin
         continue;
       end
       slot = slot_of(write.entry);
-      if (write.alloc) begin
+      if (write.install != '0) begin
         if (int'(write.register_index) < Regs) begin
           install_cycle[slot][write.register_index] = cycle;
           install_warp[slot][write.register_index]  = bind_warp[slot];
@@ -846,19 +845,19 @@ module tb_rfc;
         install_any_bus[slot]   = bus;
       end
       for (int other = 0; other < ResultBuses; other++) begin
-        if ((other != bus || HalfRate) && write_last[other].valid && write_last[other].alloc &&
-            !write.alloc && write_last[other].install == write.entry &&
+        if ((other != bus || HalfRate) && write_last[other].install != '0 &&
+            write.install == '0 && write_last[other].install == write.entry &&
             write_last[other].register_index == write.register_index &&
             int'(write.register_index) == watched_register) begin
           aimed["prep_alloc_then_hit"]++;
         end
-        if (other != bus && write_last[other].valid && slot_of(
+        if (other != bus && write_last[other].entry != '0 && slot_of(
                 write_last[other].entry
             ) == slot) begin
-          if (write_last[other].alloc && write.alloc) begin
+          if (write_last[other].install != '0 && write.install != '0) begin
             aimed["prep_alloc_then_alloc"]++;
           end
-          if (!write_last[other].alloc && write.alloc) begin
+          if (write_last[other].install == '0 && write.install != '0) begin
             aimed["prep_hit_then_alloc"]++;
           end
         end
@@ -873,8 +872,16 @@ module tb_rfc;
       if (wb_rfc_evict_s2[bank].valid) begin
         int slot;
         int way;
-        slot = int'(wb_rfc_evict_s2[bank].index.slot);
-        way  = int'(wb_rfc_evict_s2[bank].index.way);
+        slot = 0;
+        way  = 0;
+        for (int entry_slot = 0; entry_slot < ActiveSlots; entry_slot++) begin
+          for (int entry_way = 0; entry_way < RfcEntries; entry_way++) begin
+            if (wb_rfc_evict_s2[bank].entry[entry_slot][entry_way]) begin
+              slot = entry_slot;
+              way  = entry_way;
+            end
+          end
+        end
         if (installed[slot][way]) begin
           if (int'(rfc_wb_entry[slot][way].register_index) < Regs) begin
             evict_cycle[slot][rfc_wb_entry[slot][way].register_index] = cycle;
