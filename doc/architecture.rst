@@ -894,10 +894,13 @@ every entry of every slot, whether the entry's register after this cycle equals
 the result's destination and whether the result's hint is no farther than the
 entry's next-use distance after this cycle (an entry whose last use has passed
 counts as farthest), and, for every bus, whether the destination held in stage
-2 after this cycle equals the result's destination. The values after this
-cycle are the cache's ``rfc_wb_entry_next`` and, for stage 2, the head's
-destination of each bus that has a valid head, because the stage-2 destination
-loads on every valid head. The accepted result takes its destination and hint
+2 after this cycle equals the result's destination, and, for every slot,
+whether the warp bound to the slot after this cycle is the result's warp. The
+values after this cycle are the cache's ``rfc_wb_entry_next`` and
+``rfc_wb_slot_warp_next`` and, for stage 2, the head's destination of each bus
+that has a valid head, because the stage-2 destination loads on every valid
+head. The slot's warp changes only at a binding, which the scheduler registers,
+so the slot compare starts from registers as well. The accepted result takes its destination and hint
 from the scoreboard lookup of its tag.
 
 In stage 1 the head's record is read through the buffer's registered read
@@ -912,8 +915,10 @@ distance compare counts only for a valid entry, and a free victim always
 passes. The victim is refused when stage 2 writes or installs it, from the
 union masks. A compare therefore never names an entry by an older register
 number, so no install, eviction or flush end between the skid stage and stage 1
-needs another correction. The squash bits, the slot binding, the warp's slot
-and activity, the victim and the dirty bits are read in stage 1 as before. The
+needs another correction. The slot of the result's warp is the slot that is
+bound in this cycle and whose prepared warp compare holds. The squash bits, the
+warp's slot and activity, the victim and the dirty bits are read in stage 1 as
+before. The
 bus rotation, the allocation per slot, the bank requests and grants, the go and
 the pops stay in stage 1, and the result path keeps its cycles.
 
