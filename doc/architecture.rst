@@ -817,8 +817,11 @@ per slot at the end of stage 1, and that bit selects between the two choices.
 
 The cache also gives write-back, for every entry, the register number and the
 next-use distance that the entry will hold after the current cycle
-(``rfc_wb_entry_next``). They are the values its registers load, less the
-effect of a flush end, which clears only the valid bits. Write-back prepares its
+(``rfc_wb_entry_next``), and for every slot the warp bound to it after the
+current cycle (``rfc_wb_slot_warp_next``), which changes only when the
+scheduler's registered binding (``sched_rfc_bind_*``) names the slot. They are
+the values its registers load, less the effect of a flush end, which clears only
+the valid bits and the slot's bound bit. Write-back prepares its
 register and distance compares from them a cycle ahead (see Write-back).
 
 The cache takes no register load from the decision of write-back stage 1. An
@@ -916,7 +919,8 @@ passes. The victim is refused when stage 2 writes or installs it, from the
 union masks. A compare therefore never names an entry by an older register
 number, so no install, eviction or flush end between the skid stage and stage 1
 needs another correction. The slot of the result's warp is the slot that is
-bound in this cycle and whose prepared warp compare holds. The squash bits, the
+bound in the cache in this cycle (set at its binding and cleared at the end of
+a demotion flush) and whose prepared warp compare holds. The squash bits, the
 warp's slot and activity, the victim and the dirty bits are read in stage 1 as
 before. The
 bus rotation, the allocation per slot, the bank requests and grants, the go and

@@ -552,3 +552,13 @@ in double back quotes.
      - None needed. A record covers every slot, and the slot binding and the warp's slot and
        activity are read in stage 1.
      - ``rfc_prepared_demoted_c``, ``test-rfc`` (``prep_demote_rebind``)
+   * - W8
+     - The Register-file cache section named only the prepared entry values, so a cache built
+       from it would lack the slot's warp after the cycle that write-back compares with the
+       result's warp, and "bound" could be read from the scheduler's active bits, which stay
+       high longer.
+     - low
+     - The section gives ``rfc_wb_slot_warp_next``, which changes only at a registered
+       binding, and stage 1 takes the cache's own bound bit.
+     - ``rfc_prepared_warp_match_a`` in ``formal-orw_rfc-bmc``, ``formal-orw_rfc-halfbmc``
+       and every simulation, ``test-rfc`` (``prep_demote_rebind``)

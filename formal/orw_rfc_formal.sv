@@ -79,6 +79,7 @@ module orw_rfc_formal
   logic             [      Slots-1:0]                                  rfc_sched_slot_flushing;
   logic             [      Slots-1:0]                                  rfc_wb_slot_bound;
   warp_id_t         [      Slots-1:0]                                  rfc_wb_slot_warp;
+  warp_id_t         [      Slots-1:0]                                  rfc_wb_slot_warp_next;
   logic             [      Slots-1:0]                                  rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [      Slots-1:0][          Ways-1:0]              rfc_wb_entry;
   rfc_entry_next_t  [      Slots-1:0][          Ways-1:0]              rfc_wb_entry_next;
@@ -229,6 +230,7 @@ module orw_rfc_formal
       .rfc_sched_slot_flushing (rfc_sched_slot_flushing),
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next   (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_entry_next       (rfc_wb_entry_next),
@@ -290,7 +292,7 @@ module orw_rfc_formal
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
       .rfc_wb_slot_bound         (rfc_wb_slot_bound),
-      .rfc_wb_slot_warp          (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next     (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_entry_next         (rfc_wb_entry_next),
@@ -346,6 +348,7 @@ module orw_rfc_formal
       .wb_match_s1             (u_wb.match_s1),
       .wb_fits_s1              (u_wb.fits_s1),
       .wb_install_match_s1     (u_wb.install_match_s1),
+      .wb_warp_match_s1        (u_wb.warp_match_s1),
       .wb_dst_s2               (u_wb.dst_s2),
       .rfc_wb_entry            (rfc_wb_entry),
       .wb_rfc_installed_s2     (wb_rfc_installed_s2),

@@ -23,6 +23,7 @@ bind tb_rfc orw_rfcwb_props #(
     .wb_match_s1(u_wb.match_s1),
     .wb_fits_s1(u_wb.fits_s1),
     .wb_install_match_s1(u_wb.install_match_s1),
+    .wb_warp_match_s1(u_wb.warp_match_s1),
     .wb_dst_s2(u_wb.dst_s2),
     .rfc_wb_entry(u_rfc.rfc_wb_entry),
     .wb_rfc_installed_s2(u_wb.wb_rfc_installed_s2),

@@ -240,6 +240,7 @@ module orw_partition
   // rfc and write-back pair
   logic [ActiveSlots-1:0] rfc_wb_slot_bound;
   warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp;
+  warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp_next;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
   rfc_entry_next_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry_next;
@@ -583,6 +584,7 @@ module orw_partition
       .rfc_sched_slot_flushing (rfc_sched_slot_flushing),
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next   (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_entry_next       (rfc_wb_entry_next),
@@ -640,7 +642,7 @@ module orw_partition
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
       .rfc_wb_slot_bound         (rfc_wb_slot_bound),
-      .rfc_wb_slot_warp          (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next     (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_entry_next         (rfc_wb_entry_next),

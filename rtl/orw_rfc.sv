@@ -37,6 +37,7 @@ module orw_rfc
     // state seen by write-back stage 1
     output logic             [Slots-1:0]           rfc_wb_slot_bound,
     output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp,
+    output warp_id_t         [Slots-1:0]           rfc_wb_slot_warp_next,
     output logic             [Slots-1:0]           rfc_wb_slot_alloc_ok,
     output rfc_entry_state_t [Slots-1:0][Ways-1:0] rfc_wb_entry,
     output rfc_entry_next_t  [Slots-1:0][Ways-1:0] rfc_wb_entry_next,
@@ -506,6 +507,8 @@ module orw_rfc
     for (int slot = 0; slot < Slots; slot++) begin
       rfc_wb_slot_bound[slot] = slot_bound_q[slot];
       rfc_wb_slot_warp[slot] = slot_warp_q[slot];
+      rfc_wb_slot_warp_next[slot] = sched_rfc_bind_valid && sched_rfc_bind_slot == SlotWidth'(slot) ?
+          sched_rfc_bind_warp : slot_warp_q[slot];
       rfc_wb_slot_alloc_ok[slot] = slot_bound_q[slot] && !slot_flush_q[slot] && ctrl.rfc_enable &&
           sched_slot_valid[slot] && sched_slot_warp[slot] == slot_warp_q[slot];
       rfc_wb_victim[slot] = slot_victim[slot];

@@ -50,7 +50,7 @@ module orw_wb
 
     // register-file cache
     input  logic             [      Slots-1:0]                      rfc_wb_slot_bound,
-    input  warp_id_t         [      Slots-1:0]                      rfc_wb_slot_warp,
+    input  warp_id_t         [      Slots-1:0]                      rfc_wb_slot_warp_next,
     input  logic             [      Slots-1:0]                      rfc_wb_slot_alloc_ok,
     input  rfc_entry_state_t [      Slots-1:0][ Ways-1:0]           rfc_wb_entry,
     input  rfc_entry_next_t  [      Slots-1:0][ Ways-1:0]           rfc_wb_entry_next,
@@ -99,6 +99,7 @@ module orw_wb
   logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1;
   (* keep *)
   logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1;
+  logic        [ResultBuses-1:0][      Slots-1:0]           warp_match_s1;
   result_t     [ResultBuses-1:0]                            head_s1;
   lane_mask_t  [ResultBuses-1:0]                            mask_s1;
   lane_mask_t  [ResultBuses-1:0]                            pred_s1;
@@ -162,6 +163,7 @@ module orw_wb
       .wb_sb_wake_valid          (wb_sb_wake_valid),
       .wb_sb_wake_tag            (wb_sb_wake_tag),
       .rfc_wb_entry_next         (rfc_wb_entry_next),
+      .rfc_wb_slot_warp_next     (rfc_wb_slot_warp_next),
       .dst_s2                    (dst_s2),
       .head_valid_s1             (head_valid_s1),
       .control_s1                (control_s1),
@@ -172,6 +174,7 @@ module orw_wb
       .match_s1                  (match_s1),
       .fits_s1                   (fits_s1),
       .install_match_s1          (install_match_s1),
+      .warp_match_s1             (warp_match_s1),
       .go_s1                     (go_s1)
   );
 
@@ -187,11 +190,11 @@ module orw_wb
       .match_s1             (match_s1),
       .fits_s1              (fits_s1),
       .install_match_s1     (install_match_s1),
+      .warp_match_s1        (warp_match_s1),
       .sb_squash            (sb_squash),
       .sched_warp_active    (sched_warp_active),
       .sched_warp_slot      (sched_warp_slot),
       .rfc_wb_slot_bound    (rfc_wb_slot_bound),
-      .rfc_wb_slot_warp     (rfc_wb_slot_warp),
       .rfc_wb_slot_alloc_ok (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry         (rfc_wb_entry),
       .rfc_wb_victim        (rfc_wb_victim),

@@ -15,6 +15,7 @@ module orw_wb_decide
     input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1,
     input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1,
     input logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0]           warp_match_s1,
 
     // warps and squash bits
     input logic     [Warps-1:0][PendingEntries-1:0] sb_squash,
@@ -23,7 +24,6 @@ module orw_wb_decide
 
     // register-file cache
     input  logic             [   Slots-1:0]                      rfc_wb_slot_bound,
-    input  warp_id_t         [   Slots-1:0]                      rfc_wb_slot_warp,
     input  logic             [   Slots-1:0]                      rfc_wb_slot_alloc_ok,
     input  rfc_entry_state_t [   Slots-1:0][ Ways-1:0]           rfc_wb_entry,
     input  logic             [   Slots-1:0][ Ways-1:0]           rfc_wb_victim,
@@ -232,12 +232,12 @@ module orw_wb_decide
     end
   end
 
-  // slot of the result warp, bound from promotion to the end of its flush
+  // slot of the result warp, bound from promotion to the end of its flush, its warp compared in
+  // the skid stage
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
-        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] &&
-            rfc_wb_slot_warp[slot] == control_s1[bus].tag.warp;
+        slot_match_s1[bus][slot] = rfc_wb_slot_bound[slot] && warp_match_s1[bus][slot];
       end
     end
   end

@@ -41,6 +41,7 @@ module orw_wb_queue
 
     // cache entries and stage-2 destinations after this cycle, for the prepared compares
     input rfc_entry_next_t [      Slots-1:0][Ways-1:0] rfc_wb_entry_next,
+    input warp_id_t        [      Slots-1:0]           rfc_wb_slot_warp_next,
     input reg_idx_t        [ResultBuses-1:0]           dst_s2,
 
     // bus heads in stage 1
@@ -53,6 +54,7 @@ module orw_wb_queue
     output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] match_s1,
     output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] fits_s1,
     output logic        [ResultBuses-1:0][ResultBuses-1:0]           install_match_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0]           warp_match_s1,
     input  logic        [ResultBuses-1:0]                            go_s1
 );
 
@@ -64,6 +66,7 @@ module orw_wb_queue
     logic [Slots-1:0][Ways-1:0] match;
     logic [Slots-1:0][Ways-1:0] fits;
     logic [ResultBuses-1:0]     install_match;
+    logic [Slots-1:0]           warp_match;
   } compare_t;
 
   localparam int CompareBits = $bits(compare_t);
@@ -72,8 +75,9 @@ module orw_wb_queue
 
   // The entry's register and distance after this cycle are compared with the result's
   // destination and hint. A distance of 0 (last use passed) ranks farthest.
-  function automatic compare_t prepare(input reg_idx_t dst, input hint_t hint,
+  function automatic compare_t prepare(input reg_idx_t dst, input hint_t hint, input warp_id_t warp,
                                        input rfc_entry_next_t [Slots-1:0][Ways-1:0] entry,
+                                       input warp_id_t [Slots-1:0] slot_warp,
                                        input reg_idx_t [ResultBuses-1:0] stage2_dst);
     compare_t compare;
     for (int slot = 0; slot < Slots; slot++) begin
@@ -87,6 +91,7 @@ module orw_wb_queue
         compare.match[slot][way] = entry[slot][way].register_index == dst;
         compare.fits[slot][way]  = {1'b0, hint} <= distance;
       end
+      compare.warp_match[slot] = slot_warp[slot] == warp;
     end
     for (int bus = 0; bus < ResultBuses; bus++) begin
       compare.install_match[bus] = stage2_dst[bus] == dst;
@@ -168,11 +173,13 @@ module orw_wb_queue
 
     // compares of the accepted result and of the held ones, against the cache after this cycle
     always_comb begin
-      in_compare = prepare(sb_wb_lookup_dst[queue], sb_wb_lookup_hint[queue], rfc_wb_entry_next,
+      in_compare = prepare(sb_wb_lookup_dst[queue], sb_wb_lookup_hint[queue],
+                           queue_in[queue].tag.warp, rfc_wb_entry_next, rfc_wb_slot_warp_next,
                            dst_s2_next);
       for (int entry = 0; entry < 2; entry++) begin
         held_compare[entry] = prepare(held_control[entry].dst, held_control[entry].hint,
-                                      rfc_wb_entry_next, dst_s2_next);
+                                      held_control[entry].tag.warp, rfc_wb_entry_next,
+                                      rfc_wb_slot_warp_next, dst_s2_next);
       end
     end
 
@@ -264,6 +271,7 @@ module orw_wb_queue
       match_s1[bus]           = compare_s1[bus].match;
       fits_s1[bus]            = compare_s1[bus].fits;
       install_match_s1[bus]   = compare_s1[bus].install_match;
+      warp_match_s1[bus]      = compare_s1[bus].warp_match;
     end
 
     queue_pop[QueueAlu]   = go_s1[BusAlu];

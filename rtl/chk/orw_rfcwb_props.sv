@@ -32,6 +32,7 @@ module orw_rfcwb_props
     input logic             [ResultBuses-1:0][      Slots-1:0][Ways-1:0] wb_match_s1,
     input logic             [ResultBuses-1:0][      Slots-1:0][Ways-1:0] wb_fits_s1,
     input logic             [ResultBuses-1:0][ResultBuses-1:0]           wb_install_match_s1,
+    input logic             [ResultBuses-1:0][      Slots-1:0]           wb_warp_match_s1,
     input reg_idx_t         [ResultBuses-1:0]                            wb_dst_s2,
     input rfc_entry_state_t [      Slots-1:0][       Ways-1:0]           rfc_wb_entry,
 
@@ -167,6 +168,7 @@ module orw_rfcwb_props
   logic     [ResultBuses-1:0]                     match_wrong;
   logic     [ResultBuses-1:0]                     fits_wrong;
   logic     [ResultBuses-1:0]                     install_match_wrong;
+  logic     [ResultBuses-1:0]                     warp_match_wrong;
   logic     [      Slots-1:0][          Ways-1:0] installed_q;
   logic     [      Slots-1:0]                     flush_end_q;
   logic     [      Slots-1:0]                     slot_installed_q;
@@ -191,6 +193,7 @@ module orw_rfcwb_props
       match_wrong[bus]         = 1'b0;
       fits_wrong[bus]          = 1'b0;
       install_match_wrong[bus] = 1'b0;
+      warp_match_wrong[bus]    = 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           logic [HintWidth:0] distance;
@@ -209,6 +212,10 @@ module orw_rfcwb_props
         install_match_wrong[bus] |= wb_install_match_s1[bus][other] !=
             (wb_dst_s2[other] == wb_control_s1[bus].dst);
       end
+      for (int slot = 0; slot < Slots; slot++) begin
+        warp_match_wrong[bus] |= wb_warp_match_s1[bus][slot] !=
+            (rfc_wb_slot_warp[slot] == wb_control_s1[bus].tag.warp);
+      end
     end
   end
 
@@ -224,6 +231,10 @@ module orw_rfcwb_props
     rfc_prepared_install_match_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !wb_head_valid_s1[bus] || !install_match_wrong[bus]);
+
+    rfc_prepared_warp_match_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !wb_head_valid_s1[bus] || !warp_match_wrong[bus]);
   end
 
   // state of the cycle before, for the cases around the prepared compares

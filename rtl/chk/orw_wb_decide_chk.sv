@@ -20,7 +20,7 @@ module orw_wb_decide_chk
     input logic        [      Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
     input logic        [      Slots-1:0][ Ways-1:0]           lock_s1,
     input logic        [      Slots-1:0]                      rfc_wb_slot_bound,
-    input warp_id_t    [      Slots-1:0]                      rfc_wb_slot_warp,
+    input logic        [ResultBuses-1:0][      Slots-1:0]     warp_match_s1,
 
     input logic [NumBanks-1:0][ResultBuses-1:0] bank_grant_s1,
     input logic [NumBanks-1:0]                  rfc_wb_flush_valid_s1,
@@ -124,7 +124,7 @@ module orw_wb_decide_chk
           allocating = 1'b1;
         end
         if (head_valid_s1[bus] && !drop_s1[bus] && !fill_s1[bus] && rfc_wb_slot_bound[slot] &&
-            rfc_wb_slot_warp[slot] == control_s1[bus].tag.warp) begin
+            warp_match_s1[bus][slot]) begin
           bound_live = 1'b1;
         end
       end
@@ -195,7 +195,7 @@ bind orw_wb_decide orw_wb_decide_chk #(
     .wb_rfc_hit_s1         (wb_rfc_hit_s1),
     .lock_s1               (lock_s1),
     .rfc_wb_slot_bound     (rfc_wb_slot_bound),
-    .rfc_wb_slot_warp      (rfc_wb_slot_warp),
+    .warp_match_s1         (warp_match_s1),
     .bank_grant_s1         (bank_grant_s1),
     .rfc_wb_flush_valid_s1 (rfc_wb_flush_valid_s1),
     .flush_take_s1         (flush_take_s1),

@@ -121,6 +121,7 @@ module tb_rfc;
   // between the pair
   logic [ActiveSlots-1:0] rfc_wb_slot_bound;
   warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp;
+  warp_id_t [ActiveSlots-1:0] rfc_wb_slot_warp_next;
   logic [ActiveSlots-1:0] rfc_wb_slot_alloc_ok;
   rfc_entry_state_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry;
   rfc_entry_next_t [ActiveSlots-1:0][RfcEntries-1:0] rfc_wb_entry_next;
@@ -167,6 +168,7 @@ module tb_rfc;
       .rfc_sched_slot_flushing (rfc_sched_slot_flushing),
       .rfc_wb_slot_bound       (rfc_wb_slot_bound),
       .rfc_wb_slot_warp        (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next   (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok    (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry            (rfc_wb_entry),
       .rfc_wb_entry_next       (rfc_wb_entry_next),
@@ -224,7 +226,7 @@ module tb_rfc;
       .sched_warp_slot           (sched_warp_slot),
       .warp_info                 (warp_info),
       .rfc_wb_slot_bound         (rfc_wb_slot_bound),
-      .rfc_wb_slot_warp          (rfc_wb_slot_warp),
+      .rfc_wb_slot_warp_next     (rfc_wb_slot_warp_next),
       .rfc_wb_slot_alloc_ok      (rfc_wb_slot_alloc_ok),
       .rfc_wb_entry              (rfc_wb_entry),
       .rfc_wb_entry_next         (rfc_wb_entry_next),
