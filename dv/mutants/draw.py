@@ -33,7 +33,7 @@ WARPCTL_TESTS = "test-warpctl dv-top-barrier dv-top-launch_error dv-top-trap_bar
 OWNERS = [("orw_port_arb", "test-port_arb"), ("orw_collect", "test-collect"), ("orw_rfc", "test-rfc"),
           ("orw_rf", "test-collect"), ("orw_wb", "test-rfc"), ("orw_skid", "test-rfc"), ("orw_fetch", "test-fetch"),
           ("orw_decode", "test-fetch"), ("orw_scoreboard", "test-sched"), ("orw_sched", "test-sched"),
-          ("orw_simt", "test-simt"), ("orw_trap", TRAP_TESTS), ("orw_warpctl", WARPCTL_TESTS)]
+          ("orw_simt", "test-simt"), ("orw_pick", "test-sched"), ("orw_trap", TRAP_TESTS), ("orw_warpctl", WARPCTL_TESTS)]
 
 DECLARATION = re.compile(
     r"^\s*(logic|input|output|inout|localparam|parameter|typedef|module|endmodule|import|"
