@@ -34,7 +34,10 @@ module orw_collect_chk
     input logic      [NumSharedPorts-1:0] shared_squash,
 
     input logic     [FaultSources-1:0] part_collect_fault_valid,
-    input warp_id_t [FaultSources-1:0] part_collect_fault_warp
+    input warp_id_t [FaultSources-1:0] part_collect_fault_warp,
+
+    input logic     [NumCollectors-1:0] collect_sb_war_valid,
+    input warp_id_t [NumCollectors-1:0] collect_sb_war_warp
 );
 
   // sends and withdrawals only of ready instructions
@@ -52,6 +55,28 @@ module orw_collect_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         part_collect_fault_valid[source] |->
         32'(part_collect_fault_warp[source]) < WarpsPerPartition);
+  end
+
+  // warp numbers leaving the collectors
+  collect_alu_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_dispatch_valid |-> 32'(alu_dispatch.tag.warp) < WarpsPerPartition);
+
+  collect_fma_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fma_dispatch_valid |-> 32'(fma_dispatch.tag.warp) < WarpsPerPartition);
+
+  for (genvar port = 0; port < NumSharedPorts; port++) begin : g_shared_range
+    collect_request_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_arb_req_valid[port] |-> 32'(collect_arb_req[port].tag.warp) < WarpsPerPartition);
+  end
+
+  for (genvar collector = 0; collector < NumCollectors; collector++) begin : g_war_range
+    collect_war_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        collect_sb_war_valid[collector] |->
+        32'(collect_sb_war_warp[collector]) < WarpsPerPartition);
   end
 
   // a read granted for a cycle in which write-back takes the bank
@@ -226,5 +251,7 @@ bind orw_collect orw_collect_chk #(
     .unit_withdraw           (unit_withdraw),
     .shared_squash           (destination_squash[NumDestinations-1:2]),
     .part_collect_fault_valid(part_collect_fault_valid),
-    .part_collect_fault_warp (part_collect_fault_warp)
+    .part_collect_fault_warp (part_collect_fault_warp),
+    .collect_sb_war_valid    (collect_sb_war_valid),
+    .collect_sb_war_warp     (collect_sb_war_warp)
 );

@@ -7,6 +7,9 @@ module orw_decode_chk
 
     input logic                                                   fetch_decode_valid,
     input logic                                                   fetch_decode_fault,
+    input warp_id_t                                               fetch_decode_warp,
+    input logic                                                   decode_fetch_credit_valid,
+    input warp_id_t                                               decode_fetch_credit_warp,
     input logic                                                   sched_decode_pop_valid,
     input warp_id_t                                               sched_decode_pop_warp,
     input logic     [WarpsPerPartition-1:0]                       decode_sched_head_valid,
@@ -28,6 +31,15 @@ module orw_decode_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_decode_pop_valid && !flush[sched_decode_pop_warp] |->
     decode_sched_head_valid[sched_decode_pop_warp]);
+
+  // warp numbers from fetch and back to it
+  fetch_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_decode_valid |-> 32'(fetch_decode_warp) < W);
+
+  credit_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decode_fetch_credit_valid |-> 32'(decode_fetch_credit_warp) < W);
 
   incoming_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,17 +76,20 @@ module orw_decode_chk
 endmodule
 
 bind orw_decode orw_decode_chk u_orw_decode_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .fetch_decode_valid     (fetch_decode_valid),
-    .fetch_decode_fault     (fetch_decode_packet.fault),
-    .sched_decode_pop_valid (sched_decode_pop_valid),
-    .sched_decode_pop_warp  (sched_decode_pop_warp),
-    .decode_sched_head_valid(decode_sched_head_valid),
-    .decode_sched_head      (decode_sched_head),
-    .flush                  (flush),
-    .pop                    (pop),
-    .write                  (write),
-    .buffer_count_q         (buffer_count_q),
-    .incoming_count         (incoming_count)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .fetch_decode_valid       (fetch_decode_valid),
+    .fetch_decode_fault       (fetch_decode_packet.fault),
+    .fetch_decode_warp        (fetch_decode_packet.warp),
+    .decode_fetch_credit_valid(decode_fetch_credit_valid),
+    .decode_fetch_credit_warp (decode_fetch_credit_warp),
+    .sched_decode_pop_valid   (sched_decode_pop_valid),
+    .sched_decode_pop_warp    (sched_decode_pop_warp),
+    .decode_sched_head_valid  (decode_sched_head_valid),
+    .decode_sched_head        (decode_sched_head),
+    .flush                    (flush),
+    .pop                      (pop),
+    .write                    (write),
+    .buffer_count_q           (buffer_count_q),
+    .incoming_count           (incoming_count)
 );

@@ -1,6 +1,7 @@
 module orw_sched_chk
   import orw_pkg::*;
   import orw_sched_pkg::*;
+  import orw_rfcwb_pkg::PredPorts;
 (
     input logic                                                   clk,
     input logic                                                   rst_n,
@@ -32,7 +33,21 @@ module orw_sched_chk
     input logic                                                   sched_simt_issue_valid,
     input issue_t                                                 sched_simt_issue,
     input logic                                                   sched_rfc_issue_valid,
-    input issue_t                                                 sched_rfc_issue
+    input issue_t                                                 sched_rfc_issue,
+    input warp_id_t                                               sched_decode_pop_warp,
+    input logic       [      ActiveSlots-1:0]                     sched_slot_valid,
+    input warp_id_t   [      ActiveSlots-1:0]                     sched_slot_warp,
+    input logic                                                   sched_rfc_bind_valid,
+    input warp_id_t                                               sched_rfc_bind_warp,
+    input logic       [        PredPorts-1:0]                     wb_simt_pred_valid,
+    input warp_id_t   [        PredPorts-1:0]                     wb_simt_pred_warp,
+    input logic       [WarpsPerPartition-1:0]                     live,
+    input logic       [WarpsPerPartition-1:0]                     sb_sched_wait_long,
+    input logic       [WarpsPerPartition-1:0]                     decode_sched_head_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the opcode of the head is read
+    input inst_t      [WarpsPerPartition-1:0]                     decode_sched_head
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int W = WarpsPerPartition;
@@ -98,6 +113,43 @@ module orw_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     out_of_reset_q |-> sched_trace_issue_valid != sched_trace_stall_valid);
 
+  // warp numbers to decode, the rfc, and from write-back
+  pop_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_decode_pop_valid |-> 32'(sched_decode_pop_warp) < W);
+
+  bind_warp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_rfc_bind_valid |-> 32'(sched_rfc_bind_warp) < W);
+
+  for (genvar s = 0; s < ActiveSlots; s++) begin : g_slot_range
+    slot_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid[s] |-> 32'(sched_slot_warp[s]) < W);
+  end
+
+  for (genvar p = 0; p < PredPorts; p++) begin : g_pred_range
+    pred_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_simt_pred_valid[p] |-> 32'(wb_simt_pred_warp[p]) < W);
+  end
+
+  // a long wait demotes a warp although every live warp can hold a slot
+  logic long_wait_alone;
+
+  assign long_wait_alone = demote_commit && 32'(demote_warp_q) < W && live[demote_warp_q] &&
+      sb_sched_wait_long[demote_warp_q] && $countones(
+      live
+  ) <= ActiveSlots;
+
+  long_wait_alone_c :
+  cover property (@(posedge clk) disable iff (!rst_n) long_wait_alone);
+
+  long_wait_alone_bar_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    long_wait_alone && decode_sched_head_valid[demote_warp_q] &&
+    decode_sched_head[demote_warp_q].opcode == OpBar);
+
   back_to_back_c :
   cover property (@(posedge clk) disable iff (!rst_n)
     select_ok && sched_issue_valid && issue_warp == pick_warp_q);
@@ -139,5 +191,16 @@ bind orw_sched orw_sched_chk u_orw_sched_chk (
     .sched_simt_issue_valid   (sched_simt_issue_valid),
     .sched_simt_issue         (sched_simt_issue),
     .sched_rfc_issue_valid    (sched_rfc_issue_valid),
-    .sched_rfc_issue          (sched_rfc_issue)
+    .sched_rfc_issue          (sched_rfc_issue),
+    .sched_decode_pop_warp    (sched_decode_pop_warp),
+    .sched_slot_valid         (sched_slot_valid),
+    .sched_slot_warp          (sched_slot_warp),
+    .sched_rfc_bind_valid     (sched_rfc_bind_valid),
+    .sched_rfc_bind_warp      (sched_rfc_bind_warp),
+    .wb_simt_pred_valid       (wb_simt_pred_valid),
+    .wb_simt_pred_warp        (wb_simt_pred_warp),
+    .live                     (live),
+    .sb_sched_wait_long       (sb_sched_wait_long),
+    .decode_sched_head_valid  (decode_sched_head_valid),
+    .decode_sched_head        (decode_sched_head)
 );

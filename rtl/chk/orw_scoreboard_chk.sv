@@ -23,6 +23,17 @@ module orw_scoreboard_chk
     input logic      [    NumCollectors-1:0][    NumSources-1:0] collect_sb_war_pending,
     input logic      [      ResultBuses-1:0]                     wb_sb_release_valid,
     input tag_t      [      ResultBuses-1:0]                     wb_sb_release_tag,
+    input logic      [      ResultBuses-1:0]                     wb_sb_wake_valid,
+    input tag_t      [      ResultBuses-1:0]                     wb_sb_wake_tag,
+    input logic      [      ResultBuses-1:0]                     wb_sb_stall_valid,
+    input tag_t      [      ResultBuses-1:0]                     wb_sb_stall_tag,
+    input logic      [WarpsPerPartition-1:0][PendingEntries-1:0] woken_q,
+    input logic      [WarpsPerPartition-1:0]                     sb_sched_wait_long,
+    input logic      [WarpsPerPartition-1:0]                     decode_sched_head_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the opcode of the head is read
+    input inst_t     [WarpsPerPartition-1:0]                     decode_sched_head,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                                  simt_sb_complete_valid,
     input warp_id_t                                              simt_sb_complete_warp,
     input entry_id_t                                             simt_sb_complete_entry,
@@ -174,6 +185,93 @@ module orw_scoreboard_chk
     |-> valid_q[simt_sb_complete_warp][simt_sb_complete_entry]
         && !done_q[simt_sb_complete_warp][simt_sb_complete_entry]);
 
+  // warp numbers from write-back
+  for (genvar b = 0; b < ResultBuses; b++) begin : g_bus_range
+    release_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid[b] |-> 32'(wb_sb_release_tag[b].warp) < W);
+
+    wake_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_wake_valid[b] |-> 32'(wb_sb_wake_tag[b].warp) < W);
+
+    stall_warp_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_stall_valid[b] |-> 32'(wb_sb_stall_tag[b].warp) < W);
+  end
+
+  // long wait on an unanswered store: the oldest entry of a full table, or a store before a bar
+  logic [W-1:0][PendingEntries-1:0] wake_entry;
+  logic [W-1:0][PendingEntries-1:0] stall_entry;
+  logic [W-1:0][PendingEntries-1:0] release_entry;
+  logic [W-1:0][PendingEntries-1:0] store_waited;
+  logic [W-1:0]                     store_oldest_unanswered;
+  logic [W-1:0]                     wake_ends;
+  logic [W-1:0]                     stall_rises;
+  logic [W-1:0]                     release_ends;
+  logic [W-1:0]                     wake_ends_q;
+  logic [W-1:0]                     stall_rises_q;
+  logic [W-1:0]                     release_ends_q;
+
+  always_comb begin
+    wake_entry = '0;
+    stall_entry = '0;
+    release_entry = '0;
+    for (int b = 0; b < ResultBuses; b++) begin
+      if (wb_sb_wake_valid[b] && 32'(wb_sb_wake_tag[b].warp) < W) begin
+        wake_entry[wb_sb_wake_tag[b].warp][wb_sb_wake_tag[b].entry] = 1'b1;
+      end
+      if (wb_sb_stall_valid[b] && 32'(wb_sb_stall_tag[b].warp) < W) begin
+        stall_entry[wb_sb_stall_tag[b].warp][wb_sb_stall_tag[b].entry] = 1'b1;
+      end
+      if (wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt &&
+          32'(wb_sb_release_tag[b].warp) < W) begin
+        release_entry[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry] = 1'b1;
+      end
+    end
+    for (int w = 0; w < W; w++) begin
+      for (int e = 0; e < PendingEntries; e++) begin
+        store_waited[w][e] = valid_q[w][e] && !done_q[w][e] && entry_q[w][e].is_store &&
+            ((&valid_q[w] && entry_id_t'(e) == head_q[w]) ||
+             (decode_sched_head_valid[w] && decode_sched_head[w].opcode == OpBar));
+      end
+      store_oldest_unanswered[w] = &valid_q[w] && store_waited[w][head_q[w]] &&
+          !woken_q[w][head_q[w]];
+      wake_ends[w] = sb_sched_wait_long[w] && |(store_waited[w] & ~woken_q[w] & wake_entry[w]);
+      stall_rises[w] = !sb_sched_wait_long[w] && |(store_waited[w] & stall_entry[w]);
+      release_ends[w] = sb_sched_wait_long[w] &&
+          |(store_waited[w] & ~woken_q[w] & ~wake_entry[w] & release_entry[w]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_ends_q <= '0;
+      stall_rises_q <= '0;
+      release_ends_q <= '0;
+    end else begin
+      wake_ends_q <= wake_ends;
+      stall_rises_q <= stall_rises;
+      release_ends_q <= release_ends;
+    end
+  end
+
+  // the wait falls in the cycle after the store is woken, and a stall report raises it again
+  long_wait_store_woken_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(wake_ends_q & ~sb_sched_wait_long));
+
+  long_wait_store_stall_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(stall_rises_q & sb_sched_wait_long));
+
+  // a store released without a wake-up ends the wait at its release
+  long_wait_store_release_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(release_ends_q & ~sb_sched_wait_long));
+
+  // with the buffer empty a full table behind an unanswered store is no long wait
+  long_wait_empty_buffer_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    |(store_oldest_unanswered & ~decode_sched_head_valid & ~sb_sched_wait_long));
+
   drop_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     collect_sb_drop_valid
@@ -183,28 +281,36 @@ module orw_scoreboard_chk
 endmodule
 
 bind orw_scoreboard orw_scoreboard_chk u_orw_scoreboard_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .sched_issue_valid     (sched_issue_valid),
-    .issue_warp            (sched_issue.warp),
-    .issue_entry           (sched_issue.entry),
-    .issue_inst            (sched_issue.inst),
-    .entry_q               (entry_q),
-    .head_q                (head_q),
-    .valid_q               (valid_q),
-    .done_q                (done_q),
-    .tail_q                (tail_q),
-    .retire_grant          (retire_grant),
-    .collect_sb_war_valid  (collect_sb_war_valid),
-    .collect_sb_war_warp   (collect_sb_war_warp),
-    .collect_sb_war_reg    (collect_sb_war_reg),
-    .collect_sb_war_pending(collect_sb_war_pending),
-    .wb_sb_release_valid   (wb_sb_release_valid),
-    .wb_sb_release_tag     (wb_sb_release_tag),
-    .simt_sb_complete_valid(simt_sb_complete_valid),
-    .simt_sb_complete_warp (simt_sb_complete_warp),
-    .simt_sb_complete_entry(simt_sb_complete_entry),
-    .collect_sb_drop_valid (collect_sb_drop_valid),
-    .collect_sb_drop_warp  (collect_sb_drop_warp),
-    .collect_sb_drop_entry (collect_sb_drop_entry)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .sched_issue_valid      (sched_issue_valid),
+    .issue_warp             (sched_issue.warp),
+    .issue_entry            (sched_issue.entry),
+    .issue_inst             (sched_issue.inst),
+    .entry_q                (entry_q),
+    .head_q                 (head_q),
+    .valid_q                (valid_q),
+    .done_q                 (done_q),
+    .tail_q                 (tail_q),
+    .retire_grant           (retire_grant),
+    .collect_sb_war_valid   (collect_sb_war_valid),
+    .collect_sb_war_warp    (collect_sb_war_warp),
+    .collect_sb_war_reg     (collect_sb_war_reg),
+    .collect_sb_war_pending (collect_sb_war_pending),
+    .wb_sb_release_valid    (wb_sb_release_valid),
+    .wb_sb_release_tag      (wb_sb_release_tag),
+    .wb_sb_wake_valid       (wb_sb_wake_valid),
+    .wb_sb_wake_tag         (wb_sb_wake_tag),
+    .wb_sb_stall_valid      (wb_sb_stall_valid),
+    .wb_sb_stall_tag        (wb_sb_stall_tag),
+    .woken_q                (woken_q),
+    .sb_sched_wait_long     (sb_sched_wait_long),
+    .decode_sched_head_valid(decode_sched_head_valid),
+    .decode_sched_head      (decode_sched_head),
+    .simt_sb_complete_valid (simt_sb_complete_valid),
+    .simt_sb_complete_warp  (simt_sb_complete_warp),
+    .simt_sb_complete_entry (simt_sb_complete_entry),
+    .collect_sb_drop_valid  (collect_sb_drop_valid),
+    .collect_sb_drop_warp   (collect_sb_drop_warp),
+    .collect_sb_drop_entry  (collect_sb_drop_entry)
 );

@@ -63,7 +63,11 @@ module orw_simt_chk
     input warp_id_t                                        simt_sb_complete_warp,
     input entry_id_t                                       simt_sb_complete_entry,
     input logic                                            simt_sb_complete_fault,
-    input cause_e                                          simt_sb_complete_cause
+    input cause_e                                          simt_sb_complete_cause,
+    input logic                                            simt_warpctl_bar_arrive_valid,
+    input warp_id_t                                        simt_warpctl_bar_arrive_warp,
+    input logic                                            simt_warpctl_exit_valid,
+    input warp_id_t                                        simt_warpctl_exit_warp
 );
 
   default clocking cb @(posedge clk);
@@ -152,6 +156,19 @@ module orw_simt_chk
   assert property (simt_sb_complete_valid |->
                    simt_sb_complete_fault == (simt_sb_complete_cause != CauseNone));
 
+  // warp numbers to fetch, the scoreboard and warp control
+  redirect_warp_range_a :
+  assert property (simt_fetch_redirect_valid |-> 32'(simt_fetch_redirect_warp) < Warps);
+
+  complete_warp_range_a :
+  assert property (simt_sb_complete_valid |-> 32'(simt_sb_complete_warp) < Warps);
+
+  arrive_warp_range_a :
+  assert property (simt_warpctl_bar_arrive_valid |-> 32'(simt_warpctl_bar_arrive_warp) < Warps);
+
+  exit_warp_range_a :
+  assert property (simt_warpctl_exit_valid |-> 32'(simt_warpctl_exit_warp) < Warps);
+
   // Stack height and divergence masks of every warp, up to Heights entries. A mask is read only
   // where its reconvergence bit was written with it, so the masks are not reset.
   localparam int HeightIndexWidth = $clog2(Heights);
@@ -237,61 +254,65 @@ bind orw_simt orw_simt_chk #(
     .Warps(Warps),
     .Depth(Depth)
 ) u_orw_simt_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .launch_here              (launch_here),
-    .launch_warp              (launch_warp),
-    .warp_kill                (warp_kill),
-    .sb_simt_stopped          (sb_simt_stopped),
-    .issue_control            (issue_control),
-    .issue_warp               (sched_issue.warp[WarpIndexWidth-1:0]),
-    .slot_valid_q             (slot_valid_q),
-    .r_valid_q                (r_valid_q),
-    .r_warp_q                 (r_warp_q),
-    .r_grant_q                (r_grant_q),
-    .r_ram_ce                 (r_ram_ce),
-    .x_valid_q                (x_valid_q),
-    .x_warp_q                 (x_warp_q),
-    .x_grant_q                (x_grant_q),
-    .x_kill                   (x_kill),
-    .x_launch                 (x_op_q.step == StepLaunch),
-    .x_poisoned_q             (x_poisoned_q),
-    .x_complete               (x_complete),
-    .x_redirect               (x_redirect),
-    .x_exit                   (x_exit),
-    .x_bar_arrive             (x_bar_arrive),
-    .pop_valid                (pop_valid),
-    .push_valid               (push_valid),
-    .push_merge               (push_merge),
-    .x_blocks                 (x_blocks),
-    .x_count_q                (x_count_q),
-    .x_count_d                (x_count_d),
-    .x_state_we               (x_state_we),
-    .x_active_q               (x_active_q),
-    .x_active_d               (x_active_d),
-    .push_reconv              (push_entry.kind == StackReconv),
-    .pop_exited               (pop_exited),
-    .x_spill_request          (x_spill_request),
-    .x_fill_request           (x_fill_request),
-    .x_cause                  (x_cause),
-    .count_q                  (count_q),
-    .active_q                 (active_q),
-    .spill_ram_use            (spill_ram_use),
-    .spill_done_valid         (spill_done_valid),
-    .fill_done_valid          (fill_done_valid),
-    .fill_done_warp           (fill_done_warp),
-    .spill_idle               (spill_idle),
-    .simt_arb_req_valid       (simt_arb_req_valid),
-    .simt_arb_req             (simt_arb_req),
-    .arb_simt_grant           (arb_simt_grant),
-    .wb_simt_fill_valid       (wb_simt_fill_valid),
-    .fill_warp                (wb_simt_fill.tag.warp[WarpIndexWidth-1:0]),
-    .fill_simt                (wb_simt_fill.tag.simt),
-    .simt_fetch_redirect_valid(simt_fetch_redirect_valid),
-    .simt_fetch_redirect_warp (simt_fetch_redirect_warp),
-    .simt_sb_complete_valid   (simt_sb_complete_valid),
-    .simt_sb_complete_warp    (simt_sb_complete_warp),
-    .simt_sb_complete_entry   (simt_sb_complete_entry),
-    .simt_sb_complete_fault   (simt_sb_complete_fault),
-    .simt_sb_complete_cause   (simt_sb_complete_cause)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .launch_here                  (launch_here),
+    .launch_warp                  (launch_warp),
+    .warp_kill                    (warp_kill),
+    .sb_simt_stopped              (sb_simt_stopped),
+    .issue_control                (issue_control),
+    .issue_warp                   (sched_issue.warp[WarpIndexWidth-1:0]),
+    .slot_valid_q                 (slot_valid_q),
+    .r_valid_q                    (r_valid_q),
+    .r_warp_q                     (r_warp_q),
+    .r_grant_q                    (r_grant_q),
+    .r_ram_ce                     (r_ram_ce),
+    .x_valid_q                    (x_valid_q),
+    .x_warp_q                     (x_warp_q),
+    .x_grant_q                    (x_grant_q),
+    .x_kill                       (x_kill),
+    .x_launch                     (x_op_q.step == StepLaunch),
+    .x_poisoned_q                 (x_poisoned_q),
+    .x_complete                   (x_complete),
+    .x_redirect                   (x_redirect),
+    .x_exit                       (x_exit),
+    .x_bar_arrive                 (x_bar_arrive),
+    .pop_valid                    (pop_valid),
+    .push_valid                   (push_valid),
+    .push_merge                   (push_merge),
+    .x_blocks                     (x_blocks),
+    .x_count_q                    (x_count_q),
+    .x_count_d                    (x_count_d),
+    .x_state_we                   (x_state_we),
+    .x_active_q                   (x_active_q),
+    .x_active_d                   (x_active_d),
+    .push_reconv                  (push_entry.kind == StackReconv),
+    .pop_exited                   (pop_exited),
+    .x_spill_request              (x_spill_request),
+    .x_fill_request               (x_fill_request),
+    .x_cause                      (x_cause),
+    .count_q                      (count_q),
+    .active_q                     (active_q),
+    .spill_ram_use                (spill_ram_use),
+    .spill_done_valid             (spill_done_valid),
+    .fill_done_valid              (fill_done_valid),
+    .fill_done_warp               (fill_done_warp),
+    .spill_idle                   (spill_idle),
+    .simt_arb_req_valid           (simt_arb_req_valid),
+    .simt_arb_req                 (simt_arb_req),
+    .arb_simt_grant               (arb_simt_grant),
+    .wb_simt_fill_valid           (wb_simt_fill_valid),
+    .fill_warp                    (wb_simt_fill.tag.warp[WarpIndexWidth-1:0]),
+    .fill_simt                    (wb_simt_fill.tag.simt),
+    .simt_fetch_redirect_valid    (simt_fetch_redirect_valid),
+    .simt_fetch_redirect_warp     (simt_fetch_redirect_warp),
+    .simt_sb_complete_valid       (simt_sb_complete_valid),
+    .simt_sb_complete_warp        (simt_sb_complete_warp),
+    .simt_sb_complete_entry       (simt_sb_complete_entry),
+    .simt_sb_complete_fault       (simt_sb_complete_fault),
+    .simt_sb_complete_cause       (simt_sb_complete_cause),
+    .simt_warpctl_bar_arrive_valid(simt_warpctl_bar_arrive_valid),
+    .simt_warpctl_bar_arrive_warp (simt_warpctl_bar_arrive_warp),
+    .simt_warpctl_exit_valid      (simt_warpctl_exit_valid),
+    .simt_warpctl_exit_warp       (simt_warpctl_exit_warp)
 );

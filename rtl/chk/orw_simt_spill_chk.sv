@@ -9,32 +9,36 @@ module orw_simt_spill_chk
     localparam int WarpIndexWidth  = $clog2(Warps),
     localparam int StoreCountWidth = $clog2(StoresPerWarp + 1)
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           req_free,
-    input logic                                           req_free_copy_head_q,
-    input logic                                           req_free_copy_addr_q,
-    input logic [    BlockWords-1:0]                      req_free_copy_lane_q,
-    input logic                                           req_fill_q,
-    input logic [    BlockWords-1:0]                      req_fill_copy_word_q,
-    input logic [FillIndexWidth-1:0]                      fill_head_q,
-    input logic [  BlockEntries-1:0][ FillIndexWidth-1:0] fill_head_copy_entry_q,
-    input logic [FillIndexWidth-1:0]                      fill_head_copy_top_q,
-    input logic                                           use_valid_q,
-    input logic                                           use_valid_copy_wdata_q,
-    input logic                                           spill_pick_valid,
-    input logic [WarpIndexWidth-1:0]                      spill_pick_index,
-    input logic [         Warps-1:0]                      spill_pick_grant,
-    input logic                                           fill_pick_valid,
-    input logic [WarpIndexWidth-1:0]                      fill_pick_index,
-    input logic [         Warps-1:0]                      fill_pick_grant,
-    input logic                                           start_spill,
-    input logic                                           start_fill_request,
-    input logic [         Warps-1:0]                      spill_want_q,
-    input logic [         Warps-1:0]                      fill_want_q,
-    input logic [         Warps-1:0]                      fill_out_q,
-    input logic [         Warps-1:0]                      warp_kill_q,
-    input logic [         Warps-1:0][StoreCountWidth-1:0] store_count_q
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               req_free,
+    input logic                                               req_free_copy_head_q,
+    input logic                                               req_free_copy_addr_q,
+    input logic     [    BlockWords-1:0]                      req_free_copy_lane_q,
+    input logic                                               req_fill_q,
+    input logic     [    BlockWords-1:0]                      req_fill_copy_word_q,
+    input logic     [FillIndexWidth-1:0]                      fill_head_q,
+    input logic     [  BlockEntries-1:0][ FillIndexWidth-1:0] fill_head_copy_entry_q,
+    input logic     [FillIndexWidth-1:0]                      fill_head_copy_top_q,
+    input logic                                               use_valid_q,
+    input logic                                               use_valid_copy_wdata_q,
+    input logic                                               spill_pick_valid,
+    input logic     [WarpIndexWidth-1:0]                      spill_pick_index,
+    input logic     [         Warps-1:0]                      spill_pick_grant,
+    input logic                                               fill_pick_valid,
+    input logic     [WarpIndexWidth-1:0]                      fill_pick_index,
+    input logic     [         Warps-1:0]                      fill_pick_grant,
+    input logic                                               start_spill,
+    input logic                                               start_fill_request,
+    input logic     [         Warps-1:0]                      spill_want_q,
+    input logic     [         Warps-1:0]                      fill_want_q,
+    input logic     [         Warps-1:0]                      fill_out_q,
+    input logic     [         Warps-1:0]                      warp_kill_q,
+    input logic     [         Warps-1:0][StoreCountWidth-1:0] store_count_q,
+    input logic                                               simt_arb_req_valid,
+    input warp_id_t                                           request_warp,
+    input logic                                               wb_simt_fill_valid,
+    input warp_id_t                                           response_warp
 );
 
   default clocking cb @(posedge clk);
@@ -98,6 +102,13 @@ module orw_simt_spill_chk
   fill_alone_a :
   assert property ((fill_out_q & ~store_none) == '0);
 
+  // warp numbers of requests and of the responses to them
+  request_warp_range_a :
+  assert property (simt_arb_req_valid |-> 32'(request_warp) < Warps);
+
+  response_warp_range_a :
+  assert property (wb_simt_fill_valid |-> 32'(response_warp) < Warps);
+
 endmodule
 
 bind orw_simt_spill orw_simt_spill_chk #(
@@ -132,5 +143,9 @@ bind orw_simt_spill orw_simt_spill_chk #(
     .fill_want_q           (fill_want_q),
     .fill_out_q            (fill_out_q),
     .warp_kill_q           (warp_kill_q),
-    .store_count_q         (store_count_q)
+    .store_count_q         (store_count_q),
+    .simt_arb_req_valid    (simt_arb_req_valid),
+    .request_warp          (simt_arb_req.tag.warp),
+    .wb_simt_fill_valid    (wb_simt_fill_valid),
+    .response_warp         (wb_simt_fill.tag.warp)
 );
