@@ -398,9 +398,11 @@ in double back quotes.
        changes no count, and the exit record still reports the trap. The RTL already counted
        once, because the end event needs a warp that has not ended and the end-counted bit
        blocks a second count at the load, and it was not changed.
-     - ``warpctl_end_counted_once_a``, ``warpctl_bar_count_a`` and
-       ``warpctl_kill_after_exit_c`` in ``orw_warpctl_chk``, ``test-warpctl`` (exit then kill),
-       ``dv-top-exit_then_kill`` and ``dv-top-exit_then_kill-half``
+     - ``warpctl_end_counted_once_a`` (a barrier is freed only once the checker has counted
+       an end for every warp of the CTA, each warp once), ``warpctl_release_counted_a``,
+       ``warpctl_bar_count_a`` and ``warpctl_kill_after_exit_c`` in ``orw_warpctl_chk``,
+       ``test-warpctl`` (exit then kill), ``dv-top-exit_then_kill`` and
+       ``dv-top-exit_then_kill-half``
    * - E2
      - The figures e + 6 and d + 5 held only under one reading of the registered report. The
        manual did not say whether the report of the load cycle is used, whether the ended bit
@@ -442,7 +444,10 @@ in double back quotes.
        R+1, and a stall report raises it again until the release. The RTL was not changed.
        A wait that falls for one cycle between the wake-up and the stall report is listed
        in the Known issues (Long wait after a stall report).
-     - ``dv-top-targets`` measures the rate with this rule, and ``dv-top-mix`` and
+     - ``long_wait_store_woken_c`` (the wait falls in the cycle after the wake-up) and
+       ``long_wait_store_stall_c`` (a stall report raises it again) in ``orw_scoreboard_chk``,
+       the first reached in ``dv-top-mix`` and the second only in ``test-sched``.
+       ``dv-top-targets`` measures the rate with this rule, and ``dv-top-mix`` and
        ``dv-top-rand`` check the results. No test checks the cycle in which the wait ends.
    * - L2
      - At half rate both halves of S are answered in consecutive cycles. The low half is
@@ -454,8 +459,11 @@ in double back quotes.
      - The manual defines an unanswered load or store as pending and not woken. The RTL
        already drops an entry from the wait once it is done, so the wait ends at the release
        at R+3, before the retire.
-     - ``dv-top-rand-half`` and ``dv-top-mix-half`` run the case and check the results. No
-       test checks the cycle in which the wait ends.
+     - ``long_wait_store_release_c`` in ``orw_scoreboard_chk`` (the wait ends at the release of
+       a store that was not woken), reached in ``dv-top-mix-half``. It does not tell this case
+       apart from a release without a wake-up at full rate, which ``dv-top-mix`` also reaches.
+       ``dv-top-rand-half`` and ``dv-top-mix-half`` run the case and check the results. No test
+       checks the cycle in which the wait ends.
    * - L3
      - With 8 or fewer live warps in a partition, a BAR or a full table behind an unanswered
        access demotes a warp although no warp waits for its slot, and the demotion flushes up
@@ -465,7 +473,11 @@ in double back quotes.
        and a fix needs a second bit to the scheduler. The manual says that a long wait
        demotes a warp even when no other warp waits, and the case is listed in the Known
        issues (Long wait with no contention).
-     - ``dv-top-targets`` measures the bank reads of the full mix only, where every slot is
+     - ``long_wait_alone_c`` (a long-wait demotion with 8 or fewer live warps) and
+       ``long_wait_alone_bar_c`` (the same with a BAR at the head) in ``orw_sched_chk``, reached
+       in ``test-sched``, ``dv-top-barrier`` and ``dv-top-mix``. The scheduler does not see the
+       entry table, so a full table is not told apart from a head that waits for a load.
+       ``dv-top-targets`` measures the bank reads of the full mix only, where every slot is
        contended
    * - L4
      - A warp with an empty instruction buffer and a full table whose oldest entry is a store
@@ -476,7 +488,8 @@ in double back quotes.
      - None in the RTL. The manual says that a warp with an empty buffer is not in a long
        wait, and the case is listed in the Known issues (Long wait with an empty instruction
        buffer).
-     - none
+     - ``long_wait_empty_buffer_c`` in ``orw_scoreboard_chk``, reached in ``dv-top-mix`` and
+       ``dv-top-containment``
    * - L5
      - The manual did not define a live warp. If a killed warp were live, a pending killed
        warp could be promoted and demoted again and again and never be unbound for the four

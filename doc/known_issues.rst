@@ -70,12 +70,19 @@ two such rows.
    * - Reset not timed
      - ``rst_n`` is a false path in the constraints, so its recovery and removal are not timed in
        this block. The integrator times the reset release.
-   * - Warp numbers between units not asserted in range
-     - The scoreboard's write-back lookups, the fill responses of the stack unit's spill logic, the
-       trap events and the fetch packets of decode carry warp numbers that no checker asserts to be
-       below 24. The issuing warp (scoreboard checker) and the fault warps (collector checker) are
-       asserted. A read by a number past the last warp gives zero in these units, so simulation
-       shows no unknown value for it.
+   * - Warp numbers not asserted in range
+     - Every warp number that one unit of a partition passes to another, and every one that warp
+       control sends to the partitions and the load-store unit, is asserted below the number of
+       warps (24 in a partition, 48 in the block, or the Warps parameter of the stack unit) in each
+       cycle in which its valid is high. The assertion is placed in the checker of the sending unit,
+       or of the receiving unit where the sender has no checker of its own, and the scoreboard
+       lookups of write-back are asserted in ``orw_partition_chk`` with the valid of the result
+       that makes them. The results at the execution ports come from outside the block and are
+       asserted only through these lookups. The dispatches of the port arbiter to the shared ports
+       are not asserted, but the requests that they carry are. The error record of a failed launch
+       carries the warp number of the launch as given, which can be 48 or more, and the trace
+       records are not asserted. A read by a number past the last warp gives zero in the units, so
+       simulation shows no unknown value for it.
    * - Reference decode in the fetch testbench
      - The decode reference in ``test-fetch`` follows the same reading of the Instruction set
        specification as the decoder, so it is not independent. The top-level tests use the independent reference model.
@@ -284,19 +291,218 @@ two such rows.
      - The data properties of the cache and write-back follow registers r1, r3 and r80 of warp 0
        of each partition in the top-level tests, and r0, r1, r6 and r11 of warp 0 in
        ``formal-sim-rfc-0`` and ``formal-sim-rfc-1``. The stack properties follow warp 0.
-   * - Checker assertions that restate the RTL
-     - Some assertions of the checkers hold by construction of the RTL they watch, so they
-       cannot catch a fault of that RTL. ``warpctl_end_counted_once_a`` cannot fail, because the
-       end event of a warp needs a warp that has not ended and the second count is masked by
-       the end-counted bit, so only ``warpctl_bar_count_a`` can catch a double count at a barrier
-       (case E1 of the Design review names both). ``warpctl_exit_drained_a`` copies the sampling
-       of the drain confirmation, with its length of four as a literal, so a wrong sampling rule
-       would pass it, and ``warpctl_exit_load_warp_a`` compares two encodings of the same
-       selection. ``collect_drop_output_a`` repeats the equation of the collectors' drop
-       register, and the scoreboard's ``trap_onehot_a`` checks a decoded index. No assertion or
-       cover point watches the long wait of a full entry table or of a BAR behind an unanswered
-       store (cases L1 to L4 of the Design review). These were found by reading the checkers,
-       not by a run.
+   * - Checker assertions shown to fail
+     - The assertions below are written against state that their checker keeps from the events
+       at the ports of its unit, or of the units next to it that the bind reaches, following the
+       Architecture manual and the Interface specification. The checker of warp control follows
+       each warp from its launch broadcast to the acceptance of its exit record, the arrivals and
+       ends of each CTA at its barrier, and the drained cycles after each end. A release or a freed
+       barrier must be backed by as many distinct warps as the CTA has
+       (``warpctl_release_counted_a``, ``warpctl_end_counted_once_a``), and an exit record must
+       follow four drained cycles after the end (``warpctl_exit_drained_a``). The partition
+       checker counts the issue records not yet retired and the dispatches not yet answered of each
+       warp, and both must be zero while the partition reports the warp drained. The release
+       checker of the collectors follows each drop to its report to the scoreboard, and the retire
+       checker of the scoreboard requires one trap event for every warp marked trapped, within 27
+       cycles, and none for another warp. ``warpctl_exit_load_warp_a`` was removed with the second
+       encoding of the exit pick, and ``collect_drop_output_a`` and ``trap_onehot_a`` were replaced
+       by ``collect_drop_report_a`` and ``trap_event_owed_a``. ``warpctl_bar_count_a`` and
+       ``trap_once_a`` still read the registers of their unit.
+
+       Each assertion of the table was shown to fail on a planted fault. The repository was copied
+       below the build folder, the one line given was changed in the copy, and the test named failed
+       on the assertion. Where the unit that sends a value is not in the unit test, the fault is in
+       the testbench that stands for it. The range faults replace a warp number by all ones. One
+       fault in the dispatch registers fails all three dispatch assertions, which a run of the same
+       test that did not stop at the first failure showed. The fault in the first row counts a
+       killed warp again at its exit record after its exit event, the order of case E1 of the
+       Design review.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Assertion
+            - File
+            - Old text
+            - New text
+            - Test
+          * - ``warpctl_end_counted_once_a``
+            - rtl/orw_warpctl.sv
+            - ``assign bar_end_event = (end_event & ~trap_warpctl_kill) | (exit_load_warp & ~end_counted_q);``
+            - ``assign bar_end_event = (end_event & ~trap_warpctl_kill) | (exit_load_warp & trap_warpctl_kill);``
+            - ``test-warpctl``
+          * - ``warpctl_release_counted_a``
+            - rtl/orw_warpctl.sv
+            - ``bar_end_add_q[b] <= CountWidth'($countones(bar_end_event & member_q[b]));``
+            - ``bar_end_add_q[b] <= CountWidth'($countones(end_event & member_q[b]));``
+            - ``test-warpctl``
+          * - ``warpctl_exit_drained_a``
+            - rtl/orw_warpctl.sv
+            - ``part_warpctl_drained[w] && ended_q[w]};``
+            - ``part_warpctl_drained[w]};``
+            - ``test-warpctl``
+          * - ``warpctl_launch_warp_range_a``
+            - rtl/orw_warpctl.sv
+            - ``warpctl_launch <= launch_c1_q;``
+            - ``warpctl_launch <= '1;``
+            - ``test-warpctl``
+          * - ``warpctl_exit_warp_range_a``
+            - rtl/orw_warpctl.sv
+            - ``exit_pick = exit_pick | (exit_pick_onehot[w] ? GlobalWarpWidth'(w) : '0);``
+            - ``exit_pick = exit_pick | (exit_pick_onehot[w] ? GlobalWarpWidth'(w) : '1);``
+            - ``test-warpctl``
+          * - ``warpctl_done_warp_range_a``
+            - rtl/orw_warpctl.sv
+            - ``GlobalWarpWidth'(WarpsPerPartition) : '0));``
+            - ``'0 : '0));``
+            - ``test-warpctl``
+          * - ``collect_drop_report_a``
+            - rtl/orw_collect_release.sv
+            - ``drop_valid_q <= drop_any & (drop_port != PortCtrl);``
+            - ``drop_valid_q <= drop_any & (drop_port == PortCtrl);``
+            - ``test-collect``
+          * - ``collect_drop_single_a``
+            - rtl/orw_collect_release.sv
+            - ``if (unit_droppable[collector] && !(|destination_drop)) begin``
+            - ``if (unit_droppable[collector]) begin``
+            - ``test-collect``
+          * - ``collect_drop_warp_range_a``
+            - rtl/orw_collect_release.sv
+            - ``drop_warp_q <= drop_warp;``
+            - ``drop_warp_q <= '1;``
+            - ``test-collect``
+          * - ``collect_brx_warp_range_a``
+            - rtl/orw_collect_release.sv
+            - ``brx_warp_q <= brx_info.warp;``
+            - ``brx_warp_q <= '1;``
+            - ``test-collect``
+          * - ``collect_alu_warp_range_a``, ``collect_fma_warp_range_a``, ``collect_request_warp_range_a``
+            - rtl/orw_collect_dispatch.sv
+            - ``payload.tag.warp = selected_info.warp;``
+            - ``payload.tag.warp = '1;``
+            - ``test-collect``
+          * - ``collect_war_warp_range_a``
+            - rtl/orw_collect.sv
+            - ``collect_sb_war_warp[collector] = unit_info[collector].warp;``
+            - ``collect_sb_war_warp[collector] = '1;``
+            - ``test-collect``
+          * - ``trap_event_warp_range_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``sb_trap_event.warp <= trap_stage_warp_q;``
+            - ``sb_trap_event.warp <= '1;``
+            - ``test-sched``
+          * - ``trap_event_trapped_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``sb_trap_event.warp <= trap_stage_warp_q;``
+            - ``sb_trap_event.warp <= trap_stage_warp_q + 1'b1;``
+            - ``test-sched``
+          * - ``trap_event_owed_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``sb_trap_event_valid <= trap_stage_valid_q;``
+            - ``sb_trap_event_valid <= 1'b0;``
+            - ``test-sched``
+          * - ``release_warp_range_a``
+            - dv/unit/sched/orw_sched_tb.sv
+            - ``wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];``
+            - ``wb_sb_release_tag[b] <= '1;``
+            - ``test-sched``
+          * - ``wake_warp_range_a``
+            - dv/unit/sched/orw_sched_tb.sv
+            - ``wb_sb_wake_tag[b] <= tag;``
+            - ``wb_sb_wake_tag[b] <= '1;``
+            - ``test-sched``
+          * - ``stall_warp_range_a``
+            - dv/unit/sched/orw_sched_tb.sv
+            - ``wb_sb_stall_tag[b] <= wb_sb_lookup_tag[b];``
+            - ``wb_sb_stall_tag[b] <= '1;``
+            - ``test-sched``
+          * - ``pop_warp_range_a``
+            - rtl/orw_sched.sv
+            - ``assign sched_decode_pop_warp = pick_warp_q;``
+            - ``assign sched_decode_pop_warp = '1;``
+            - ``test-sched``
+          * - ``bind_warp_range_a``
+            - rtl/orw_sched_slot.sv
+            - ``sched_rfc_bind_warp <= promote_warp;``
+            - ``sched_rfc_bind_warp <= '1;``
+            - ``test-sched``
+          * - ``slot_warp_range_a``
+            - rtl/orw_sched_slot.sv
+            - ``assign sched_slot_warp = slot_warp_q;``
+            - ``assign sched_slot_warp = '1;``
+            - ``test-sched``
+          * - ``pred_warp_range_a``
+            - rtl/orw_wb_stage2.sv
+            - ``wb_simt_pred_warp[port] = tag_s2_q[port].warp;``
+            - ``wb_simt_pred_warp[port] = '1;``
+            - ``dv-top-diverge_nested``
+          * - ``credit_warp_range_a``
+            - rtl/orw_decode.sv
+            - ``decode_fetch_credit_warp <= sched_decode_pop_warp;``
+            - ``decode_fetch_credit_warp <= '1;``
+            - ``test-fetch``
+          * - ``fetch_warp_range_a``
+            - rtl/orw_fetch.sv
+            - ``fetch_decode_packet.warp <= data_warp_d;``
+            - ``fetch_decode_packet.warp <= '1;``
+            - ``test-fetch``
+          * - ``redirect_warp_range_a``
+            - rtl/orw_simt.sv
+            - ``simt_fetch_redirect_warp <= x_warp_q;``
+            - ``simt_fetch_redirect_warp <= '1;``
+            - ``test-simt``
+          * - ``complete_warp_range_a``
+            - rtl/orw_simt.sv
+            - ``simt_sb_complete_warp <= x_warp_q;``
+            - ``simt_sb_complete_warp <= '1;``
+            - ``test-simt``
+          * - ``arrive_warp_range_a``
+            - rtl/orw_simt.sv
+            - ``simt_warpctl_bar_arrive_warp <= x_warp_q;``
+            - ``simt_warpctl_bar_arrive_warp <= '1;``
+            - ``test-simt``
+          * - ``exit_warp_range_a``
+            - rtl/orw_simt.sv
+            - ``simt_warpctl_exit_warp <= x_warp_q;``
+            - ``simt_warpctl_exit_warp <= '1;``
+            - ``test-simt``
+          * - ``request_warp_range_a``
+            - rtl/orw_simt_spill.sv
+            - ``simt_arb_req.tag.warp = req_warp_q;``
+            - ``simt_arb_req.tag.warp = '1;``
+            - ``test-simt``
+          * - ``response_warp_range_a``
+            - dv/unit/simt/tb_simt.sv
+            - ``wb_simt_fill.tag.warp = warp_id_t'(response.warp);``
+            - ``wb_simt_fill.tag.warp = '1;``
+            - ``test-simt``
+          * - ``lookup_warp_range_a``
+            - rtl/orw_wb_queue.sv
+            - ``assign wb_sb_lookup_tag[queue] = queue_in[queue].tag;``
+            - ``assign wb_sb_lookup_tag[queue] = '1;``
+            - ``dv-top-barrier``
+          * - ``rfc_slot_warp_range_a``
+            - rtl/orw_rfc.sv
+            - ``rfc_wb_slot_warp[slot] = slot_warp_q[slot];``
+            - ``rfc_wb_slot_warp[slot] = '1;``
+            - ``dv-top-barrier``
+          * - ``drained_retired_a``, ``drained_answered_a``
+            - rtl/orw_partition.sv
+            - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
+            - ``assign part_warpctl_drained = simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
+            - ``dv-top-exit_loads``
+          * - ``drained_answered_a``
+            - rtl/orw_partition.sv
+            - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
+            - ``assign part_warpctl_drained = sb_part_drained & ~sched_warp_active & ~rfc_warp_held;``
+            - ``dv-top-spill_store_order``
+
+       The fault of the drain report that leaves out the scoreboard fails both drain assertions,
+       because the warp of that test also has loads unanswered. A copy that grants every warp
+       requesting a trap in one cycle, the fault that ``trap_onehot_a`` was written for, passes
+       ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
+       trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
+       dropped, and the case of two requests in one cycle is not tested.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The cache takes its written and installed entries from the one-hot
