@@ -113,7 +113,7 @@ in double back quotes.
      - high
      - Skid buffers on the result buses, two write-back stages with a
        per-bank eviction register and a locked entry.
-     - ``synth`` (not met, see Timing at the slow corner in the Known issues), ``test-rfc``
+     - ``synth``, ``test-rfc``
    * - 11
      - Victim and flush reads of whole entries were missing from the RFC port
        budget.

@@ -505,176 +505,57 @@ two such rows.
        dropped, and the case of two requests in one cycle is not tested.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
-       line but does not compare them with the writes it sees. The cache takes its written and installed entries from the one-hot
-       masks of its write port, and the valid flag of that port is read only by the allocation
-       count, so a fault of the flag in write-back stage 2 (mutant ``m37``) passes ``test-rfc``.
-       The entry property ``rfc_write_entry_a`` catches it in ``formal-sim-rfc-0``, which is
-       therefore a test of that row.
-   * - Timing at the slow corner
-     - ``make synth`` misses 2.6 ns at the slow corner on the current RTL. The joined netlist of
-       ``synth-0`` (2,963,468 cells) has -30.8 ps worst and -287.7 ps total negative slack over 11
-       endpoints, and that of ``synth-1`` (2,847,770 cells) has -104.2 ps and -3.7 ns over 78. Every
-       failing endpoint lies in write-back.
+       line but does not compare them with the writes it sees. The allocation count is taken from
+       the install masks of the write port, which also drive the installs themselves.
+   * - RFC unit test outside the scoreboard's rules
+     - At full rate, ``prep_install_before`` and ``prep_alloc_then_hit`` of ``test-rfc`` drive two
+       pending writes of one register, which the scoreboard never allows, because no legal stimulus
+       reaches their timing at that rate. Their half-rate forms use the two halves of one write.
+       The testbench's demotion clears the warp's active bit and its slot at once, where the
+       scheduler keeps the warp bound until its flush ends, so no case drives a result of a still
+       active warp into a flushing slot.
+   * - Timing of the joined netlists only
+     - ``make synth-0`` and ``make synth-1`` meet 2.6 ns at the slow corner on the current RTL, with
+       +58.2 ps and +110.8 ps of worst slack on their joined netlists (see Timing in the README).
+       These netlists are timed by ideal clocks and fan-out wire loads before any repair, and the
+       full design has not been through layout (see Layout of part of the design only).
 
-       At full rate the worst path runs for 42 cells in partition 1 from a stage-2 valid copy
-       (``u_wb.u_stage2.valid_copy_s2_q[2]``) through the stage-1 decision to the output valid
-       copies of skid buffer 2 (``u_wb.u_queue.g_queue[2].u_skid.out_copy_valid_q``), which load
-       the pop of that buffer. The other three failing endpoints are bank-write row copies of
-       partition 0 (``u_wb.u_stage2.write_copy_row_q``, -19.2 ps to -7.6 ps), from a copy of a skid
-       read pointer and from a stage-2 valid copy. At half rate all 78 are bank-write row copies of
-       partition 1, on paths of about 45 cells from the stage-2 valid copies, while partition 0
-       meets with 0.1 ps to spare. Closing these paths needs another register stage between the
-       stage-1 decision and the row copies, or a decision that does not read stage 2 of the same
-       cycle, and neither has been made.
+       Each partition is synthesized alone with the unit constraints, which give every input 20%
+       of the period. Timed so, partition 1 of ``synth-0`` has -288.3 ps on paths from the control
+       register inputs (``ctrl``) into the request queue of the fetch misses, which the joined
+       netlist times from the registers of the top and meets. Only the joined figures count for
+       ``make synth``.
 
-       The best joined figure at half rate is -96.0 ps, from the RTL on which the fan-out limit
-       was first applied (see the table). The best at full rate is -19.4 ps on one endpoint, from
-       ``synth-0`` on the RTL before the
-       last change of the scoreboard (three lines that make a full entry table behind a load or
-       store a long wait). Its path ran from the collectors' copy of the issue register
-       (``u_sched.u_issue.issue_copy_collect_read_q[8]``) of partition 0 through the collectors'
-       bank arbitration to a read-row copy of the register file
-       (``u_rf.g_bank[2].read_copy_row_q[26]``), and its first 1.3 ns were a chain of nine
-       single-strength inverters on the fan-out of that bit. The scoreboard change is on none of
-       these paths. In the current netlist the path from the issue register meets, so the two runs
-       differ in how synthesis mapped and buffered the same logic of write-back and the
-       collectors.
-
-       Two attempts were made at the clock. The first cut write-back stage 1 across the RFC, so
-       that the RFC takes no register load from the decision of stage 1 (see the Register-file
-       cache section of the architecture manual). It moved the worst paths into write-back
-       stage 2 and, through the drain of a warp, into the warp controller. The second registered
-       the drain report before the exit selection and the barrier counts, which costs a cycle of
-       exit latency (see Warp control in the architecture manual), and gave the RFC and write-back
-       stage 2 one-hot write targets, so that the lock, dirty and victim logic of the RFC starts
-       from registers.
-
-       Each partition is synthesized alone with the unit constraints, the top around them as
-       black boxes, and the joined netlist is timed with the top constraints by ideal clocks and
-       fan-out wire loads before any repair (see the README of ``tools``). Both constraint files
-       limit fan-out to 10 loads and transition to 320 ps, and synthesis buffers wide nets to
-       these limits as repair in layout would. The joined netlist is timed with these buffer
-       trees. Synthesis leaves clock, reset and constant nets to layout and does not hold the
-       fan-out limit exactly. The table gives the joined figures on each RTL and the parts of the
-       current runs. The runs of the current RTL took 26.5 minutes (``synth-0``) and 25.4 minutes
-       (``synth-1``) on two cores each of a shared machine, with a peak of 7.0 GB.
+       The stage-1 decision of write-back missed the clock on earlier RTL by up to -104.2 ps at
+       half rate. Two attempts trimmed it (a cut across the RFC and one-hot stage-2 targets, then a
+       registered drain report), and a third prepared the register, distance, stage-2 and slot
+       compares of stage 1 in the skid stage (Prepared compares in the Architecture manual). The
+       table gives the joined figures on each RTL.
 
        .. list-table::
           :header-rows: 1
 
-          * - Target, part
-            - RTL
-            - Cells
-            - Worst slack
-            - Total negative slack
-            - Failing endpoints
-          * - ``synth-0``, joined
-            - first with the fan-out limit
-            - 2,941,405
+          * - RTL
+            - ``synth-0`` worst slack
+            - ``synth-1`` worst slack
+          * - first with the fan-out limit
             - -171.6 ps
-            - -12.3 ns
-            - 300
-          * - ``synth-0``, joined
-            - before the first attempt
-            - 2,997,473
-            - -204.5 ps
-            - -21.8 ns
-            - 210
-          * - ``synth-0``, joined
-            - first attempt
-            - 2,975,593
-            - -515.5 ps
-            - -36.6 ns
-            - 199
-          * - ``synth-0``, joined
-            - second attempt, before the last change of the scoreboard
-            - 2,972,458
-            - -19.4 ps
-            - -19.4 ps
-            - 1
-          * - ``synth-0``, joined
-            - current
-            - 2,963,468
-            - -30.8 ps
-            - -287.7 ps
-            - 11
-          * - ``synth-0``, partition 0
-            - current
-            - 1,444,779
-            - -19.2 ps
-            - -41.6 ps
-            - 3
-          * - ``synth-0``, partition 1
-            - current
-            - 1,437,686
-            - -30.8 ps
-            - -246.1 ps
-            - 8
-          * - ``synth-0``, top
-            - current
-            - 81,005
-            - +166.6 ps
-            - 0
-            - 0
-          * - ``synth-1``, joined
-            - first with the fan-out limit
-            - 2,845,788
             - -96.0 ps
-            - -9.9 ns
-            - 372
-          * - ``synth-1``, joined
-            - before the first attempt
-            - 2,891,342
+          * - before the first attempt
             - -204.5 ps
-            - -16.3 ns
-            - 247
-          * - ``synth-1``, joined
-            - first attempt
-            - 2,854,340
+            - -204.5 ps
+          * - first attempt
+            - -515.5 ps
             - -578.3 ps
-            - -52.7 ns
-            - 242
-          * - ``synth-1``, joined
-            - current
-            - 2,847,770
+          * - second attempt
+            - -30.8 ps
             - -104.2 ps
-            - -3.7 ns
-            - 78
-          * - ``synth-1``, partition 0
-            - current
-            - 1,384,559
-            - +0.1 ps
-            - 0
-            - 0
-          * - ``synth-1``, partition 1
-            - current
-            - 1,382,485
-            - -104.2 ps
-            - -3.8 ns
-            - 78
-          * - ``synth-1``, top
-            - current
-            - 80,728
-            - +388.4 ps
-            - 0
-            - 0
-
-       Before the fan-out limit the joined netlists had -699.6 ps (``synth-0``) and -462.9 ps
-       (``synth-1``), on paths from ``sched_issue`` through the collectors' bank arbitration to
-       the read-row copies of ``orw_rf`` that spent 1.6 ns of a 3.3 ns arrival on two nets of 244
-       and 913 loads. On the RTL before the first attempt every failing endpoint lay in
-       write-back stage 1, on paths of 44 to 47 cells from a skid-buffer head through the RFC hit
-       and allocation checks and the bank grant to the RFC victim registers, the bank-write row
-       copies and the skid loads. ``make synth-keep-0`` keeps the units of a partition in place,
-       so that such paths can be followed through the unit pins.
-
-       Synthesized alone with the unit constraints and the limits, ``orw_wb`` meets with 143.8 ps
-       to spare at full rate and 115.8 ps at half rate (``synth-orw_wb``), ``orw_sched`` with
-       153.4 ps and 151.9 ps (``synth-orw_sched``), ``orw_collect`` with 123.6 ps and 37.3 ps
-       (``synth-orw_collect``), ``orw_simt`` with 454.9 ps (``synth-orw_simt``) and
-       ``orw_scoreboard`` with 652.8 ps (``synth-orw_scoreboard``). These unit runs were made on
-       earlier RTL and have not been repeated on the current RTL. The full design has
-       not been through layout.
+          * - prepared register, distance and stage-2 compares
+            - not joined, partition 1 at -11.6 ps on a bank-write row copy from the slot compare
+            - +4.1 ps
+          * - current, with the slot compare prepared as well
+            - +58.2 ps
+            - +110.8 ps
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the stack unit and the RFC,
        but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
@@ -686,7 +567,7 @@ two such rows.
        these nets. These counts are from partition 0 of ``synth-0`` on the RTL just after the
        issue register was split, where every endpoint of the scheduler, the collectors, the
        register file and the scoreboard had at least 222.6 ps of slack. The later runs are given
-       in Timing at the slow corner.
+       in Timing of the joined netlists only.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
