@@ -1643,13 +1643,19 @@ asserts that the pulse comes exactly in the cycle after each accepted exit
 record, with the record's warp (``lsu_done_after_exit_a``).
 
 ``orw_warpctl_chk``, bound in ``orw_warpctl``, runs in the top-level tests and
-in ``test-warpctl``. It asserts that the vector of the exit load names the
-warp of the loaded record and no other (``warpctl_exit_load_warp_a``), and that
-a record is loaded only for a warp whose drain report was high, while the warp
-had ended, in each of the four cycles before (``warpctl_exit_drained_a``). It
-also asserts that no warp is counted twice at its barrier
-(``warpctl_end_counted_once_a``) and that the arrived and ended counts of a busy
-barrier never add up to more than its warp count (``warpctl_bar_count_a``).
+in ``test-warpctl``. It follows each warp from its launch broadcast to the
+acceptance of its exit record, and the arrivals and ends of each CTA at its
+barrier, from the unit's port events. A release or a freed barrier must be
+backed by as many distinct warps as the CTA has (``warpctl_release_counted_a``,
+``warpctl_end_counted_once_a``), and an exit record is loaded only for a warp
+that has ended and whose drain report was high in the four cycles after its end
+(``warpctl_exit_drained_a``). The arrived and ended counts of a busy barrier
+never add up to more than its warp count (``warpctl_bar_count_a``).
+``orw_partition_chk``, bound in ``orw_partition``, counts the issue records not
+yet retired and the dispatches not yet answered of each warp, and asserts that
+both are zero while the partition reports the warp drained (``drained_retired_a``,
+``drained_answered_a``). It also asserts in range the warp numbers of the
+scoreboard lookups that write-back makes for accepted results.
 
 The operand checker keeps lane 0 of the last write of every register of every
 warp, and all 32 lanes of registers r1, r3, r4 and r80 of every warp. The
