@@ -39,13 +39,14 @@ two such rows.
        until the release. For the one cycle between them the warp is promotable, so a demoted
        warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
-     - ``.ci/run`` passed on the current tree in 77.3 minutes held to two cores by ``taskset`` on
-       a machine with no other work, against the target of 80 minutes, and in 84.3 minutes when
-       the other cores of the machine were busy. The margin is small. The two simulator builds
-       of the top level take about 20 minutes of the two cores, the mutants 21.6 minutes (of
-       which about 12 are the baseline build of the top level without coverage and 7 the three
-       SymbiYosys miters), and the proofs run beside the tests for 40 minutes. Every test,
-       proof or mutant added later adds to it.
+     - ``.ci/run`` was not timed on two cores on the current tree. On the tree before the prepared
+       compares of write-back it passed in 77.3 minutes held to two cores by ``taskset`` on a
+       machine with no other work, against the target of 80 minutes, and in 84.3 minutes when the
+       other cores of the machine were busy. Since then the mutants no longer build the top-level
+       simulator, which took about 12 of those minutes (a full ``make mutants`` took 10.7 minutes
+       on a busy machine of eight cores), while the RFC unit test has more cases and every
+       simulation more checkers. The two simulator builds of the top level take about 20 minutes
+       of the two cores, and the proofs run beside the tests for about 40 minutes.
    * - Spill and fill throughput
      - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
        and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
