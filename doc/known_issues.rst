@@ -218,8 +218,9 @@ two such rows.
        expect watchdog traps.
    * - RFC proof bounded at reduced sizes
      - The RFC and write-back are proved together for the first 9 cycles after reset at full rate
-       (``formal-orw_rfc-bmc``, 185 seconds of processor time) and the first 8 at half rate
-       (``formal-orw_rfc-halfbmc``, 217 seconds), at 4 lanes, 4 warps, 2 slots of 2 entries, 4
+       (``formal-orw_rfc-bmc``, 185 seconds of processor time on the RTL before the prepared
+       compares, 618 seconds on the current RTL on a machine busy with synthesis and layout) and
+       the first 8 at half rate (``formal-orw_rfc-halfbmc``, 217 seconds before), at 4 lanes, 4 warps, 2 slots of 2 entries, 4
        pending writes per warp, 4 registers and 2 data bits in each lane. The units move each lane
        whole without looking at it, so 2 bits tell the last write from any older one, and the data
        properties compare only those bits. Within the bound the cover tasks
