@@ -3,7 +3,7 @@ Architecture
 
 Oruro-WS holds 48 resident warps of 32 threads in two partitions of 24 warps.
 Each partition (``orw_partition``) has its own fetch, decode, scoreboard,
-scheduler, SIMT stacks, register-file half, register-file cache (RFC), operand
+scheduler, SIMT unit, register-file half, register-file cache (RFC), operand
 collectors and write-back. The partitions share the SFU, load-store (LSU) and
 media ports through ``orw_port_arb``, the warp controller ``orw_warpctl`` with
 its 16 CTA barriers, and the trap unit ``orw_trap`` with the APB register
@@ -73,15 +73,15 @@ to it (``orw_front_pkg``, ``orw_sched_pkg``, ``orw_collect_pkg``,
    * - pending-write entries per warp
      - 8
      - 8
-   * - on-chip stack entries per warp
-     - 8
-     - 8
+   * - convergence barriers per warp
+     - 16
+     - 16
 
-The stack unit (``orw_simt``: warps, lanes, stack depth and block size), the
+The SIMT unit (``orw_simt``: warps, lanes and convergence barriers), the
 RFC (``orw_rfc``: lanes, slots and entries per slot) and write-back
 (``orw_wb``: lanes, warps, slots and entries per slot) take their sizes as
 module parameters whose defaults are the values above. The formal proofs build
-the stack unit at 4 warps, 4 lanes and a stack depth of 3, and the RFC with
+the SIMT unit at 4 warps, 4 lanes and 3 convergence barriers, and the RFC with
 write-back at 4 lanes, 4 warps, 2 slots and 2 entries per slot. The port
 arbiter is proved at its full size.
 
@@ -164,7 +164,7 @@ wrapper, addressed by way, set and 16-byte beat.
        miss-register allocation or merge on a miss.
      - ``data_*_d``, macro read data
    * - Data
-     - Word selection, stop after BRA, BRX, SYNC, BAR, EXIT or a fault, PC
+     - Word selection, stop after BRA, BRX, BSYNC, BAR, EXIT, YIELD or a fault, PC
        advance, return of the credit of undelivered slots.
      - ``fetch_decode_packet``
 
@@ -173,7 +173,7 @@ its instruction buffer. A credit is taken at select and returned when decode
 pops the entry or when the data stage delivers fewer instructions than were
 reserved. After a redirecting opcode or a fault the run bit is cleared, and the
 warp fetches again only when ``orw_simt`` sends the next PC. A launch clears
-the run bit and the stack unit then sends the start PC as a redirect.
+the run bit and the SIMT unit then sends the start PC as a redirect.
 
 A hit in a cycle in which a refill beat writes the macro is dropped and
 fetched again, because the refill owns the macro. A fault (PC outside the code
@@ -213,9 +213,9 @@ and marks refills in progress as stale, so their lines are not kept.
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* BAR stops fetch like BRA, BRX, SYNC and EXIT.
+* BAR stops fetch like BRA, BRX, BSYNC, EXIT and YIELD.
 * Fetch eligibility comes from the scheduler (running, not killed, head not
-  in a long wait). A fill or barrier wait is not part of it, but such a warp is
+  in a long wait). A barrier wait is not part of it, but such a warp is
   demoted at once and then loses eligibility.
 
 Decode and instruction buffer
@@ -421,7 +421,7 @@ pick therefore starts again from its head. Once a warp's fault is seen, its pick
 and select stages are cancelled in that cycle in this way, and nothing more of
 the warp issues. An instruction that is in the issue stage in the cycle the
 fault is seen has already issued. It is younger than the fault, so its entry is
-squashed, and the stack unit does not apply it (see SIMT stack).
+squashed, and the stack unit does not apply it (see SIMT unit).
 
 The select takes the entry number and sequence number at the warp's tail, plus
 one when an instruction of the same warp issues in the same cycle. It reads
@@ -505,24 +505,57 @@ Differences from the reviewed architecture
 * At half rate the scheduler still issues up to one instruction per cycle.
   Throughput is bounded by collector and port occupancy instead.
 
-SIMT stack
-----------
+SIMT unit
+---------
 
-``orw_simt`` holds, for each warp, the active, exited and launch masks, the
-predicate registers P0 to P6 (``orw_simt_pred``), the top stack entry in flops
-with the entry count, the ring position of the bottom entry in the stack RAM,
-the backing-store address of the next block, and one pending control
-operation. The stack RAM is one 256x64 single-port macro per partition with
-eight levels per warp. Control instructions, including NOP and SSY, run
-through a short pipeline, and the warp issues nothing else until its operation
-completes (``simt_sched_wait``). ``simt_sched_wait_long`` marks a warp whose
-operation waits for a fill (requested, outstanding or being written) or at a
-barrier, which the scheduler treats as a long wait.
+``orw_simt`` keeps the thread state of every warp of its partition and runs
+its control instructions. Each warp has a running mask (the active mask sent to
+the scheduler), a runnable mask, a waiting mask and an exited mask, and every
+lane of a launched warp is in exactly one of the four. The unit also holds, for
+each warp, the 16 convergence barrier masks, the lane pointer, the
+backward-branch count, the quantum latched at launch, the predicate registers
+P0 to P6 (``orw_simt_pred``) and one pending control operation. All of it is
+in flops.
 
-``orw_simt`` holds the warp state, the Pick, Read and Execute registers, the
-stack RAM and the spill unit. The pending operations are captured and kept in
-``orw_simt_slot``, and the outcome of a step in the Execute stage is decided
-in ``orw_simt_step``.
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Per warp
+     - Per partition (24 warps)
+   * - thread PCs, one 32-bit PC per lane
+     - 1,024 bits
+     - 24,576 flops
+   * - barrier of each waiting lane, 4 bits per lane
+     - 128 bits
+     - 3,072 flops
+   * - convergence barriers B0 to B15
+     - 512 bits
+     - 12,288 flops
+   * - running, runnable, waiting and exited masks
+     - 128 bits
+     - 3,072 flops
+   * - lane pointer, backward-branch count, quantum
+     - 21 bits
+     - 504 flops
+
+The thread PCs are kept per lane, an array of 24 PCs for each lane, because a
+BRX writes up to 32 different PCs of one warp in one cycle and a selection
+reads all 32 PCs of one warp. The PC of a running lane is not kept, because the
+running group's PC is carried by its instructions and is written when the
+group is parked. A waiting lane's PC holds the address after its BSYNC, at
+which it resumes. A PC keeps all 32 bits, so a misaligned BRX target still
+reaches fetch and traps with misaligned PC when its group is selected. The
+barrier masks are flops because an EXIT checks all 16 barriers of its warp in
+one step.
+
+Operation pipeline
+~~~~~~~~~~~~~~~~~~
+
+Every control instruction, including NOP, BSSY and YIELD, runs through the
+operation pipeline, and the warp issues nothing else until its operation
+completes (``simt_sched_wait``). ``simt_sched_wait_long`` marks a warp that
+waits at a BAR, which the scheduler treats as a long wait.
 
 .. list-table::
    :header-rows: 1
@@ -532,108 +565,132 @@ in ``orw_simt_step``.
      - Registers at its end
    * - Capture (I)
      - The issued control instruction (or a launch) is stored as the warp's
-       pending operation with its step, lane mask and entry. Its branch target
-       is added from the registered PC and immediate and written one cycle
-       later, before the operation can reach the Read stage. The Pick stage
-       registers only the warp, and the Read stage takes the operation from
-       ``slot_q``.
+       pending operation with its step, lane mask, barrier number and PC. Its
+       branch target is added from the registered PC and immediate one cycle
+       later, before the operation can reach the Read stage.
      - ``slot_q``
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
-       targets, a barrier, a spill or a fill, and not already in the pipeline.
-     - ``r_*_q``
+       targets or a barrier, and whose warp is not in the operation or
+       selection stages.
+     - warp number
    * - Read (I+2)
-     - A push step writes the old top into its RAM level, a pop step reads the
-       entry below the top.
-     - ``x_*_q``, RAM read data
+     - The warp's masks, barrier masks, waiting-lane barriers, pointer and
+       counts are read into the Execute registers.
+     - ``x_*_q``
    * - Execute (I+3)
-     - The step is applied to masks, top and count, and the outcome is
-       decided.
-     - redirect, completion, barrier arrival and exit outputs
+     - The step is applied. Parked lanes get their PCs, arriving lanes their
+       barrier, barrier masks are set, released and cleared, and the outcome
+       is decided (continue, switch, trap or end).
+     - thread state, barrier masks, thread PCs, the Output or Selection
+       registers
    * - Output (I+4)
-     - ``simt_fetch_redirect_*``, ``simt_sb_complete_*`` and the barrier and
-       exit events are valid.
+     - For an operation that does not switch, ``simt_fetch_redirect_*``,
+       ``simt_sb_complete_*`` and the barrier and exit events are valid.
      -
 
-The steps follow the stack semantics of the Instruction set specification.
-SSY pushes a RECONV entry. A divergent BRA pushes a DIVERGE entry for the
-fall-through PC with the not-taken lanes. A DIVERGE push whose PC equals the
-DIVERGE entry on top merges into it. SYNC pops and checks the PC of a RECONV
-entry. EXIT clears its lanes and pops when no lane is left. A popped mask is
-cleared of exited lanes, an entry left empty is discarded and the pop repeated
-as a separate step, and an empty stack ends the warp.
+The steps follow the Instruction set specification. BSSY writes the lane mask
+into its barrier. BSYNC forms the arriving lanes (lane mask and barrier), the
+lanes waiting at that barrier (waiting lanes whose 4-bit barrier matches) and
+the release condition, which is that the barrier less the exited, waiting and
+arriving lanes is empty. A released BSYNC makes every lane of the group and the
+waiting lanes of the barrier the running group at PC + 8 and clears the
+barrier. A BSYNC that does not release parks the arriving lanes as waiting,
+with PC + 8 and the barrier number, and switches when no lane passes. BRA
+parks the not-taken lanes of a partial branch at PC + 8 and continues the
+taken lanes at the target. EXIT moves its lanes to the exited mask and then
+checks every barrier at once. A barrier is released when some lane waits at
+it and the barrier less the exited and waiting-at-it lanes is empty, and its
+waiting lanes become runnable with the PCs they hold. YIELD parks the group
+at PC + 8. A taken backward BRA or BRX increments the backward-branch count up
+to the quantum, and when the count reaches the quantum and the runnable mask
+is not empty after the step, the running group is parked at the target and the
+warp switches.
 
 BRX waits for its targets, which a collector reads like any operand and sends
-whole through ``orw_simt_brx``. That unit takes the target of the lowest lane
-of the lane mask and the mask of lanes that share it. Guard-false lanes are
-pushed first as a DIVERGE entry for PC+8. The lanes whose target differs from
-that of the lowest lane are then pushed as a DIVERGE entry for the BRX itself,
-so each unique target runs in turn.
+whole through ``orw_simt_brx``. That unit registers the row and the lowest
+lane of the lane mask, then selects the lowest lane's target in one stage and
+compares every lane's target with it in the next, and hands the target, the
+mask of lanes that share it and the row to the slot. The row is written into
+the thread PCs of the lanes of the lane mask in that cycle, which is safe
+because those lanes are running and their stored PCs are unused. In its
+Execute stage a BRX with an empty lane mask continues at PC + 8. Otherwise the
+lanes of the lane mask outside the shared mask become runnable at the targets
+already written, the lanes of the group outside the lane mask are parked at
+PC + 8, and the shared lanes continue at the target.
+
+Group selection
+~~~~~~~~~~~~~~~
+
+An operation that switches passes from Execute into the selection stages
+instead of Output. The selection reads the state that Execute has just written,
+so no bypass is needed, and one selection of each partition is in each stage
+at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What happens
+     - Registers at its end
+   * - Lead (I+4)
+     - The candidates are formed from the runnable mask, less the group that
+       has just parked itself when another lane is runnable. The leader is
+       picked by rotation from the lane pointer (``orw_pick_rotate``). The
+       32 thread PCs of the warp are read from the per-lane arrays.
+     - leader (one-hot), PCs of the warp, runnable mask
+   * - Select (I+5)
+     - The leader's PC is selected from the 32 registered PCs.
+     - leader PC
+   * - Compare (I+6)
+     - Every runnable lane's PC is compared with the leader's PC on all 32
+       bits.
+     - new running group
+   * - Commit (I+7)
+     - The group moves from runnable to running, the pointer moves past the
+       leader and the count is cleared. The redirect, completion and switch
+       events are valid.
+     -
+
+No stage holds more than one of the wide steps: the 24:1 read of the PCs and
+the 32-lane rotation pick share the Lead stage but lie on separate paths, the
+Select stage is one 32:1 one-hot select, and the Compare stage is 32
+comparators of 32 bits. When the candidates are empty, the selection still
+passes through the stages with no group. At Commit the warp then ends if no
+lane waits, which reports the exit to the warp controller as the last EXIT
+did, or completes its operation with convergence deadlock if some lane waits.
+The switch event of a commit with a group is counted in SWITCHES, and one made
+by YIELD or the quantum also in YIELDS.
 
 BAR checks the lane mask against the live lanes, reports the arrival to the
 warp controller and waits for release or timeout. Faults of control
-instructions (stack underflow, mismatched reconvergence, spill limit, barrier
-partial mask, barrier timeout, and poison of a spill or fill) complete the
-entry with its cause. A killed warp's pending operation is completed without
-effect, even while it waits for targets or a barrier. An operation of a warp
-that is stopped (``sb_sched_stopped``, taken as ``sb_simt_stopped``) is treated
-the same way at its pick and in its Execute stage. The stop rises in the cycle
+instructions (barrier partial mask, barrier timeout and convergence deadlock)
+complete the operation with their cause. A killed warp's pending operation is
+completed without effect, even while it waits for targets or a barrier. An
+operation of a warp that is stopped (``sb_sched_stopped``, taken as
+``sb_simt_stopped``) is treated the same way at its pick, in its Execute stage
+and in every selection stage, so a selection of a killed or stopped warp ends
+with no redirect and changes no thread state. The stop rises in the cycle
 after the fault is seen, no later than the first pick of a control instruction
-issued in that cycle. Such an instruction therefore changes no stack, mask,
-memory or fetch state. The stop alone marks the operations to squash, because a
-squashed entry always belongs to a stopped warp. A squashed BRX completes its
-entry here, not in the collector.
+issued in that cycle. Such an instruction therefore changes no thread state,
+barrier, mask, memory or fetch state. The stop alone marks the operations to
+squash, because a squashed entry always belongs to a stopped warp. A squashed
+BRX completes its entry here, not in the collector.
 
-Spill and fill
-~~~~~~~~~~~~~~
+Results of a parked group that are still in flight write their registers and
+predicates by the lane mask that they carry, and the scoreboard keeps its
+pending entries per warp, so the next group of the warp waits for them as for
+its own.
 
-``orw_simt_spill`` serves all warps of the partition with one request register
-to the LSU arbiter, a RAM sequencer and a two-block fill queue. A push onto a
-full stack (eight entries, no merge) asks for a spill and retries when it is
-done. If the next block would pass the backing-store limit, the push traps
-with spill limit instead. The sequencer reads the bottom four levels, the block
-is sent as an ST with ``tag.simt`` set, and the count drops to four. Up to
-three spill stores per warp may be outstanding. A store counts as outstanding
-from the cycle its block is loaded into the request register until its response
-arrives, including any wait for the port. A pop that empties the on-chip
-stack while blocks are spilled asks for a fill. The fill is requested only when
-the warp has no spill store outstanding, its response is queued, and the
-sequencer writes three entries into the RAM and the fourth into the top, which
-sets the count to four. A fill takes the request register ahead of a spill, and
-a fill write takes the RAM ahead of a spill read. The sequencer holds the RAM
-against the control pipeline while it runs.
-
-The spill and fill picks are registered round robins with one-hot grants. Each
-makes its next pick for both outcomes of the current start, and the start only
-chooses between them. A pick is one cycle old, and a start also requires that
-the picked warp still requests in that cycle. A spill request clears when the
-block is loaded into the request register, and a fill request clears when the
-load starts. A kill clears the requests of the warp that have not started. A
-fill that has started is tracked until its block is written, and the warp does
-not read as idle before then. The request register and the sequencer registers
-load the candidate of the picks in every cycle in which they are free, so a
-start drives no wide enable.
-
-Spills and fills are not ordered with the loads and stores of their warp. They
-lie in the backing store, which no load or store may use, and the load-store
-unit performs them even while it discards the warp's loads and stores. The
-stack unit orders them among themselves, because a fill waits for the response
-of every spill store of its warp, which the load-store unit returns only once
-the store is performed, and no stack operation of the warp runs while its fill
-is outstanding. The launch check keeps stack_base a multiple of 32, so every
-spill and fill address is aligned and only an error of the memory system
-poisons one. A poisoned fill faults the control operation that waits for it. A
-poisoned spill store faults the next control operation of the warp to reach the
-Execute stage, so loads and stores issued after the push that spilled still
-take effect. The Instruction set specification leaves that record free.
+A launch sets the running mask to the launch mask at the start PC and the
+exited mask to the other lanes, clears the barriers, the pointer and the count,
+latches YIELD_QUANTUM and sends the start PC as a redirect.
 
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A fill waits for every outstanding spill store of the warp, not only the one
-  of its own block.
-* The top entry is in flops and the RAM holds the levels below it, in one
-  macro per partition.
+* A waiting lane stores its resume address (BSYNC + 8) rather than the BSYNC's
+  own PC, so a release by an EXIT needs no adder per lane.
 
 Operand collectors
 ------------------

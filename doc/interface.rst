@@ -81,7 +81,7 @@ Port          Dir    Type       Description
 launch_valid  in                launch request
 launch_ready  out               high from the second cycle after reset
 launch        in     launch_t   warp slot, CTA, barrier, warp count, start PC, lane
-                                mask, register base and count, backing store
+                                mask, register base and count
 exit_valid    out               exit record valid
 exit_ready    in                exit record ready
 exit          out    exit_t     warp slot, CTA, trapped flag and cause
@@ -100,14 +100,12 @@ start_pc       32      first instruction
 mask           32      lanes that run
 reg_base       10      first register-file row of the warp in its partition
 reg_count      9       registers per thread, 1 to 256
-stack_base     32      first byte of the backing store, a multiple of 32
-stack_limit    32      end of the backing store (exclusive)
 =============  ======  =========================================================
 
 Register r of the warp lives in row reg_base + r of its partition's register
 file. A launch is checked before it touches any state. It fails when the slot is
 not free, reg_count is 0 or above 256, reg_base + reg_count is above 1024,
-stack_base is not a multiple of 32 or is above stack_limit, cta_warps is 0 or above 48, the mask is empty,
+cta_warps is 0 or above 48, the mask is empty,
 the barrier id belongs to another CTA, or the CTA already has cta_warps warps
 or gave another cta_warps before. A failed launch is still accepted, changes no
 slot, and queues an error record {warp, cta, start_pc, launch error, mask}.
@@ -115,8 +113,7 @@ Launches of the warps of one CTA may arrive at any time and in any order.
 
 A warp ends when all its lanes have exited or it traps. After it ends, the
 block waits until every instruction of the warp has written back or been
-squashed, no stack spill or fill of it is outstanding and its register-file
-cache entries are written back. Then it sends one exit record. The slot's
+squashed and its register-file cache entries are written back. Then it sends one exit record. The slot's
 ``warp_free`` bit rises in the cycle after the record is accepted, and the slot
 may be launched again from that cycle on. If an instruction older than an EXIT
 traps while the warp drains, the exit record reports the trap. A barrier id is
@@ -173,7 +170,7 @@ operand 0 is the address register and operand 1 the data register. Lanes outside
 ==========  ======  =============================================================
 result_t    Width   Meaning
 ==========  ======  =============================================================
-tag         11      the dispatch tag
+tag         10      the dispatch tag
 mask        32      lanes written, equal to the dispatch mask
 data        1024    result lanes
 pred_value  32      predicate result of ISETP, ISETPI and FSETP
@@ -183,7 +180,6 @@ poison      1       the instruction faulted
 =========  ======  ==============================================================
 tag_t      Width   Meaning
 =========  ======  ==============================================================
-simt       1       stack spill or fill traffic (LSU only)
 partition  1       partition of the instruction
 warp       5       warp within the partition
 entry      3       pending-write entry of the instruction
@@ -203,11 +199,6 @@ half's lanes in its low 16 bits. Both halves carry operands read before the
 first half is dispatched. On a shared port, dispatches of other instructions may
 come between the two halves. Each half returns its own result.
 
-Stack spill and fill use the LSU port with ``tag.simt`` = 1, ``tag.entry`` = 0
-and lane mask 0xFF. A spill is an ST whose operand 0 holds the eight word
-addresses of the block and operand 1 the eight words. A fill is an LD of the
-eight words of a block. These accesses lie in the warp's backing store.
-
 An SFU dispatch follows the previous one by at least four cycles at full rate
 and eight at half rate, so ``sfu_dispatch_valid`` stays low in the three (or
 seven) cycles after each SFU transfer. Every
@@ -219,8 +210,7 @@ to be dispatched.
 Load-store port
 ~~~~~~~~~~~~~~~
 
-The LSU port carries the loads and stores of programs (``tag.simt`` = 0) and
-the spill and fill accesses of the stack units (``tag.simt`` = 1). An access is
+The LSU port carries the loads and stores of programs. An access is
 one dispatch, so at half rate each LD or ST is two accesses, its low half and
 its high half. A warp is named by ``tag.partition`` and ``tag.warp``. The
 load-store unit must handle the loads and stores of programs as follows.
@@ -251,30 +241,12 @@ load-store unit must handle the loads and stores of programs as follows.
 
 The block presents the loads and stores of one warp in program order. At half
 rate the high half of an LD or ST follows its low half with no load or store of
-the same warp between them, although accesses of other warps and spills and
-fills of the same warp may come between. Every load or store that follows a
+the same warp between them, although accesses of other warps may come between. Every load or store that follows a
 poisoned load or store of its warp belongs to an instruction younger than the
 faulting one, which the block squashes, so the discarded accesses are those
 that a precise trap leaves without effect. The poison of a discarded result
 keeps write-back from writing its register even when it returns before the
 result of the faulting access.
-
-A spill or fill lies in the backing store of its warp, from stack_base up to
-stack_limit of the warp's launch. That range is a backing store from the cycle
-in which the launch is accepted until the warp's ``lsu_warp_done`` pulse, and
-no load or store may use it in that time (see Memory in the Instruction set
-specification). The CTA dispatcher must not launch warps whose backing stores
-overlap. Spills and fills are not ordered with the loads and stores of their
-warp, because they never share an address. The unit performs them while it
-discards the warp's loads and stores, and starts no discard when it answers one
-with ``poison``. The result of a spill is returned only once the spill has been
-performed, and a fill presented after that result has been returned reads the
-spilled words. Spills and fills that are outstanding together may be performed
-in any order. The stack unit never has a spill and a fill of one warp
-outstanding together, and it presents a fill only after the results of every
-spill of the warp. The addresses of spills and fills are 4-byte aligned and lie
-in the backing store, so the unit answers one with ``poison`` only for an error
-of the memory system.
 
 =====================  =====  =====  ====================================================
 Port                   Dir    Width  Description
@@ -474,8 +446,7 @@ the model.
 
 The model leaves out the following.
 
-* Spill and fill accesses and the stack unit, since they are outside the order
-  rules.
+* The SIMT unit and its group switches.
 * Register hazards, the limit of eight pending entries, collector and credit
   limits and the port arbiter. Only the hazard rules of stores, BAR and
   control instructions are kept.
@@ -548,6 +519,9 @@ Offset  Name             Access  Reset         Fields
 0x02C   ERRQ_MASK        RO      0x00000000    head record lane mask
 0x030   COUNTER_CLEAR    WO                    any write clears every counter
 0x034   ID               RO      0x00003000    [0] half rate, [15:8] warp slots (48)
+0x038   YIELD_QUANTUM    RW      0x00000040    [7:0] taken backward branches before a group
+                                               yields to another runnable lane (0 acts as
+                                               1), latched by each warp at its launch
 0x040   CYCLES           RO      0             cycles since the counters were cleared
 0x044   ISSUED_P0        RO      0             instructions issued by partition 0
 0x048   ISSUED_P1        RO      0             instructions issued by partition 1
@@ -558,8 +532,8 @@ Offset  Name             Access  Reset         Fields
 0x05C   RFC_EVICTIONS    RO      0             dirty RFC entries written to the banks
 0x060   BANK_CONFLICTS   RO      0             cycles in which a bank read waited for its bank
 0x064   PORT_WAIT        RO      0             cycles in which a ready shared-port request waited
-0x068   SPILLS           RO      0             stack blocks spilled
-0x06C   FILLS            RO      0             stack blocks filled
+0x068   SWITCHES         RO      0             group selections after a switch
+0x06C   YIELDS           RO      0             switches made by YIELD or by the quantum
 0x070   ICACHE_MISSES    RO      0             L0 instruction cache misses
 0x074   TRAPS            RO      0             warp traps (launch errors are not counted)
 ======  ===============  ======  ============  ===================================================
@@ -585,7 +559,7 @@ Writing ICACHE_INV invalidates both L0 caches. Fetches that are outstanding at
 that moment complete, and their lines are not kept. Changes of CODE_BASE and
 CODE_LIMIT apply to fetches that start after the write, and should be made while
 no warp runs. A new watchdog limit or barrier timeout applies to the counts in
-progress.
+progress. A new YIELD_QUANTUM applies to the warps launched after it.
 
 Trace
 -----
@@ -625,8 +599,9 @@ two cycles that lead to an issue in C.
 stall_reason_e  Value  Meaning
 ==============  =====  ==============================================================
 NoWarp          0      no warp was running
-Stack           1      the stack unit held the warp, or a control instruction of the
-                       warp was issued and not yet completed by the stack unit
+Control         1      a control instruction of the warp was issued and not yet
+                       completed by the SIMT unit, which includes a group switch
+                       and a wait at a BAR
 Buffer          2      the warp had no instruction left to pick: its instruction
                        buffer was empty, or both entries were already taken by the
                        pick and select stages
@@ -649,13 +624,13 @@ A warp is running when it is bound to an active slot, has not ended and has not
 been demoted. The reason is chosen as follows. If the pick of cycle C-2 chose a
 warp, the reason is Cancel. Otherwise, if no warp was running in cycle C-2, it
 is NoWarp. Otherwise each running warp is given the first reason of the order
-Other, Stack, Buffer, Scoreboard, Credit, Collector that applies to it, judged
+Other, Control, Buffer, Scoreboard, Credit, Collector that applies to it, judged
 on the instruction it would issue next. The record carries the reason that
 comes last in that order among all running warps, which names the obstacle that
 the most advanced warp met.
 
 The pick of cycle C-2 judges a warp on registered state of cycle C-3 (scoreboard
-ready, buffer valid bits, stack-unit wait, kill, stop, launch) and on the
+ready, buffer valid bits, SIMT-unit wait, kill, stop, launch) and on the
 credits, collectors and demotion choice of cycle C-2. That state is internal, so
 a testbench can check exactly that one record is valid per cycle and when
 Cancel applies. The other reasons classify the cycles for a performance
@@ -668,8 +643,8 @@ Once a fault of a warp is seen (a poisoned result, a faulting control
 instruction, a fetch or decode fault reaching issue, the watchdog or a kill),
 no further instruction of the warp issues. An instruction that issues in the
 same cycle as the fault is seen has an issue record, retires squashed and has
-no effect. A control instruction among them changes no stack, mask, memory or
-fetch state.
+no effect. A control instruction among them changes no thread state, convergence
+barrier, mask, memory or fetch state.
 
 A squashed instruction that has not been presented at an execution port by the
 end of the cycle in which the fault is seen is withdrawn and never appears
@@ -735,10 +710,11 @@ a watchdog trap after a poisoned access         a store of the warp presented af
                                                 poisoned access is discarded and writes
                                                 nothing, although the record names the
                                                 watchdog
-a spill or fill and a load or store of a warp   in any order, since they never share an
-                                                address
-a spill and a later fill of the same block      the fill is presented after the spill's result
-                                                and reads the spilled words
+a kill or trap during a group selection         the selection is dropped with no fetch
+                                                redirect, and the warp issues nothing more
+a YIELD_QUANTUM write and a launch              a launch accepted at least four cycles after
+                                                the write latches the new value, and one
+                                                within four cycles latches either value
 a killed warp and its CTA's barrier             the killed warp counts as ended once its exit
                                                 record is loaded, after its drain
 a kill of a warp that ended on its exit event   the warp is not counted again at its barrier,

@@ -47,6 +47,8 @@ DI      d, imm16
 P2      d[14:12] destination predicate (0 to 6), d[17:15] compare code,
         d[19:18] zero, a, b. The d hint must be zero.
 P1I     as P2 with imm16 in place of b
+B       d[15:12] convergence barrier (0 to 15), d[19:16] zero. The d hint
+        must be zero.
 ======  ===================================================================
 
 The guard field is used by every opcode.
@@ -58,12 +60,13 @@ Opcodes
 Opcode  Name     Port   Format                                    Result per lane
 ======  =======  =====  ========================================  ===================================
 0x00    NOP      ctrl   none                                      none
-0x01    SSY      ctrl   imm16                                     push reconvergence point
+0x01    BSSY     ctrl   B                                         set a convergence barrier
 0x02    BRA      ctrl   imm16                                     relative branch of the guarded lanes
 0x03    BRX      ctrl   a                                         indirect branch to byte address a
-0x04    SYNC     ctrl   imm16                                     pop
+0x04    BSYNC    ctrl   B                                         wait at a convergence barrier
 0x05    BAR      ctrl   none                                      CTA barrier
 0x06    EXIT     ctrl   none                                      the guarded lanes exit
+0x07    YIELD    ctrl   none                                      switch to another group
 0x10    IADD     alu    R2                                        a + b
 0x11    ISUB     alu    R2                                        a - b
 0x12    AND      alu    R2                                        a & b
@@ -125,7 +128,7 @@ Opcode  Name     Port   Format                                    Result per lan
                         the data register's hint.
 ======  =======  =====  ========================================  ===================================
 
-Branch and reconvergence targets are PC + 8 + imm16 * 8, where PC is the address
+Branch targets are PC + 8 + imm16 * 8, where PC is the address
 of the instruction itself. A register source is read as a 32-bit value. ST reads
 its d field as a register source and writes no register.
 
@@ -187,55 +190,108 @@ correct hint.
 Control flow
 ------------
 
-Each warp has a PC, an active mask, an exited mask and a reconvergence stack.
-A stack entry holds a kind (RECONV or DIVERGE), a PC and a lane mask.
+Every thread of a warp has its own PC and a state, which is running,
+runnable, waiting at a convergence barrier, or exited. The live threads are
+those that have not exited. A warp runs one group of threads at a time, given
+by a PC and the mask of the threads that execute at it. The group's mask is the
+warp's active mask, and it is never empty except during a switch. At launch the
+threads of the launch mask form the running group at the start PC and the
+other threads are exited.
 
-SSY L
-   Pushes {RECONV, L, active mask} and continues at PC + 8.
+Each warp has 16 convergence barriers, B0 to B15. A barrier is a mask of
+participating threads, and an empty mask is an unset barrier. A launch clears
+all 16.
+
+The lane mask of a control instruction is the active mask and its guard, as
+for every instruction. In the rules below, the group continues at an address
+when the running group keeps its mask and fetches from there. A thread that is
+parked keeps its PC and becomes runnable.
+
+BSSY Bb
+   Sets Bb to the lane mask and continues at PC + 8.
+
+BSYNC Bb
+   The lanes of the lane mask that are in Bb arrive at Bb, and the other lanes
+   of the group pass. If every live lane of Bb is now waiting at Bb or
+   arriving, Bb is released. The lanes waiting at Bb, the arriving lanes and
+   the passing lanes then continue at PC + 8 as one running group, and Bb is
+   cleared. Otherwise the arriving lanes wait at Bb, with PC + 8 as the
+   address at which each resumes, and the passing lanes continue at PC + 8.
+   If no lane passes, the warp switches.
 
 BRA T
-   The taken lanes are the instruction's lane mask. If every active lane is
-   taken, the warp continues at T. If none is taken, it continues at PC + 8.
-   Otherwise it pushes {DIVERGE, PC + 8, active lanes not taken} and continues
-   at T with the taken lanes.
+   The taken lanes are the lane mask. If every lane of the group is taken, the
+   group continues at T. If none is taken, it continues at PC + 8. Otherwise the
+   taken lanes continue at T as the running group, and the other lanes of the
+   group are parked at PC + 8.
 
 BRX a
-   Each lane of the lane mask names its own target in register a. Let T be the
-   target of the lowest lane of the lane mask and S the lanes whose target is T.
-   Active lanes outside the lane mask are pushed first as {DIVERGE, PC + 8}.
-   If S is not the whole lane mask, the other lanes of the lane mask are pushed
-   as {DIVERGE, PC of the BRX}. The warp continues at T with S. The BRX is thus
-   executed once for every unique target.
-
-SYNC L
-   Pops the top entry. The warp continues at the entry's PC with the entry's
-   mask less the exited lanes. A RECONV entry whose PC is not L traps with
-   mismatched reconvergence. SYNC on an empty stack traps with stack underflow.
-   If the new mask is empty, the entry is discarded and the pop is repeated
-   without the PC check. When the stack runs empty during such a repeat, every
-   lane has exited and the warp ends.
+   With an empty lane mask the group continues at PC + 8. Otherwise each lane
+   of the lane mask takes the byte address in its register a as its target.
+   Let T be the target of the lowest lane of the lane mask. The lanes of the
+   lane mask whose target equals T on all 32 bits continue at T as the running
+   group. The other lanes of the lane mask are parked at their own targets, and
+   the lanes of the group outside the lane mask are parked at PC + 8. Each
+   unique target therefore runs as a group of its own, and the BRX is not
+   executed again.
 
 EXIT
-   The lanes of the lane mask are added to the exited mask and leave the active
-   mask. If active lanes remain, the warp continues at PC + 8. Otherwise it pops
-   as a repeated SYNC does, and ends when the stack is empty.
+   The lanes of the lane mask exit, and the other lanes of the group continue
+   at PC + 8. Every barrier at which some lane waits, and whose live lanes are
+   now all waiting at it, is then released. Its waiting lanes become runnable
+   at their resume addresses and the barrier is cleared. If no lane of the
+   group remains, the warp switches.
+
+YIELD
+   Parks the group at PC + 8 and switches.
 
 BAR
-   The lane mask must equal the warp's live lanes (the launch mask less the
-   exited lanes), or the warp traps with barrier partial mask. The warp waits
-   until every warp of its CTA has arrived at the barrier or ended, then
-   continues at PC + 8.
+   The lane mask must equal the warp's live lanes, or the warp traps with
+   barrier partial mask. A BAR reached by a group that does not hold every
+   live lane therefore traps. The warp waits until every warp of its CTA has
+   arrived at the barrier or ended, then continues at PC + 8.
 
-A push of a DIVERGE entry whose PC equals that of the DIVERGE entry on top of the
-stack merges into it by OR of the masks. A loop whose lanes leave on different
-iterations therefore uses one entry.
+NOP
+   Continues at PC + 8.
 
-The stack has no architectural depth limit. The hardware keeps eight entries of
-each warp on chip and spills the bottom four as one 32-byte block to the warp's
-backing store. Block k lies at stack_base + 32k and holds four 8-byte entries.
-The layout of an entry in the block is not architectural. A push that needs
-block k where stack_base + 32(k + 1) exceeds stack_limit traps with spill
-limit.
+A target is not checked by the branch that makes it. A group whose PC lies
+outside the code window or is misaligned traps when its first instruction is
+fetched, with that PC in the record.
+
+Group selection
+~~~~~~~~~~~~~~~
+
+A switch parks nothing by itself. It selects the next group from the runnable
+threads. Each warp keeps a lane pointer, which is lane 0 after launch.
+
+1. The candidates are the runnable lanes. When the switch was made by YIELD
+   or by the quantum, the lanes of the group that has just parked itself are
+   left out, unless no other lane is runnable.
+2. The leader is the first candidate at or after the lane pointer, counting
+   upward and wrapping from lane 31 to lane 0.
+3. The new running group is every runnable lane whose PC equals the leader's
+   PC on all 32 bits. Threads parked at one PC therefore merge.
+4. The lane pointer moves to the lane after the leader, and the backward-branch
+   count of the warp is cleared.
+
+If no lane is runnable and none waits, the warp has ended. If no lane is
+runnable and some wait, the warp traps with convergence deadlock. Its record
+names the instruction that made the switch, with that instruction's lane mask.
+
+A taken backward branch is a BRA or BRX whose running group continues at a
+target not above the PC of the branch itself. Each warp latches YIELD_QUANTUM
+at its launch (a value of 0 acts as 1), so a later write of the register does
+not change a running warp. After each taken backward branch, the count of the
+warp is incremented unless it already equals the quantum. If the count now
+equals the quantum and some live lane outside the running group is runnable,
+the running group is parked at the target and the warp switches.
+
+A runnable lane that is not in a group that has just parked itself is in the
+group selected by one of the next 32 switches of its warp, because the pointer
+moves past every leader. A group that loops takes at most YIELD_QUANTUM
+backward branches while another lane of its warp is runnable. A spin loop in
+some lanes that waits for a store of other lanes of the same warp therefore
+completes.
 
 Memory
 ------
@@ -243,9 +299,7 @@ Memory
 LD and ST move 32-bit words. Each lane's address is its a register plus the
 sign-extended imm16. An address that is not 4-byte aligned, or that lies outside
 the memory the warp may use, returns a poisoned result from the load-store unit.
-The backing store of a resident warp is not part of the memory that any warp
-may use. Within a warp, memory
-operations take effect in program order. Across warps the order is free, except
+Within a warp, memory operations take effect in program order. Across warps the order is free, except
 that a store issued before a BAR is complete before any warp leaves that
 barrier.
 
@@ -258,10 +312,7 @@ instruction nor any younger one has an effect on registers, predicates, memory
 or barriers. When several instructions of a warp fault, the oldest in program
 order names the trap, whatever the order in which the faults were seen. The
 error record {warp, CTA, PC, cause, lane mask} is queued once every older
-instruction has completed. A trapped warp never runs again. The backing store
-is not program memory, and its contents are undefined once its warp has
-trapped, because a push younger than the fault can spill a block before the
-fault is seen.
+instruction has completed. A trapped warp never runs again.
 
 =====  ======================  ==============================================
 Code   Cause                   Raised when
@@ -272,16 +323,17 @@ Code   Cause                   Raised when
 3      PC window               the PC lies outside [CODE_BASE, CODE_LIMIT)
 4      misaligned PC           PC[2:0] is not zero
 5      fetch error             the instruction fetch returned an error
-6      stack underflow         SYNC on an empty stack
-7      mismatched              SYNC pops a RECONV entry of another PC
-       reconvergence
-8      spill limit             a push needs a block past stack_limit
+6      reserved                never raised
+7      reserved                never raised
+8      reserved                never raised
 9      barrier partial mask    BAR with a lane mask other than the live lanes
 10     barrier timeout         the warp waited at a barrier longer than
                                BAR_TIMEOUT cycles
 11     poisoned result         an execution unit returned a poisoned result
 12     watchdog                the warp issued nothing for WATCHDOG cycles
 13     launch error            a launch failed its checks (no warp runs)
+14     convergence deadlock    a switch found no runnable lane while some
+                               lanes wait at convergence barriers
 =====  ======================  ==============================================
 
 A fault found by fetch or decode is taken when its instruction would issue. The
@@ -296,11 +348,3 @@ have issued. A squashed store that was presented at the load-store port before
 the watchdog record, and not after a poisoned access of its warp, still writes
 memory. A barrier timeout traps every warp waiting at that barrier, each record
 naming its BAR.
-
-A spill or fill returns a poisoned result only for an error of the memory
-system. A poisoned fill traps the warp at the control instruction that waits
-for the fill. A poisoned spill traps the warp at a later control instruction,
-and which one depends on the latency of the spill. The loads and stores between
-the push that spilled and that instruction take effect. This outcome is free,
-so a reference model must accept a record that names any control instruction
-after the push.
