@@ -11,13 +11,13 @@ package orw_pkg;
   localparam int NumCollectors = 8;
   localparam int PendingEntries = 8;
   localparam int RfcEntries = 6;
-  localparam int StackEntries = 8;
   localparam int NumBanks = 4;
   localparam int BankRows = 256;
   localparam int PartitionRows = NumBanks * BankRows;
   localparam int MaxRegsPerThread = 256;
   localparam int NumPredicates = 8;
   localparam int NumBarriers = 16;
+  localparam int NumConvergenceBarriers = 16;
   localparam int ErrorQueueDepth = 32;
   localparam int ResultBuses = 4;
   localparam int ResultPorts = 5;
@@ -36,6 +36,8 @@ package orw_pkg;
   localparam int BankRowWidth = $clog2(BankRows);
   localparam int PredWidth = $clog2(NumPredicates);
   localparam int BarrierWidth = $clog2(NumBarriers);
+  localparam int ConvergenceBarrierWidth = $clog2(NumConvergenceBarriers);
+  localparam int YieldQuantumWidth = 8;
   localparam int SeqWidth = 16;
   localparam int PcWidth = 32;
   localparam int AddrWidth = 32;
@@ -101,6 +103,7 @@ package orw_pkg;
   localparam int FieldGuardLsb = 8;
   localparam int FieldGuardNegBit = 11;
   localparam int FieldDstLsb = 12;
+  localparam int FieldBarrierLsb = 12;
   localparam int FieldSrcALsb = 20;
   localparam int FieldSrcBLsb = 28;
   localparam int FieldSrcCLsb = 36;
@@ -113,12 +116,13 @@ package orw_pkg;
 
   typedef enum logic [OpcodeWidth-1:0] {
     OpNop     = 8'h00,
-    OpSsy     = 8'h01,
+    OpBssy    = 8'h01,
     OpBra     = 8'h02,
     OpBrx     = 8'h03,
-    OpSync    = 8'h04,
+    OpBsync   = 8'h04,
     OpBar     = 8'h05,
     OpExit    = 8'h06,
+    OpYield   = 8'h07,
     OpIadd    = 8'h10,
     OpIsub    = 8'h11,
     OpAnd     = 8'h12,
@@ -219,20 +223,13 @@ package orw_pkg;
     CausePcWindow       = 4'd3,
     CausePcMisaligned   = 4'd4,
     CauseFetchError     = 4'd5,
-    CauseStackUnderflow = 4'd6,
-    CauseReconvMismatch = 4'd7,
-    CauseSpillLimit     = 4'd8,
     CauseBarrierPartial = 4'd9,
     CauseBarrierTimeout = 4'd10,
     CausePoison         = 4'd11,
     CauseWatchdog       = 4'd12,
-    CauseLaunchError    = 4'd13
+    CauseLaunchError    = 4'd13,
+    CauseDeadlock       = 4'd14
   } cause_e;
-
-  typedef enum logic {
-    StackReconv  = 1'b0,
-    StackDiverge = 1'b1
-  } stack_kind_e;
 
   typedef logic [NumLanes-1:0] lane_mask_t;
   typedef logic [PcWidth-1:0] pc_t;
@@ -249,7 +246,6 @@ package orw_pkg;
 
   // dispatch and result tag
   typedef struct packed {
-    logic simt;
     logic partition;
     warp_id_t warp;
     entry_id_t entry;
@@ -277,6 +273,7 @@ package orw_pkg;
     logic [PredWidth-1:0] pred_src;
     logic imm_valid;
     logic [ImmWidth-1:0] imm;
+    logic [ConvergenceBarrierWidth-1:0] barrier;
     logic is_load;
     logic is_store;
     logic is_control;
@@ -325,8 +322,6 @@ package orw_pkg;
     lane_mask_t mask;
     row_addr_t reg_base;
     logic [RegCountWidth-1:0] reg_count;
-    logic [AddrWidth-1:0] stack_base;
-    logic [AddrWidth-1:0] stack_limit;
   } launch_t;
 
   // warp exit notification
@@ -343,8 +338,6 @@ package orw_pkg;
     logic [BarrierWidth-1:0] barrier;
     row_addr_t reg_base;
     logic [RegCountWidth-1:0] reg_count;
-    logic [AddrWidth-1:0] stack_base;
-    logic [AddrWidth-1:0] stack_limit;
   } warp_info_t;
 
   // trace records
@@ -366,7 +359,7 @@ package orw_pkg;
   // why a scheduler cycle issued nothing
   typedef enum logic [2:0] {
     StallNoWarp     = 3'd0,
-    StallStack      = 3'd1,
+    StallControl    = 3'd1,
     StallBuffer     = 3'd2,
     StallScoreboard = 3'd3,
     StallCredit     = 3'd4,
@@ -392,22 +385,12 @@ package orw_pkg;
     lane_mask_t mask;
   } error_record_t;
 
-  // stack entry as stored on chip and in the backing store
-  typedef struct packed {
-    stack_kind_e kind;
-    logic [PcWidth-4:0] pc_word;
-    lane_mask_t mask;
-  } stack_entry_t;
-
-  localparam int StackEntryWidth = $bits(stack_entry_t);
-  localparam int SpillEntries = 4;
-  localparam int SpillBlockBytes = 32;
-
   // control registers seen by the units
   typedef struct packed {
     logic rfc_enable;
     logic icache_invalidate;
     logic [15:0] quantum;
+    logic [YieldQuantumWidth-1:0] yield_quantum;
     pc_t code_base;
     pc_t code_limit;
     logic [23:0] barrier_timeout;
@@ -423,8 +406,8 @@ package orw_pkg;
     logic [2:0] rfc_allocations;
     logic [2:0] rfc_evictions;
     logic bank_conflict;
-    logic spill;
-    logic fill;
+    logic switched;
+    logic yielded;
     logic icache_miss;
   } part_events_t;
 
