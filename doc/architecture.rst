@@ -484,9 +484,9 @@ commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
 is not picked, and the choice is held until it commits, so the warp chosen is
 never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
-first. A warp has ended when its active mask is empty and the stack unit holds no operation,
-spill or fill of it (``simt_sched_wait`` low). An EXIT that empties a reconvergence entry leaves
-the mask empty for the cycles in which the stack pops further, and the warp's RFC entries must
+first. A warp has ended when its active mask is empty and the SIMT unit holds no operation
+of it (``simt_sched_wait`` low). An EXIT that empties the group leaves the mask empty for the
+cycles of the selection, while ``simt_sched_wait`` stays high, and the warp's RFC entries must
 not be dropped then. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
@@ -572,7 +572,8 @@ waits at a BAR, which the scheduler treats as a long wait.
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
        targets or a barrier, and whose warp is not in the operation or
-       selection stages.
+       selection stages. No warp is picked in a cycle in which the Lead stage
+       holds a selection, so an Output never falls in the cycle of a Commit.
      - warp number
    * - Read (I+2)
      - The warp's masks, barrier masks, waiting-lane barriers, pointer and
@@ -581,19 +582,23 @@ waits at a BAR, which the scheduler treats as a long wait.
    * - Execute (I+3)
      - The step is applied. Parked lanes get their PCs, arriving lanes their
        barrier, barrier masks are set, released and cleared, and the outcome
-       is decided (continue, switch, trap or end).
+       is decided (continue, switch, or a barrier partial mask trap). End and
+       deadlock are decided at Commit.
      - thread state, barrier masks, thread PCs, the Output or Selection
        registers
    * - Output (I+4)
-     - For an operation that does not switch, ``simt_fetch_redirect_*``,
-       ``simt_sb_complete_*`` and the barrier and exit events are valid.
+     - For an operation that does not switch, ``simt_sb_complete_*`` and the
+       barrier events are valid, and ``simt_fetch_redirect_*`` for every step
+       after which fetch stops. NOP and BSSY send no redirect, because fetch
+       does not stop after them.
      -
 
 The steps follow the Instruction set specification. BSSY writes the lane mask
 into its barrier. BSYNC forms the arriving lanes (lane mask and barrier), the
 lanes waiting at that barrier (waiting lanes whose 4-bit barrier matches) and
-the release condition, which is that the barrier less the exited, waiting and
-arriving lanes is empty. A released BSYNC makes every lane of the group and the
+the release condition, which is that the barrier less the exited lanes, the
+lanes waiting at that barrier and the arriving lanes is empty. Lanes that wait
+at another barrier do not count. A released BSYNC makes every lane of the group and the
 waiting lanes of the barrier the running group at PC + 8 and clears the
 barrier. A BSYNC that does not release parks the arriving lanes as waiting,
 with PC + 8 and the barrier number, and switches when no lane passes. BRA
@@ -610,8 +615,11 @@ warp switches.
 BRX waits for its targets, which a collector reads like any operand and sends
 whole through ``orw_simt_brx``. That unit registers the row and the lowest
 lane of the lane mask, then selects the lowest lane's target in one stage and
-compares every lane's target with it in the next, and hands the target, the
-mask of lanes that share it and the row to the slot. The row is written into
+compares the target of every lane of the lane mask with it in the next, and
+hands the target, the mask of lanes that share it (a subset of the lane mask)
+and the row to the slot. A resolved row is taken only when the warp's slot
+holds a BRX of the same entry that waits for its targets, so a row that
+arrives after a kill has completed the BRX writes nothing. The row is written into
 the thread PCs of the lanes of the lane mask in that cycle, which is safe
 because those lanes are running and their stored PCs are unused. In its
 Execute stage a BRX with an empty lane mask continues at PC + 8. Otherwise the
@@ -659,6 +667,13 @@ comparators of 32 bits. When the candidates are empty, the selection still
 passes through the stages with no group. At Commit the warp then ends if no
 lane waits, which reports the exit to the warp controller as the last EXIT
 did, or completes its operation with convergence deadlock if some lane waits.
+Each selection stage carries the group that ran the switching instruction. A
+Commit that deadlocks, or that belongs to a killed or stopped warp, makes
+those lanes running again and removes them from the other three masks. The
+trapped warp then keeps a running group, so the scheduler never takes it for
+an ended warp and its RFC entries are written back, and the switching
+instruction is left without effect, as a precise trap requires. A dropped
+selection completes its operation at Commit, never earlier.
 The switch event of a commit with a group is counted in SWITCHES, and one made
 by YIELD or the quantum also in YIELDS.
 
@@ -683,8 +698,11 @@ pending entries per warp, so the next group of the warp waits for them as for
 its own.
 
 A launch sets the running mask to the launch mask at the start PC and the
-exited mask to the other lanes, clears the barriers, the pointer and the count,
-latches YIELD_QUANTUM and sends the start PC as a redirect.
+exited mask to the other lanes, clears the runnable and waiting masks, the
+barriers, the pointer and the count, latches the quantum and sends the start
+PC as a redirect. The warp controller samples YIELD_QUANTUM in the cycle in
+which it accepts the launch and sends it with the launch to the SIMT unit, so
+the value does not depend on how long the launch waits there.
 
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1358,7 +1376,8 @@ performed until the drain. Its barrier can then release in the cycle after
 ``exit_valid`` rises. A kill that comes after the warp has ended on its exit
 event changes no barrier count. This happens when an EXIT issues
 while an older load of its warp is pending, and the load's poisoned result is
-seen in the cycle before the exit event or later, too late to squash the EXIT.
+seen in the cycle of the exit event or later, too late to squash the EXIT. The exit
+event is the Commit of the selection that the EXIT started.
 The trap record of the load is still sent, and the exit record reports the
 trap with the kill's cause, as the Instruction set specification (Traps)
 requires. The kill always comes before that exit record is loaded, because the
@@ -1659,9 +1678,10 @@ of the block are asserted as follows.
      - ``operand_capture_order_a``, ``operand_read_order_a``,
        ``operand_capture_value_a``, ``operand_read_value_a``,
        ``operand_capture_lanes_a``, ``operand_read_lanes_a``
-   * - The active mask at reconvergence equals the mask at divergence.
-     - ``orw_simt_chk``, ``orw_simt``
-     - ``reconv_mask_restored_a``
+   * - The mask released at a BSYNC equals the mask of its BSSY less the
+       exited lanes.
+     - ``orw_simt_props``, ``orw_simt``
+     - ``simt_release_mask_a``
    * - No shared port is granted twice.
      - ``orw_port_arb_chk``, ``orw_top``
      - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
@@ -1723,9 +1743,9 @@ RFC did not supply. Lanes not written since the launch are not compared. The
 two order assertions check that no capture or bank read happens while an older
 write of the same register is pending.
 
-The stack checker records the active mask with each push, for up to 16 levels
-of each warp including spilled ones, and checks at the pop of a RECONV entry
-that the new active mask is the recorded mask less the lanes that exited.
+The SIMT properties record the lane mask of each BSSY per warp and barrier,
+and the lanes that exit, and check at every release that the released lanes
+are the recorded mask less the exited lanes.
 
 The arbiter checker allows one grant per shared port and cycle, only to a
 request that the port shows, and checks that a collector does not request the

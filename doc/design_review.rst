@@ -18,6 +18,10 @@ from the changed manuals, and their cases are marked as follows.
   load or store as a long wait
 * W, the prepared compares of write-back stage 1, the one-hot RFC entries and
   the union masks of stage 2
+* C, per-thread program counters with convergence barriers in place of the
+  reconvergence stack. C1 to C6 were found in the plan of the change, C7 to C21
+  in the changed Instruction set specification, Interface specification and
+  SIMT section of the Architecture manual, before their RTL was written.
 
 The store path and the prepared compares were reviewed before their RTL was
 written. Rows W2 to W7 are the cases that the review was asked to work through,
@@ -575,3 +579,149 @@ in double back quotes.
        binding, and stage 1 takes the cache's own bound bit.
      - ``rfc_prepared_warp_match_a`` in ``formal-orw_rfc-bmc``, ``formal-orw_rfc-halfbmc``
        and every simulation, ``test-rfc`` (``prep_demote_rebind``)
+   * - C1
+     - Lanes 1 to 31 spin on a flag that a parked lane 0 will store. A selection that always
+       takes the lowest runnable lane above the last group picks the spinners again, so lane 0
+       never runs, and an if/else inside the loop resets the branch count at every selection.
+     - high
+     - A rotating lane pointer per warp. The leader is the first runnable lane at or after it, a
+       group that has just parked itself is left out while another lane is runnable, and the
+       pointer moves past the leader.
+     - ``dv-top-spin_lock``, ``dv-top-spin_lock_ifelse`` and their quantum variants at both
+       rates, ``simt_select_bound_a`` in ``formal-orw_simt-prove``
+   * - C2
+     - ``@P1 BRA loop`` false in every lane parks all 32 lanes and leaves an empty running group
+       that runs the loop body with mask 0.
+     - high
+     - All taken goes to T, none taken to PC + 8 with nothing parked, and a BRX with an empty
+       lane mask goes to PC + 8.
+     - ``dv-top-branch_uniform`` at both rates, ``simt_running_a`` in ``formal-orw_simt-prove``
+   * - C3
+     - A BRX sends lane 0 to 0x1000 and lane 5 to 0x1004. A PC kept as a word address parks lane
+       5 at 0x1000, which then runs instead of trapping.
+     - medium
+     - Thread PCs keep all 32 bits and BRX targets compare on 32 bits.
+     - ``dv-top-brx_misaligned`` at both rates
+   * - C4
+     - Lanes wait at B0, B1 and B2 and the last lanes EXIT. With the barrier masks in a RAM the
+       EXIT must read 16 rows in turn or miss the one release.
+     - medium
+     - The 16 masks of each warp are flops and an EXIT checks all of them in one step.
+     - ``dv-top-exit_release`` at both rates, ``test-simt``
+   * - C5
+     - YIELD at the first word of a 16-byte pair leaves the second word in the buffer, where it
+       issues under the next group's mask.
+     - medium
+     - Fetch stops after BRA, BRX, BSYNC, BAR, EXIT and YIELD and discards the second word.
+     - ``dv-top-yield_pair`` and ``dv-top-bsync_pair`` at both rates
+   * - C6
+     - A write of YIELD_QUANTUM while warps run moves their switch points, which the reference
+       model cannot follow.
+     - low
+     - Each warp latches the quantum at its launch.
+     - ``dv-top-quantum_write``
+   * - C7
+     - A BSYNC deadlock, or a stop that drops a selection after a YIELD has parked the group,
+       leaves the running mask empty with no operation pending. The scheduler takes the warp for
+       ended and flushes its RFC slot without write-back, and the trap loses dirty values.
+     - medium
+     - A Commit that deadlocks or belongs to a killed or stopped warp makes the lanes of the
+       switching group running again, so the trapped warp keeps a group and the switching
+       instruction has no effect.
+     - ``dv-top-deadlock``, ``dv-top-trap_select`` and ``dv-top-kill_select`` at both rates,
+       ``test-simt``
+   * - C8
+     - An operation that switches is picked in cycle p and its Commit falls in p+6, when the
+       Output of a non-switching operation picked in p+3 also drives the redirect and completion
+       ports, and one is lost.
+     - medium
+     - No pick in a cycle in which the Lead stage holds a selection, and a dropped selection
+       completes only at Commit.
+     - ``test-simt`` (back-to-back operations of several warps), ``simt_complete_once_a``
+   * - C9
+     - A launch waits in the SIMT pick behind other operations while YIELD_QUANTUM is written, so
+       the quantum it latches depends on the wait.
+     - medium
+     - The warp controller samples the register when it accepts the launch and sends it with the
+       launch. The Interface specification gives the cycle rule.
+     - ``dv-top-quantum_write``
+   * - C10
+     - A legal program merges lanes outside B0 into the group that releases B0, so the running
+       group after the release is not the BSSY mask less the exited lanes, and the checker of the
+       stack invariant no longer exists.
+     - medium
+     - The invariant is stated on the released lanes (waiting and arriving), which are the live
+       lanes of the barrier, and the passing lanes join them. A property records each BSSY mask
+       and checks every release.
+     - ``simt_release_mask_a`` in ``formal-orw_simt-prove`` and every simulation
+   * - C11
+     - A launch into the slot of a warp that trapped with runnable lanes leaves them runnable
+       beside the new exited mask, and the new warp's first YIELD selects a stale PC.
+     - medium
+     - A launch also clears the runnable and waiting masks and the waiting lanes' barriers.
+     - ``test-simt`` (launch after a trapped warp), ``simt_state_onehot_a``
+   * - C12
+     - Requirement 2 lists stack underflow and mismatched reconvergence, which no longer exist. A
+       BSYNC on a barrier that no BSSY set, or two BSYNCs of one barrier at different addresses,
+       now run on.
+     - low
+     - None. The codes stay reserved as the plan of the change gives. The Instruction set
+       specification states the outcome of both cases, and a deadlock traps.
+     - ``test-simt`` (BSYNC on an unset barrier)
+   * - C13
+     - An older load's poison seen in the cycle before the exit event had been the boundary for
+       squashing an EXIT. The exit event is now the Commit of the EXIT's selection.
+     - low
+     - The Warp control section gives the new boundary, the cycle of the exit event.
+     - ``dv-top-exit_then_kill``, ``dv-top-exit_then_kill-half``
+   * - C14
+     - The dispatch tag was still 11 bits wide in the Interface specification after the stack bit
+       left ``tag_t``.
+     - low
+     - 10 bits.
+     - every top-level test (the testbench packs the tag from the specification)
+   * - C15
+     - Stale rules of the stack in other sections (a fill as a long wait, tag.simt in write-back,
+       the stack units as LSU requesters, ordering rule 5, spill rows of Loads and stores, the
+       drained condition, stall class Stack).
+     - low
+     - Removed or rewritten for the SIMT unit.
+     - ``make lint``, ``make elab`` (no spill ports remain), every top-level test
+   * - C16
+     - A partial backward BRA reaches the quantum. Leaving out the whole group before the branch
+       or only the taken lanes picks different leaders.
+     - low
+     - The group that parks itself is the running group after the branch, so the lanes parked at
+       PC + 8 are candidates.
+     - ``test-simt`` (quantum on a partial branch)
+   * - C17
+     - The release condition of BSYNC in the Architecture manual subtracted every waiting lane,
+       so lanes waiting at another barrier could release this one.
+     - medium
+     - Only the lanes waiting at the same barrier count.
+     - ``test-simt`` (lanes of B0 waiting at B1), ``simt_release_mask_a``
+   * - C18
+     - A lane outside the BRX lane mask whose register equals T joined the shared mask, so an
+       exited or guard-false lane could run.
+     - medium
+     - The shared mask is a subset of the lane mask.
+     - ``dv-top-brx_unique`` at both rates, ``test-simt``
+   * - C19
+     - A redirect to PC + 8 after BSSY or NOP, whose next word is already in the buffer, would
+       issue it twice.
+     - medium
+     - NOP and BSSY send no redirect, because fetch does not stop after them.
+     - every kernel at both rates
+   * - C20
+     - A BRX target row that arrives after a kill completed the BRX would write thread PCs of a
+       later launch in that slot.
+     - medium
+     - A row is taken only while the slot holds a BRX of that entry waiting for targets.
+     - ``test-simt`` (kill while a BRX waits)
+   * - C21
+     - A guarded YIELD with an empty lane mask, and the watchdog record while a control
+       instruction is pending, each had two readings.
+     - low
+     - YIELD with an empty lane mask continues at PC + 8. The watchdog record names the address
+       after the pending control instruction.
+     - ``test-simt``, ``dv-top-trap_watchdog_poison``

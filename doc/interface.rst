@@ -153,7 +153,7 @@ media_result                       in      result_t
 ==========  ======  =============================================================
 dispatch_t  Width   Meaning
 ==========  ======  =============================================================
-tag         11      tag_t, returned with the result
+tag         10      tag_t, returned with the result
 opcode      8       opcode of the instruction
 func        3       compare code of ISETP, ISETPI and FSETP, selector of S2R
 mask        32      lanes to execute
@@ -710,11 +710,15 @@ a watchdog trap after a poisoned access         a store of the warp presented af
                                                 poisoned access is discarded and writes
                                                 nothing, although the record names the
                                                 watchdog
-a kill or trap during a group selection         the selection is dropped with no fetch
-                                                redirect, and the warp issues nothing more
-a YIELD_QUANTUM write and a launch              a launch accepted at least four cycles after
-                                                the write latches the new value, and one
-                                                within four cycles latches either value
+a kill or trap during a group selection         a selection whose redirect would come after
+                                                the cycle in which the fault is seen is
+                                                dropped with no redirect and is not counted
+                                                in SWITCHES or YIELDS, and the warp issues
+                                                nothing more
+a YIELD_QUANTUM write and a launch              a launch accepted after the cycle in which the
+                                                write completes latches the new value, and
+                                                one accepted in that cycle or before latches
+                                                the old value
 a killed warp and its CTA's barrier             the killed warp counts as ended once its exit
                                                 record is loaded, after its drain
 a kill of a warp that ended on its exit event   the warp is not counted again at its barrier,

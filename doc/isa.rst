@@ -213,8 +213,9 @@ BSSY Bb
 BSYNC Bb
    The lanes of the lane mask that are in Bb arrive at Bb, and the other lanes
    of the group pass. If every live lane of Bb is now waiting at Bb or
-   arriving, Bb is released. The lanes waiting at Bb, the arriving lanes and
-   the passing lanes then continue at PC + 8 as one running group, and Bb is
+   arriving, Bb is released. The released lanes, which are the lanes waiting
+   at Bb and the arriving lanes and therefore exactly the live lanes of Bb,
+   continue at PC + 8 with the passing lanes as one running group, and Bb is
    cleared. Otherwise the arriving lanes wait at Bb, with PC + 8 as the
    address at which each resumes, and the passing lanes continue at PC + 8.
    If no lane passes, the warp switches.
@@ -243,7 +244,8 @@ EXIT
    group remains, the warp switches.
 
 YIELD
-   Parks the group at PC + 8 and switches.
+   With an empty lane mask YIELD continues at PC + 8. Otherwise it parks the
+   whole group at PC + 8 and switches.
 
 BAR
    The lane mask must equal the warp's live lanes, or the warp traps with
@@ -277,6 +279,9 @@ threads. Each warp keeps a lane pointer, which is lane 0 after launch.
 If no lane is runnable and none waits, the warp has ended. If no lane is
 runnable and some wait, the warp traps with convergence deadlock. Its record
 names the instruction that made the switch, with that instruction's lane mask.
+The trap is precise, so that BSYNC or EXIT has no effect. Two BSYNCs on one
+barrier at different addresses are not an error. Lanes released by a BSYNC
+continue after that BSYNC, whichever BSYNC they waited at.
 
 A taken backward branch is a BRA or BRX whose running group continues at a
 target not above the PC of the branch itself. Each warp latches YIELD_QUANTUM
@@ -284,7 +289,9 @@ at its launch (a value of 0 acts as 1), so a later write of the register does
 not change a running warp. After each taken backward branch, the count of the
 warp is incremented unless it already equals the quantum. If the count now
 equals the quantum and some live lane outside the running group is runnable,
-the running group is parked at the target and the warp switches.
+the running group is parked at the target and the warp switches. The group
+that parks itself is the running group after the branch, so the lanes that a
+partial branch parked at PC + 8 are candidates of that switch.
 
 A runnable lane that is not in a group that has just parked itself is in the
 group selected by one of the next 32 switches of its warp, because the pointer
@@ -344,7 +351,8 @@ by fetch or decode, whose guard field cannot be trusted, it is the active mask.
 The watchdog counts the cycles in which a resident warp issues nothing while it
 is not waiting at a barrier and has not ended. It squashes every instruction of
 the warp in flight, and its record names the next instruction the warp would
-have issued. A squashed store that was presented at the load-store port before
+have issued. While a control instruction of the warp has issued and not
+completed, that is the address after the control instruction. A squashed store that was presented at the load-store port before
 the watchdog record, and not after a poisoned access of its warp, still writes
 memory. A barrier timeout traps every warp waiting at that barrier, each record
 naming its BAR.
