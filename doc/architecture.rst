@@ -819,10 +819,15 @@ The cache also gives write-back, for every entry, the register number and the
 next-use distance that the entry will hold after the current cycle
 (``rfc_wb_entry_next``), and for every slot the warp bound to it after the
 current cycle (``rfc_wb_slot_warp_next``), which changes only when the
-scheduler's registered binding (``sched_rfc_bind_*``) names the slot. They are
-the values its registers load, less the effect of a flush end, which clears only
-the valid bits and the slot's bound bit. Write-back prepares its
-register and distance compares from them a cycle ahead (see Write-back).
+scheduler's registered binding (``sched_rfc_bind_*``) names the slot. The
+register number, distance and warp registers load exactly these values. A flush
+end clears only the valid and dirty bits of the slot's entries and, at the end of
+a demotion flush, the slot's bound bit. A dropped entry therefore keeps its
+register number and row, and its next-use distance is updated by the issues of
+the slot's warp like that of any other entry, including an issue in the cycle
+of the flush end. Neither value affects the cache or write-back while the entry
+is invalid. Write-back prepares its register and distance compares from them a
+cycle ahead (see Write-back).
 
 The cache takes no register load from the decision of write-back stage 1. An
 entry is locked in the cycle in which its install is in write-back stage 2, and

@@ -108,6 +108,7 @@ module orw_rfc
   logic       [   Slots-1:0]                                                flush_end;
   logic       [   Slots-1:0]                                                issue_slot;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 issue_distance;
+  reg_idx_t   [   Slots-1:0][     Ways-1:0]                                 register_next;
   hint_t      [   Slots-1:0][     Ways-1:0]                                 distance_next;
   logic                                                                     enable_fall;
 
@@ -301,6 +302,23 @@ module orw_rfc
     end
   end
 
+  // register and next-use distance after this cycle
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int way = 0; way < Ways; way++) begin
+        register_next[slot][way] = write_alloc[slot][way] ? write_reg[slot][way] :
+            entry_reg_q[slot][way];
+        if (write_alloc[slot][way] || write_hit[slot][way]) begin
+          distance_next[slot][way] = write_hint[slot][way];
+        end else if (issue_slot[slot]) begin
+          distance_next[slot][way] = issue_distance[slot][way];
+        end else begin
+          distance_next[slot][way] = entry_distance_q[slot][way];
+        end
+      end
+    end
+  end
+
   assign enable_fall = enable_q && !ctrl.rfc_enable;
 
   // entry control state
@@ -314,30 +332,24 @@ module orw_rfc
       entry_lanes_q    <= '0;
       written_q        <= '0;
     end else begin
-      written_q <= write_hit | write_alloc;
+      written_q        <= write_hit | write_alloc;
+      entry_reg_q      <= register_next;
+      entry_distance_q <= distance_next;
       for (int slot = 0; slot < Slots; slot++) begin
         for (int way = 0; way < Ways; way++) begin
           if (flush_end[slot]) begin
             entry_valid_q[slot][way] <= 1'b0;
             entry_dirty_q[slot][way] <= 1'b0;
           end else if (write_alloc[slot][way]) begin
-            entry_valid_q[slot][way]    <= 1'b1;
-            entry_dirty_q[slot][way]    <= 1'b1;
-            entry_reg_q[slot][way]      <= write_reg[slot][way];
-            entry_row_q[slot][way]      <= write_row[slot][way];
-            entry_distance_q[slot][way] <= write_hint[slot][way];
-            entry_lanes_q[slot][way]    <= write_mask[slot][way];
+            entry_valid_q[slot][way] <= 1'b1;
+            entry_dirty_q[slot][way] <= 1'b1;
+            entry_row_q[slot][way]   <= write_row[slot][way];
+            entry_lanes_q[slot][way] <= write_mask[slot][way];
           end else if (write_hit[slot][way]) begin
-            entry_dirty_q[slot][way]    <= 1'b1;
-            entry_distance_q[slot][way] <= write_hint[slot][way];
-            entry_lanes_q[slot][way]    <= entry_lanes_q[slot][way] | write_mask[slot][way];
-          end else begin
-            if (flush_clear[slot][way]) begin
-              entry_dirty_q[slot][way] <= 1'b0;
-            end
-            if (issue_slot[slot]) begin
-              entry_distance_q[slot][way] <= issue_distance[slot][way];
-            end
+            entry_dirty_q[slot][way] <= 1'b1;
+            entry_lanes_q[slot][way] <= entry_lanes_q[slot][way] | write_mask[slot][way];
+          end else if (flush_clear[slot][way]) begin
+            entry_dirty_q[slot][way] <= 1'b0;
           end
         end
       end
@@ -415,21 +427,6 @@ module orw_rfc
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       slot_victim[slot] = wb_rfc_install_slot_s2[slot] ? victim_second_q[slot] : victim_first_q[slot];
-    end
-  end
-
-  // next-use distance loaded at the end of this cycle, which a flush end leaves alone
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      for (int way = 0; way < Ways; way++) begin
-        if (write_alloc[slot][way] || write_hit[slot][way]) begin
-          distance_next[slot][way] = write_hint[slot][way];
-        end else if (issue_slot[slot]) begin
-          distance_next[slot][way] = issue_distance[slot][way];
-        end else begin
-          distance_next[slot][way] = entry_distance_q[slot][way];
-        end
-      end
     end
   end
 
@@ -520,8 +517,7 @@ module orw_rfc
         rfc_wb_entry[slot][way].register_index = entry_reg_q[slot][way];
         rfc_wb_entry[slot][way].row = entry_row_q[slot][way];
         rfc_wb_entry[slot][way].distance = entry_distance_q[slot][way];
-        rfc_wb_entry_next[slot][way].register_index = write_alloc[slot][way] ?
-            write_reg[slot][way] : entry_reg_q[slot][way];
+        rfc_wb_entry_next[slot][way].register_index = register_next[slot][way];
         rfc_wb_entry_next[slot][way].distance = distance_next[slot][way];
         if ((entry_valid_q[slot][way] && entry_dirty[slot][way]) || entry_lock[slot][way]) begin
           rfc_sched_slot_clean[slot] = 1'b0;

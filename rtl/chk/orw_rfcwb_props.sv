@@ -185,9 +185,8 @@ module orw_rfcwb_props
   logic                                           squash_rose;
   logic                                           warp_demoted;
 
-  // The prepared compares of a head are those of this cycle's entries and stage-2 destinations.
-  // An issue in the cycle of a flush end leaves the distances of the dropped entries alone, so
-  // the distance compare holds for valid entries only.
+  // The prepared compares of a head are those of this cycle's entries and stage-2 destinations,
+  // for invalid entries too.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       match_wrong[bus]         = 1'b0;
@@ -204,8 +203,8 @@ module orw_rfcwb_props
           end
           match_wrong[bus] |= wb_match_s1[bus][slot][way] !=
               (rfc_wb_entry[slot][way].register_index == wb_control_s1[bus].dst);
-          fits_wrong[bus] |= rfc_wb_entry[slot][way].valid && (wb_fits_s1[bus][slot][way] !=
-              ({1'b0, wb_control_s1[bus].hint} <= distance));
+          fits_wrong[bus] |= wb_fits_s1[bus][slot][way] !=
+              ({1'b0, wb_control_s1[bus].hint} <= distance);
         end
       end
       for (int other = 0; other < ResultBuses; other++) begin
