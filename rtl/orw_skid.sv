@@ -3,7 +3,8 @@ module orw_skid #(
     parameter type data_t = logic,
     parameter type record_t = logic,
     parameter int PayloadCopies = 1,
-    parameter int RecordCopies = 1
+    parameter int RecordCopies = 1,
+    parameter bit CopyValid = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,6 @@ module orw_skid #(
 
   logic                        main_valid_q;
   logic                        skid_valid_q;
-  logic    [PayloadCopies-1:0] out_copy_valid_q;
   logic                        ready_q;
   logic    [  PayloadBits-1:0] payload_q             [2];
   data_t                       data_q                [2];
@@ -43,7 +43,6 @@ module orw_skid #(
   logic    [PayloadCopies-1:0] read_copy_pointer_q;
   logic    [  PayloadBits-1:0] payload_bits;
   record_t                     record_q              [2];
-  logic    [ RecordCopies-1:0] record_copy_valid_q;
   logic    [ RecordCopies-1:0] record_copy_pointer_q;
   logic    [   RecordBits-1:0] record_bits;
 
@@ -86,18 +85,37 @@ module orw_skid #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      main_valid_q        <= 1'b0;
-      out_copy_valid_q    <= '0;
-      record_copy_valid_q <= '0;
-      skid_valid_q        <= 1'b0;
-      ready_q             <= 1'b0;
+      main_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
     end else begin
-      main_valid_q        <= main_valid_d;
-      out_copy_valid_q    <= {PayloadCopies{main_valid_d}};
-      record_copy_valid_q <= {RecordCopies{main_valid_d}};
-      skid_valid_q        <= skid_valid_d;
-      ready_q             <= !skid_valid_d;
+      main_valid_q <= main_valid_d;
+      skid_valid_q <= skid_valid_d;
+      ready_q      <= !skid_valid_d;
     end
+  end
+
+  // Valid copies are registered only where the valid selects a payload behind the buffer.
+  // Otherwise the copy outputs carry the valid itself.
+  if (CopyValid) begin : g_valid_copies
+    logic [PayloadCopies-1:0] out_copy_valid_q;
+    logic [ RecordCopies-1:0] record_copy_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_copy_valid_q    <= '0;
+        record_copy_valid_q <= '0;
+      end else begin
+        out_copy_valid_q    <= {PayloadCopies{main_valid_d}};
+        record_copy_valid_q <= {RecordCopies{main_valid_d}};
+      end
+    end
+
+    assign out_valid_copy        = out_copy_valid_q;
+    assign out_record_valid_copy = record_copy_valid_q;
+  end else begin : g_valid_shared
+    assign out_valid_copy        = {PayloadCopies{main_valid_q}};
+    assign out_record_valid_copy = {RecordCopies{main_valid_q}};
   end
 
   // Payload and data are held in two entries in arrival order and read through a registered
@@ -166,12 +184,10 @@ module orw_skid #(
     end
   end
 
-  assign in_ready              = ready_q;
-  assign out_valid             = main_valid_q;
-  assign out_valid_copy        = out_copy_valid_q;
-  assign out_record_valid_copy = record_copy_valid_q;
-  assign out_payload           = payload_t'(payload_bits);
-  assign out_data              = data_q[data_read_q];
-  assign out_record            = record_t'(record_bits);
+  assign in_ready    = ready_q;
+  assign out_valid   = main_valid_q;
+  assign out_payload = payload_t'(payload_bits);
+  assign out_data    = data_q[data_read_q];
+  assign out_record  = record_t'(record_bits);
 
 endmodule

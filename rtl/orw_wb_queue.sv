@@ -188,7 +188,8 @@ module orw_wb_queue
         .data_t       (wb_lanes_t),
         .record_t     (compare_t),
         .PayloadCopies(ControlCopies),
-        .RecordCopies (CompareCopies)
+        .RecordCopies (CompareCopies),
+        .CopyValid    (queue == QueueSfu)
     ) u_skid (
         .clk                  (clk),
         .rst_n                (rst_n),

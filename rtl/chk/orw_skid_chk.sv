@@ -5,12 +5,12 @@ module orw_skid_chk #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     main_valid_q,
-    input logic [PayloadCopies-1:0] out_copy_valid_q,
+    input logic [PayloadCopies-1:0] out_valid_copy,
     input logic                     skid_valid_q,
     input logic                     data_write_q,
     input logic                     data_read_q,
     input logic [PayloadCopies-1:0] read_copy_pointer_q,
-    input logic [ RecordCopies-1:0] record_copy_valid_q,
+    input logic [ RecordCopies-1:0] out_record_valid_copy,
     input logic [ RecordCopies-1:0] record_copy_pointer_q
 );
 
@@ -26,9 +26,9 @@ module orw_skid_chk #(
   // every copy of a register follows its original
   skid_copies_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_copy_valid_q == {PayloadCopies{main_valid_q}} &&
+      out_valid_copy == {PayloadCopies{main_valid_q}} &&
       read_copy_pointer_q == {PayloadCopies{data_read_q}} &&
-      record_copy_valid_q == {RecordCopies{main_valid_q}} &&
+      out_record_valid_copy == {RecordCopies{main_valid_q}} &&
       record_copy_pointer_q == {RecordCopies{data_read_q}});
 
   skid_full_c :
@@ -43,11 +43,11 @@ bind orw_skid orw_skid_chk #(
     .clk                  (clk),
     .rst_n                (rst_n),
     .main_valid_q         (main_valid_q),
-    .out_copy_valid_q     (out_copy_valid_q),
+    .out_valid_copy       (out_valid_copy),
     .skid_valid_q         (skid_valid_q),
     .data_write_q         (data_write_q),
     .data_read_q          (data_read_q),
     .read_copy_pointer_q  (read_copy_pointer_q),
-    .record_copy_valid_q  (record_copy_valid_q),
+    .out_record_valid_copy(out_record_valid_copy),
     .record_copy_pointer_q(record_copy_pointer_q)
 );
