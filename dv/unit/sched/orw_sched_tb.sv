@@ -262,7 +262,9 @@ module orw_sched_tb;
     KindPoisonBehind,
     KindFaultControl,
     KindLoadBehind,
-    KindStoreBehind
+    KindStoreBehind,
+    KindPredicateBehind,
+    KindRegisterBehind
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -472,6 +474,43 @@ module orw_sched_tb;
         program_inst[warp][3].imm_valid = 1'b0;
         program_inst[warp][4].is_store  = 1'b1;
       end
+      KindPredicateBehind: begin
+        // guards on a neighbour of a pending predicate write and on the written predicate
+        length = 5;
+        program_inst[warp][0] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 0), OpIsetp), 2), 0, 2), 1, 3);
+        program_inst[warp][0].dst_predicate = 1'b1;
+        program_inst[warp][0].dst_hint = '0;
+        program_latency[warp][0] = 60;
+        program_inst[warp][1] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 1), OpIadd), 4), 0, 2), 1, 3);
+        program_latency[warp][1] = 4;
+        program_inst[warp][2] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 2), OpIadd), 5), 0, 4), 1, 3);
+        program_inst[warp][2].guard = PredWidth'(3);
+        program_latency[warp][2] = 4;
+        program_inst[warp][3] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 3), OpIadd), 6), 0, 2), 1, 3);
+        program_inst[warp][3].guard = PredWidth'(2);
+        program_latency[warp][3] = 4;
+      end
+      KindRegisterBehind: begin
+        // sources on the neighbours of a pending register write and on the written register
+        length = 5;
+        program_inst[warp][0] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 0), OpFfma), 9), 0, 2), 1, 3);
+        program_latency[warp][0] = 60;
+        program_inst[warp][1] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 1), OpIadd), 4), 0, 2), 1, 3);
+        program_latency[warp][1] = 4;
+        program_inst[warp][2] = with_dst(make_inst(program_pc(warp, 2), OpFfma), 5);
+        program_inst[warp][2] = with_src(with_src(program_inst[warp][2], 0, 4), 1, 8);
+        program_inst[warp][2] = with_src(program_inst[warp][2], 2, 10);
+        program_latency[warp][2] = 6;
+        program_inst[warp][3] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 3), OpIadd), 6), 0, 9), 1, 3);
+        program_latency[warp][3] = 4;
+      end
       KindFaultControl: begin
         // a poisoned load whose release meets control instructions in the pick and select stages
         length = 40;
@@ -532,6 +571,7 @@ module orw_sched_tb;
   int          control_hit_pick;
   int          control_hit_select;
   bit          wake_always;
+  bit          wake_never;
   int          last_issue_warp;
   int          last_issue_cycle;
   int          behind_issue       [          5];
@@ -1053,7 +1093,13 @@ module orw_sched_tb;
                 result_seq[slot] = s;
                 result_bus[slot] = bus_of(coll_inst[c]);
                 result_poison[slot] = record_poison[coll_warp[c]][s%RecordDepth];
-                if (program_kind[coll_warp[c]] inside {KindPoison, KindPoisonBehind, KindStoreBehind})
+                if (program_kind[coll_warp[c]] inside {
+                        KindPoison,
+                        KindPoisonBehind,
+                        KindStoreBehind,
+                        KindPredicateBehind,
+                        KindRegisterBehind
+                    })
                   result_due[slot] = cycle
                     + program_latency[coll_warp[c]][s % program_length[coll_warp[c]]];
                 else result_due[slot] = cycle + latency_of(coll_inst[c]);
@@ -1142,7 +1188,7 @@ module orw_sched_tb;
             accept_poison[b] = result_poison[pick];
             accept_cycle[result_warp[pick]][result_seq[pick]%RecordDepth] = cycle + 1;
             result_valid[pick] = 1'b0;
-            if (wake_always || rnd(4) != 0) begin
+            if (!wake_never && (wake_always || rnd(4) != 0)) begin
               wake_valid[b] = 1'b1;
               wb_sb_wake_tag[b] <= tag;
             end
@@ -1174,6 +1220,291 @@ module orw_sched_tb;
         end else begin
           idle_active[w] = 0;
         end
+      end
+    end
+  end
+
+  // pending entries of every warp, kept from the scoreboard's port events
+  localparam int RegisterCount = 2 ** RegWidth;
+  localparam int IssueReadWindow = 2;
+
+  bit                        shadow_used           [W] [                E];
+  inst_t                     shadow_inst           [W] [                E];
+  int                        shadow_seq            [W] [                E];
+  bit                        shadow_done           [W] [                E];
+  bit                        shadow_woken          [W] [                E];
+  int                        shadow_complete_cycle [W] [                E];
+  int                        shadow_issued         [W];
+  int                        shadow_retired        [W];
+  bit                        shadow_launched       [W];
+  int                        shadow_launch_cycle   [W];
+  bit                        shadow_open           [W];
+  logic  [RegisterCount-1:0] shadow_unread         [W];
+  logic  [RegisterCount-1:0] shadow_issue_sources  [W] [IssueReadWindow+1];
+  int                        shadow_cycle;
+  bit                        expect_live           [W];
+  bit                        expect_known          [W];
+  bit                        expect_keep           [W];
+  bit                        expect_drop           [W];
+  int                        event_issue           [W] [       MaxProgram];
+  int                        event_wake            [W] [       MaxProgram];
+  int                        event_release         [W] [       MaxProgram];
+  int                        head_ready_checks;
+  int                        head_blocked_checks;
+  int                        head_open_checks;
+  int                        guard_other_free;
+  int                        source_neighbour_free;
+
+  // an older instruction that has not completed blocks the head
+  function automatic bit entry_blocks(inst_t head, inst_t older, bit woken);
+    bit blocks;
+    bit writes;
+    blocks = 1'b0;
+    writes = older.dst_valid && !older.fault;
+    if (writes && !older.dst_predicate) begin
+      for (int i = 0; i < NumSources; i++) begin
+        if (!woken && head.src_valid[i] && head.src[i] == older.dst) blocks = 1'b1;
+      end
+      if (head.dst_valid && !head.dst_predicate && head.dst == older.dst) blocks = 1'b1;
+    end
+    if (writes && older.dst_predicate) begin
+      if (!woken && head.guard != PredTrue && head.guard == older.dst[PredWidth-1:0]) blocks = 1'b1;
+      if (!woken && head.pred_src_valid && head.pred_src == older.dst[PredWidth-1:0]) blocks = 1'b1;
+      if (head.dst_valid && head.dst_predicate && head.dst == older.dst) blocks = 1'b1;
+    end
+    if (older.port == PortCtrl) blocks = 1'b1;
+    if (head.is_store && older.port inside {PortAlu, PortFma, PortSfu, PortMedia}) blocks = 1'b1;
+    return blocks;
+  endfunction
+
+  // Ready of the head under the scoreboard rules. The variants retire the oldest entry or not,
+  // count a completion by the stack unit or a drop in this cycle or not, and take the sources of
+  // the instructions issued in the last IssueReadWindow cycles as unread or not.
+  function automatic bit head_ready(int warp, bit drop_oldest, bit count_completions,
+                                    bit late_reads);
+    inst_t                     head;
+    int                        valid_count;
+    bit                        blocked;
+    logic  [RegisterCount-1:0] unread;
+    head = decode_sched_head[warp];
+    valid_count = 0;
+    blocked = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      bit pending;
+      if (!shadow_used[warp][e]) continue;
+      if (drop_oldest && e == shadow_retired[warp] % E) continue;
+      valid_count++;
+      pending = !shadow_done[warp][e]
+          || (!count_completions && shadow_complete_cycle[warp][e] == shadow_cycle);
+      if (pending && entry_blocks(head, shadow_inst[warp][e], shadow_woken[warp][e]))
+        blocked = 1'b1;
+    end
+    if (sched_issue_valid && int'(sched_issue.warp) == warp) begin
+      valid_count++;
+      if (entry_blocks(head, sched_issue.inst, 1'b0)) blocked = 1'b1;
+    end
+    unread = shadow_unread[warp] | shadow_issue_sources[warp][0];
+    if (late_reads) begin
+      for (int d = 1; d <= IssueReadWindow; d++) unread |= shadow_issue_sources[warp][d];
+    end
+    if (head.dst_valid && !head.dst_predicate && unread[head.dst]) blocked = 1'b1;
+    if (head.fault) return valid_count < E;
+    if (head.opcode == OpBar) return valid_count == 0;
+    return valid_count < E && !blocked;
+  endfunction
+
+  function automatic bit neighbours(reg_idx_t first, reg_idx_t second);
+    return first + 1'b1 == second || second + 1'b1 == first;
+  endfunction
+
+  // free heads behind a pending write of another predicate or of a neighbouring register
+  function automatic void count_neighbours(int warp);
+    inst_t head;
+    head = decode_sched_head[warp];
+    for (int e = 0; e < E; e++) begin
+      inst_t older;
+      older = shadow_inst[warp][e];
+      if (!shadow_used[warp][e] || shadow_done[warp][e] || shadow_woken[warp][e]) continue;
+      if (!older.dst_valid || older.fault) continue;
+      if (older.dst_predicate && head.guard != PredTrue && head.guard != older.dst[PredWidth-1:0])
+        guard_other_free++;
+      if (!older.dst_predicate) begin
+        for (int i = 0; i < NumSources; i++) begin
+          if (head.src_valid[i] && neighbours(head.src[i], older.dst)) source_neighbour_free++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void clear_shadow(int warp);
+    for (int e = 0; e < E; e++) begin
+      shadow_used[warp][e]  = 1'b0;
+      shadow_done[warp][e]  = 1'b0;
+      shadow_woken[warp][e] = 1'b0;
+    end
+    for (int s = 0; s < MaxProgram; s++) begin
+      event_issue[warp][s]   = -1;
+      event_wake[warp][s]    = -1;
+      event_release[warp][s] = -1;
+    end
+    shadow_issued[warp]  = 0;
+    shadow_retired[warp] = 0;
+    shadow_open[warp]    = 1'b0;
+  endfunction
+
+  // The ready registered at the end of a cycle reflects that cycle's check, which already counts
+  // its releases, wake-ups and stall reports. A check whose outcome depends on a timing that the
+  // scoreboard rules leave open is not compared: a retire counted in the cycle before its record,
+  // a stack-unit completion or drop counted in its own cycle, and the read of a source in the two
+  // cycles after its instruction's issue.
+  always @(posedge clk) begin
+    shadow_cycle++;
+    if (!rst_n) begin
+      for (int w = 0; w < W; w++) begin
+        clear_shadow(w);
+        shadow_launched[w] = 1'b0;
+        expect_live[w] = 1'b0;
+        expect_known[w] = 1'b0;
+        shadow_unread[w] = '0;
+        for (int d = 0; d <= IssueReadWindow; d++) shadow_issue_sources[w][d] = '0;
+      end
+    end else begin
+      int retire_warp;
+
+      // compare the check of the cycle before
+      retire_warp = sb_trace_retire_valid ? int'(sb_trace_retire.warp) : -1;
+      for (int w = 0; w < W; w++) begin
+        bit expected;
+        bit settled;
+        expected = expect_keep[w];
+        settled  = expect_known[w] && (w != retire_warp || expect_keep[w] == expect_drop[w]);
+        if (!expect_live[w]) begin
+          continue;
+        end else if (!settled) begin
+          head_open_checks++;
+        end else if (sb_sched_ready[w] != expected) begin
+          fail($sformatf(
+               "warp %0d head pc %h reported %s",
+               w,
+               decode_sched_head[w].pc,
+               expected ? "waiting with no hazard" : "ready over a hazard"
+               ));
+        end else if (expected) begin
+          head_ready_checks++;
+        end else begin
+          head_blocked_checks++;
+        end
+      end
+
+      // retire, completions, wake-ups and stall reports
+      if (retire_warp >= 0) begin
+        int e;
+        e = shadow_retired[retire_warp] % E;
+        if (!shadow_used[retire_warp][e]
+            || sb_trace_retire.seq != seq_t'(shadow_seq[retire_warp][e]))
+          fail($sformatf("warp %0d retire out of order", retire_warp));
+        shadow_used[retire_warp][e] = 1'b0;
+        shadow_retired[retire_warp]++;
+      end
+      for (int b = 0; b < ResultBuses; b++) begin
+        int w;
+        int e;
+        w = int'(wb_sb_release_tag[b].warp);
+        e = int'(wb_sb_release_tag[b].entry);
+        if (wb_sb_release_valid[b]) begin
+          shadow_done[w][e] = 1'b1;
+          shadow_complete_cycle[w][e] = -1;
+          if (shadow_seq[w][e] < MaxProgram) event_release[w][shadow_seq[w][e]] = shadow_cycle;
+          if (wb_sb_release_poison[b]) shadow_open[w] = 1'b1;
+        end
+        w = int'(wb_sb_wake_tag[b].warp);
+        e = int'(wb_sb_wake_tag[b].entry);
+        if (wb_sb_wake_valid[b] && !shadow_done[w][e]) begin
+          shadow_woken[w][e] = 1'b1;
+          if (shadow_seq[w][e] < MaxProgram) event_wake[w][shadow_seq[w][e]] = shadow_cycle;
+        end
+        if (wb_sb_stall_valid[b])
+          shadow_woken[wb_sb_stall_tag[b].warp][wb_sb_stall_tag[b].entry] = 1'b0;
+      end
+      if (simt_sb_complete_valid) begin
+        shadow_done[simt_sb_complete_warp][simt_sb_complete_entry] = 1'b1;
+        shadow_complete_cycle[simt_sb_complete_warp][simt_sb_complete_entry] = shadow_cycle;
+        if (simt_sb_complete_fault) shadow_open[simt_sb_complete_warp] = 1'b1;
+      end
+      if (collect_sb_drop_valid) begin
+        shadow_done[collect_sb_drop_warp][collect_sb_drop_entry] = 1'b1;
+        shadow_complete_cycle[collect_sb_drop_warp][collect_sb_drop_entry] = shadow_cycle;
+      end
+
+      // unread sources of the issuing instruction and of the collectors
+      for (int w = 0; w < W; w++) begin
+        for (int d = IssueReadWindow; d > 0; d--) begin
+          shadow_issue_sources[w][d] = shadow_issue_sources[w][d-1];
+        end
+        shadow_issue_sources[w][0] = '0;
+        shadow_unread[w] = '0;
+      end
+      if (sched_issue_valid) begin
+        for (int i = 0; i < NumSources; i++) begin
+          if (sched_issue.inst.src_valid[i])
+            shadow_issue_sources[sched_issue.warp][0][sched_issue.inst.src[i]] = 1'b1;
+        end
+      end
+      for (int c = 0; c < C; c++) begin
+        for (int i = 0; i < NumSources; i++) begin
+          if (collect_sb_war_valid[c] && collect_sb_war_pending[c][i])
+            shadow_unread[collect_sb_war_warp[c]][collect_sb_war_reg[c][i]] = 1'b1;
+        end
+      end
+
+      // launches, and warps whose fault, kill or watchdog leaves their ready open
+      if (launch_valid && warp_in_partition(launch.warp, 1'b0)) begin
+        int w;
+        w = int'(local_warp(launch.warp, 1'b0));
+        clear_shadow(w);
+        shadow_launched[w] = 1'b1;
+        shadow_launch_cycle[w] = shadow_cycle;
+      end
+      for (int w = 0; w < W; w++) begin
+        if (warp_kill[w] || trap_sb_watchdog[w] || sb_sched_fault[w] || sb_sched_stopped[w])
+          shadow_open[w] = 1'b1;
+      end
+
+      // check of this cycle
+      for (int w = 0; w < W; w++) begin
+        bit settled;
+        expect_keep[w] = head_ready(w, 1'b0, 1'b1, 1'b0);
+        expect_drop[w] = head_ready(w, 1'b1, 1'b1, 1'b0);
+        settled = 1'b1;
+        for (int variant = 1; variant < 4; variant++) begin
+          bit keep;
+          bit drop;
+          keep = head_ready(w, 1'b0, variant[0], variant[1]);
+          drop = head_ready(w, 1'b1, variant[0], variant[1]);
+          if (keep != expect_keep[w] || drop != expect_drop[w]) settled = 1'b0;
+        end
+        expect_live[w] = shadow_launched[w] && !shadow_open[w] && decode_sched_head_valid[w]
+            && shadow_cycle - shadow_launch_cycle[w] > 1
+            && !(sched_issue_valid && int'(sched_issue.warp) == w && sched_issue.inst.fault);
+        expect_known[w] = expect_live[w] && settled;
+        if (expect_known[w] && expect_keep[w]) count_neighbours(w);
+      end
+
+      // the issuing instruction takes the tail entry
+      if (sched_issue_valid) begin
+        int w;
+        int e;
+        w = int'(sched_issue.warp);
+        e = int'(sched_issue.entry);
+        if (shadow_used[w][e]) fail($sformatf("warp %0d issued onto entry %0d in use", w, e));
+        shadow_used[w][e] = 1'b1;
+        shadow_inst[w][e] = sched_issue.inst;
+        shadow_seq[w][e] = shadow_issued[w];
+        shadow_done[w][e] = sched_issue.inst.fault;
+        shadow_woken[w][e] = 1'b0;
+        shadow_complete_cycle[w][e] = -1;
+        if (shadow_issued[w] < MaxProgram) event_issue[w][shadow_issued[w]] = shadow_cycle;
+        shadow_issued[w]++;
       end
     end
   end
@@ -1232,6 +1563,37 @@ module orw_sched_tb;
     $display("  stall cycles: collector %0d cancel %0d other %0d", stall_count[5], stall_count[6],
              stall_count[7]);
     for (int r = 0; r < 8; r++) stall_count[r] = 0;
+    $display("  head checks: ready %0d, waiting %0d, open %0d", head_ready_checks,
+             head_blocked_checks, head_open_checks);
+    $display("  free heads behind a write of another predicate %0d, of a neighbouring register %0d",
+             guard_other_free, source_neighbour_free);
+    head_ready_checks = 0;
+    head_blocked_checks = 0;
+    head_open_checks = 0;
+    guard_other_free = 0;
+    source_neighbour_free = 0;
+  endtask
+
+  // first cycle in which the scoreboard counts the entry as woken or done
+  function automatic int ready_event(int seq);
+    return event_wake[0][seq] >= 0 ? event_wake[0][seq] : event_release[0][seq];
+  endfunction
+
+  // instruction 2 waits only for instruction 1, instruction 3 for instruction 0
+  task automatic check_behind(string name);
+    int producer;
+    int free_at;
+    int blocked_at;
+    producer = ready_event(0);
+    free_at = ready_event(1) + 3;
+    blocked_at = producer + 3;
+    $display("  free instruction issued at %0d, aimed %0d, waiting one at %0d, aimed %0d",
+             event_issue[0][2], free_at, event_issue[0][3], blocked_at);
+    if (producer < 0 || ready_event(1) < 0) fail($sformatf("%s: a producer was not seen", name));
+    if (event_issue[0][2] != free_at || event_issue[0][2] >= producer)
+      fail($sformatf("%s: the free instruction missed its cycle", name));
+    if (event_issue[0][3] != blocked_at)
+      fail($sformatf("%s: the waiting instruction missed its cycle", name));
   endtask
 
   program_kind_e kinds[W];
@@ -1240,6 +1602,13 @@ module orw_sched_tb;
     rnd_state = 64'h0123_4567_89ab_cdef;
     errors = 0;
     for (int r = 0; r < 8; r++) stall_count[r] = 0;
+    head_ready_checks = 0;
+    head_blocked_checks = 0;
+    head_open_checks = 0;
+    guard_other_free = 0;
+    source_neighbour_free = 0;
+    shadow_cycle = 0;
+    wake_never = 1'b0;
     back_to_back = 0;
     control_hit_pick = 0;
     control_hit_select = 0;
@@ -1357,6 +1726,24 @@ module orw_sched_tb;
       fail("store behind a pending load: the load waited for the store");
     if (store_issue[4] - store_issue[3] < 40)
       fail("store behind a pending load: the store did not wait for the older fma");
+
+    // heads behind a pending write of another predicate or register, and of their own
+    for (int mode = 0; mode < 2; mode++) begin
+      wake_always = mode == 0;
+      wake_never = mode == 1;
+      kinds[0] = KindPredicateBehind;
+      reset_and_start(2, kinds, 1);
+      wait_finished(
+          mode == 0 ? "guard behind a woken predicate" : "guard behind a released predicate", 1);
+      check_behind("guard behind a predicate");
+      kinds[0] = KindRegisterBehind;
+      reset_and_start(2, kinds, 1);
+      wait_finished(
+          mode == 0 ? "source behind a woken register" : "source behind a released register", 1);
+      check_behind("source behind a register");
+    end
+    wake_always = 1'b0;
+    wake_never  = 1'b0;
 
     if (errors == 0) begin
       $display("PASS");
