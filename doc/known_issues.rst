@@ -505,13 +505,6 @@ two such rows.
        ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
        trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
        dropped, and the case of two requests in one cycle is not tested.
-   * - ``m41``
-     - The mutant makes a guarded instruction wait for an older write of any predicate of its
-       warp, not only of its guard. Results stay correct, so the tests that compare with the
-       reference model pass, and ``test-sched`` checks that nothing issues over a hazard but not
-       that an instruction with no hazard issues. The fault costs issue cycles only. A test that
-       times a guarded instruction behind a pending write of another predicate would catch it,
-       and none has been written.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
