@@ -296,12 +296,15 @@ holds:
   destination of a pending entry that is not woken (RAW),
 * it writes the destination of a pending entry (WAW),
 * it is a store and a pending entry belongs to the ALU, FMA, SFU or media port,
-* a pending entry is a control instruction, which the stack unit has not yet
+* a pending entry is a control instruction, which the SIMT unit has not yet
   completed.
 
 In addition a register destination must not be an unread source of an older
 instruction. The sources come from every collector that has not yet read them
-and from the issuing instruction. A BAR is ready only when the warp has no
+and from the issuing instruction. Every source of an instruction of the warp
+issued in either of the two cycles before also counts as unread, whatever the
+collectors report, because their report of an issued instruction is not seen
+by the check until the third cycle after its issue. A BAR is ready only when the warp has no
 valid entry at all. A fault entry needs only a free entry.
 
 A store waits for the completion of those entries, not for their retire,
@@ -315,7 +318,7 @@ The check of the entry behind the head assumes that the head issues first. The
 head counts as one more valid, pending entry that is not woken, its sources
 count as unread, and two free entries are needed. The entry behind the head is
 not ready when the head is a control instruction or a fault entry, so no
-instruction follows a control instruction of its warp until the stack unit
+instruction follows a control instruction of its warp until the SIMT unit
 completes it. ``sb_sched_ready`` has
 one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
 for each of the two, the woken entries that it reads, which the scheduler checks
