@@ -20,6 +20,14 @@ two such rows.
        record. Releases, operand reads and the completion of control instructions are taken from
        the ports and the retire records, which can place them a cycle or more late. A slot field
        in ``trace_stall`` would make the count exact.
+   * - Scoreboard ready cycles not compared
+     - ``test-sched`` compares the head's ready bit in every cycle with its own record of the
+       pending writes, except in cycles whose outcome the Architecture manual does not fix: the
+       two cycles after an issue for WAR (the manual now gives the window, and the check does
+       not yet follow it), the cycle in which a retire frees an entry for the free-entry and BAR
+       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 2% of
+       the head checks of the random test fall in these cycles. The entry behind the head
+       (``sb_sched_next_ready``) has no per-cycle check.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
