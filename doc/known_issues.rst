@@ -25,7 +25,7 @@ two such rows.
        pending writes, except in cycles whose outcome the Architecture manual does not fix: the
        two cycles after an issue for WAR (the manual now gives the window, and the check does
        not yet follow it), the cycle in which a retire frees an entry for the free-entry and BAR
-       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 2% of
+       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 1% of
        the head checks of the random test fall in these cycles. The entry behind the head
        (``sb_sched_next_ready``) has no per-cycle check.
    * - Next-use distance approximated
