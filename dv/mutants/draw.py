@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Mutant table of dv/mutants/mutants.rst.
 
-  draw.py draw COUNT               append drawn rows until COUNT rows apply, half of them control logic
+  draw.py draw COUNT [PREFIX...]   append drawn rows until COUNT rows apply, half of them control logic,
+                                   on the files whose names start with a PREFIX (every file without one)
   draw.py run BUILD JOBS [ID...]   run every row, or the rows named, against its tests in copies under BUILD
 """
 
@@ -171,13 +172,15 @@ def find_line(lines, row):
     return min(matches, key=lambda index: abs(index + 1 - row["line"])) if matches else None
 
 
-def draw(count):
+def draw(count, prefixes=()):
     rows = table_rows()
     taken = {(row["file"], row["old"]) for row in rows.values()}
     applying = [row for row in rows.values() if find_line((REPO / row["file"]).read_text().splitlines(), row) is not None]
     candidates = {"control": [], "other": []}
     for path in sorted((REPO / "rtl").glob("orw_*.sv")):
         if path.name in EXCLUDED or path.name.endswith("_pkg.sv"):
+            continue
+        if prefixes and not path.name.startswith(tuple(prefixes)):
             continue
         relative = path.relative_to(REPO).as_posix()
         for number, code, kind, faults in scan(path):
@@ -373,8 +376,8 @@ def run(build, jobs, selected):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) == 3 and sys.argv[1] == "draw":
-        draw(int(sys.argv[2]))
+    if len(sys.argv) >= 3 and sys.argv[1] == "draw":
+        draw(int(sys.argv[2]), sys.argv[3:])
     elif len(sys.argv) >= 4 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2], int(sys.argv[3]), sys.argv[4:]))
     else:
