@@ -4,7 +4,10 @@ module orw_scoreboard_retire_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic     [WarpsPerPartition-1:0] launch_hit,
+    input logic     [WarpsPerPartition-1:0] head_done_q,
+    input logic     [WarpsPerPartition-1:0] head_fault_q,
     input logic     [WarpsPerPartition-1:0] trapped_q,
+    input logic     [WarpsPerPartition-1:0] watchdog_q,
     input logic     [WarpsPerPartition-1:0] retire_grant,
     input logic     [WarpsPerPartition-1:0] trap_grant,
     input logic                             sb_trace_retire_valid,
@@ -99,13 +102,24 @@ module orw_scoreboard_retire_chk
   trap_seen_c :
   cover property (@(posedge clk) disable iff (!rst_n) sb_trap_event_valid);
 
+  // warps owed a trap grant: a fault at the head of an untrapped warp, or a watchdog pulse
+  logic [W-1:0] trap_request;
+
+  assign trap_request = (head_done_q & head_fault_q & ~trapped_q) | watchdog_q;
+
+  trap_request_pair_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(trap_request) >= 2);
+
 endmodule
 
 bind orw_scoreboard_retire orw_scoreboard_retire_chk u_orw_scoreboard_retire_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .launch_hit           (launch_hit),
+    .head_done_q          (head_done_q),
+    .head_fault_q         (head_fault_q),
     .trapped_q            (trapped_q),
+    .watchdog_q           (watchdog_q),
     .retire_grant         (retire_grant),
     .trap_grant           (trap_grant),
     .sb_trace_retire_valid(sb_trace_retire_valid),
