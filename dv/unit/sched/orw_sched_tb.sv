@@ -262,7 +262,8 @@ module orw_sched_tb;
     KindPoisonBehind,
     KindFaultControl,
     KindLoadBehind,
-    KindStoreBehind
+    KindStoreBehind,
+    KindHeadPoison
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -491,6 +492,27 @@ module orw_sched_tb;
           endcase
         end
       end
+      KindHeadPoison: begin
+        // a poisoned first instruction whose result the testbench holds for the partner warp,
+        // on the alu, fma, sfu or lsu bus by warp number
+        length = 8;
+        case (warp % 4)
+          0: program_inst[warp][0] = with_src(make_inst(program_pc(warp, 0), OpIadd), 1, 3);
+          1: program_inst[warp][0] = with_src(make_inst(program_pc(warp, 0), OpFfma), 1, 3);
+          2: program_inst[warp][0] = make_inst(program_pc(warp, 0), OpRcp);
+          default: begin
+            program_inst[warp][0] = make_inst(program_pc(warp, 0), OpLd);
+            program_inst[warp][0].is_load = 1'b1;
+            program_inst[warp][0].imm_valid = 1'b1;
+          end
+        endcase
+        program_inst[warp][0]   = with_src(with_dst(program_inst[warp][0], 1), 0, 2);
+        program_poison[warp][0] = 1'b1;
+        for (int i = 1; i < length - 1; i++) begin
+          program_inst[warp][i] =
+              with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4 + i), 0, 2);
+        end
+      end
       default: begin
         // poisoned load at 0x100, independent fma poisoned first, then younger work
         length = 8;
@@ -547,6 +569,7 @@ module orw_sched_tb;
   int          fault_seq          [          W];
   int          fault_cycle        [          W];
   trap_event_t trap_seen          [          W];
+  int          trap_cycle         [          W];
   bit          record_done        [          W] [RecordDepth];
   bit          record_poison      [          W] [RecordDepth];
   inst_t       record_inst        [          W] [RecordDepth];
@@ -573,6 +596,7 @@ module orw_sched_tb;
   int          result_due         [ MaxResults];
   int          result_bus         [ MaxResults];
   bit          result_poison      [ MaxResults];
+  bit          result_held        [ MaxResults];
   bit          stage_valid        [ResultBuses];
   int          stage_warp         [ResultBuses];
   int          stage_seq          [ResultBuses];
@@ -583,6 +607,10 @@ module orw_sched_tb;
   bit          accept_poison      [ResultBuses];
   int          release_seq        [ResultBuses];
   int          complete_seq;
+
+  // warps whose trap requests are aimed at one cycle, partner = warp ^ 1
+  int          pair_release_cycle [          W];
+  int          pair_request_cycle [          W];
 
   // control instructions at the stack unit
   int          control_done_at    [          W];
@@ -702,6 +730,9 @@ module orw_sched_tb;
     first_issue[warp] = -1;
     idle_active[warp] = 0;
     trap_events[warp] = 0;
+    trap_cycle[warp] = -1;
+    pair_release_cycle[warp] = -1;
+    pair_request_cycle[warp] = -1;
     fault_seq[warp] = -1;
     control_busy[warp] = 1'b0;
     for (int s = 0; s < RecordDepth; s++) begin
@@ -829,6 +860,8 @@ module orw_sched_tb;
             if (u_sched.pick_valid_q && u_sched.pick_control_q && int'(u_sched.pick_warp_q) == w)
               control_hit_select++;
           end
+          if (wb_sb_release_poison[b] && program_kind[w] == KindHeadPoison && release_seq[b] == 0)
+            pair_release_cycle[w] = cycle;
           if (wb_sb_release_poison[b] && (fault_seq[w] < 0 || release_seq[b] < fault_seq[w])) begin
             fault_seq[w]   = release_seq[b];
             fault_cycle[w] = cycle;
@@ -934,12 +967,23 @@ module orw_sched_tb;
         retired[w]++;
       end
 
+      // two warps of a pair that request a trap grant in the same cycle, as the checker counts them
+      for (int w = 0; w < W; w += 2) begin
+        if (u_scoreboard.u_retire.u_orw_scoreboard_retire_chk.trap_request[w]
+            && u_scoreboard.u_retire.u_orw_scoreboard_retire_chk.trap_request[w+1]
+            && pair_request_cycle[w] < 0) begin
+          pair_request_cycle[w]   = cycle;
+          pair_request_cycle[w+1] = cycle;
+        end
+      end
+
       // trap events
       if (sb_trap_event_valid) begin
         int w;
         w = int'(sb_trap_event.warp);
         trap_events[w]++;
         trap_seen[w]  = sb_trap_event;
+        trap_cycle[w] = cycle;
         kill_level[w] = 1'b1;
       end
 
@@ -1053,10 +1097,12 @@ module orw_sched_tb;
                 result_seq[slot] = s;
                 result_bus[slot] = bus_of(coll_inst[c]);
                 result_poison[slot] = record_poison[coll_warp[c]][s%RecordDepth];
+                result_held[slot] = program_kind[coll_warp[c]] == KindHeadPoison && s == 0;
                 if (program_kind[coll_warp[c]] inside {KindPoison, KindPoisonBehind, KindStoreBehind})
                   result_due[slot] = cycle
                     + program_latency[coll_warp[c]][s % program_length[coll_warp[c]]];
                 else result_due[slot] = cycle + latency_of(coll_inst[c]);
+                if (result_held[slot]) result_due[slot] = cycle + TestCycleLimit;
                 if (port >= 0) grant[port] = 1'b1;
                 coll_valid[c] = 1'b0;
               end
@@ -1088,6 +1134,25 @@ module orw_sched_tb;
       end
       collect_sched_free_count <= FreeCountWidth'(free);
       for (int c = 0; c < C; c++) if (drop_valid[c]) coll_valid[c] = 1'b0;
+
+      // held results of a pair are accepted together, one pair a cycle, and ahead of others on their bus
+      begin
+        bit paired;
+        paired = 1'b0;
+        for (int first = 0; first < MaxResults && !paired; first++) begin
+          if (!result_valid[first] || !result_held[first] || result_due[first] <= cycle + 1)
+            continue;
+          for (int second = 0; second < MaxResults; second++) begin
+            if (result_valid[second] && result_held[second] && result_due[second] > cycle + 1
+                && result_warp[second] == (result_warp[first] ^ 1)) begin
+              result_due[first] = cycle + 1;
+              result_due[second] = cycle + 1;
+              paired = 1'b1;
+              break;
+            end
+          end
+        end
+      end
 
       // write-back: acceptance with an early wake-up, stage 1 lookup that may wait, then release
       release_valid = '0;
@@ -1128,7 +1193,8 @@ module orw_sched_tb;
           pick = -1;
           for (int r = 0; r < MaxResults; r++) begin
             if (result_valid[r] && result_bus[r] == b && cycle >= result_due[r]
-                && (pick < 0 || result_due[r] < result_due[pick]))
+                && (pick < 0 || (result_held[r] && !result_held[pick])
+                    || (result_held[r] == result_held[pick] && result_due[r] < result_due[pick])))
               pick = r;
           end
           if (pick >= 0) begin
@@ -1234,6 +1300,55 @@ module orw_sched_tb;
     for (int r = 0; r < 8; r++) stall_count[r] = 0;
   endtask
 
+  // each pair of warps below count requested its trap in one cycle and got its own record, the
+  // lower warp first as the trap grant takes the lowest requester
+  task automatic check_pairs(string name, int count, cause_e cause);
+    int met;
+    met = 0;
+    for (int w = 0; w < count; w++) begin
+      if (trap_events[w] != 1 || trap_seen[w].cause != cause)
+        fail($sformatf(
+             "%s: warp %0d has %0d trap events, cause %0d",
+             name,
+             w,
+             trap_events[w],
+             trap_seen[w].cause
+             ));
+      if (cause == CausePoison && (trap_seen[w].pc != program_pc(
+              w, 0
+          ) || trap_seen[w].mask != record_mask[w][0]))
+        fail($sformatf(
+             "%s: warp %0d record pc %h mask %h", name, w, trap_seen[w].pc, trap_seen[w].mask));
+      if (retired[w] != issued[w] || !sb_part_drained[w])
+        fail($sformatf("%s: warp %0d not drained", name, w));
+    end
+    for (int w = 0; w < count; w += 2) begin
+      if (cause == CausePoison && pair_release_cycle[w] != pair_release_cycle[w+1])
+        fail($sformatf(
+             "%s: warps %0d and %0d released in cycles %0d and %0d",
+             name,
+             w,
+             w + 1,
+             pair_release_cycle[w],
+             pair_release_cycle[w+1]
+             ));
+      if (pair_request_cycle[w] < 0)
+        fail($sformatf(
+             "%s: warps %0d and %0d never requested a trap in the same cycle", name, w, w + 1));
+      else met++;
+      if (trap_cycle[w] < 0 || trap_cycle[w] >= trap_cycle[w+1])
+        fail($sformatf(
+             "%s: trap events of warps %0d and %0d in cycles %0d and %0d",
+             name,
+             w,
+             w + 1,
+             trap_cycle[w],
+             trap_cycle[w+1]
+             ));
+    end
+    $display("  %0d of %0d pairs requested their traps in one cycle", met, count / 2);
+  endtask
+
   program_kind_e kinds[W];
 
   initial begin
@@ -1320,6 +1435,33 @@ module orw_sched_tb;
              control_hit_pick, control_hit_select);
     if (control_hit_pick == 0 || control_hit_select == 0)
       fail("fault at control: a control instruction was never in the pick or select stage");
+
+    // two warps request a trap in one cycle: poisoned first instructions released together on the
+    // alu and fma buses, or the sfu and lsu buses, beside random traffic
+    wake_always = 1'b1;
+    for (int w = 0; w < W; w++) kinds[w] = w < 8 ? KindHeadPoison : KindRandom;
+    for (int round = 0; round < 4; round++) begin
+      reset_and_start(2, kinds, 16);
+      wait_finished("two poisoned heads in one cycle", 16);
+      check_pairs("two poisoned heads in one cycle", 8, CausePoison);
+      for (int w = 8; w < 16; w++)
+      if (trap_events[w] != 0) fail("two poisoned heads in one cycle: trap on a healthy warp");
+    end
+    wake_always = 1'b0;
+
+    // watchdog pulses of two warps in one cycle
+    for (int w = 0; w < W; w++) kinds[w] = w < ActiveSlots ? KindLoop : KindChain;
+    reset_and_start(2, kinds, W);
+    wait_finished("loops before paired watchdogs", W);
+    for (int w = 0; w < ActiveSlots; w += 2) begin
+      watchdog_request[w]   = 1'b1;
+      watchdog_request[w+1] = 1'b1;
+      repeat (4) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    check_pairs("two watchdog pulses in one cycle", ActiveSlots, CauseWatchdog);
+    for (int w = ActiveSlots; w < W; w++)
+    if (trap_events[w] != 0) fail("two watchdog pulses in one cycle: trap on a healthy warp");
 
     // a lone chain with every result woken at acceptance issues its dependents 3 cycles later
     kinds[0] = KindChain;
