@@ -434,6 +434,82 @@ module tb_trap;
     if (irq) fail("irq after the overflow bit was cleared");
     apb_write(CtrlOffset, 32'h1);
 
+    // watchdog pulses of two warps in one cycle, in one partition and in both
+    apb_write(WatchdogOffset, 20);
+    step(2);
+    clear_pulses();
+    start = cycle;
+    resident[5] = 1'b1;
+    resident[17] = 1'b1;
+    step(30);
+    expect_pulse(5, 1, start + 21, "two of one partition");
+    expect_pulse(17, 1, start + 21, "two of one partition");
+    resident[5]  = 1'b0;
+    resident[17] = 1'b0;
+    step(2);
+    clear_pulses();
+    resident[9]  = 1'b1;
+    resident[33] = 1'b1;
+    step(2);
+    issue_cycle = cycle;
+    issued[9]   = 1'b1;
+    issued[33]  = 1'b1;
+    step();
+    issued[9]  = 1'b0;
+    issued[33] = 1'b0;
+    step(30);
+    expect_pulse(9, 1, fire_cycle(issue_cycle, 20), "one of each partition");
+    expect_pulse(33, 1, fire_cycle(issue_cycle, 20), "one of each partition");
+    resident[9]  = 1'b0;
+    resident[33] = 1'b0;
+    step(2);
+
+    // trap events of both partitions in one cycle kill both warps together, records in source order
+    apb_write(CounterClearOffset, '0);
+    resident[6] = 1'b1;
+    resident[30] = 1'b1;
+    issued[6] = 1'b1;
+    issued[30] = 1'b1;
+    step();
+    issued[6] = 1'b0;
+    issued[30] = 1'b0;
+    sb_trap_event_valid = 2'b11;
+    sb_trap_event[0] = '{
+        warp: warp_id_t'(6),
+        pc: 32'h0005_0100,
+        cause: CausePoison,
+        mask: 32'h00ff_ff00
+    };
+    sb_trap_event[1] = '{
+        warp: warp_id_t'(6),
+        pc: 32'h0005_0200,
+        cause: CauseWatchdog,
+        mask: '1
+    };
+    model_push(partition_record(0, sb_trap_event[0]));
+    model_push(partition_record(1, sb_trap_event[1]));
+    step();
+    sb_trap_event_valid = '0;
+    for (int n = 0; n < 4 && !trap_warp_kill[6] && !trap_warp_kill[30]; n++) step();
+    if (!trap_warp_kill[6] || !trap_warp_kill[30])
+      fail($sformatf(
+           "kill bits of warps 6 and 30 rose apart (%b, %b)", trap_warp_kill[6], trap_warp_kill[30]
+           ));
+    clear_pulses();
+    step(40);
+    expect_pulse(6, 0, 0, "killed in the same cycle");
+    expect_pulse(30, 0, 0, "killed in the same cycle");
+    expect_register(TrapsOffset, 2, "traps of both partitions in one cycle");
+    for (int n = 2; n >= 0; n--) begin
+      expect_queue($sformatf("both partitions in one cycle, %0d left", n));
+      if (n != 0) pop();
+    end
+    resident[6]  = 1'b0;
+    resident[30] = 1'b0;
+    step(2);
+    if (trap_warp_kill[6] || trap_warp_kill[30])
+      fail("warps 6 and 30 still killed after residence");
+
     if (errors != 0) begin
       $display("tb_trap: FAIL with %0d errors", errors);
       $fatal(1);
