@@ -294,7 +294,7 @@ class Assembler:
             self.insts.append(inst)
             self.location += 8
         elif name in (".launch", ".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error",
-                      ".poison"):
+                      ".poison", ".watchdog_meet"):
             self.directives.append((line_no, name[1:], rest))
         else:
             raise AsmError(f"line {line_no}: unknown directive {name}")

@@ -203,6 +203,9 @@ struct WarpTrack {
   uint64_t seen_low = kNever;
   uint64_t seen_high = kNever;
   uint64_t fault_retired = kNever;
+  // retire record of the instruction before the fault, and the watchdog pulse named by the exit record
+  uint64_t prior_retire = 0;
+  uint64_t pulse_seen = kNever;
   // stack blocks a trapped warp may move
   bool blocks_bounded = false;
   size_t blocks_min = 0;
@@ -236,6 +239,10 @@ struct PendingResult {
   // aimed or held poisoned result
   bool aimed = false;
   bool sfu_hold = false;
+  // released in the cycle of this warp's watchdog pulse less the release delay, or held past the
+  // pulse of its own warp
+  int pulse_of = -1;
+  bool past_pulse = false;
   // held until the next load or store of its warp is presented
   bool meet = false;
   bool met = false;
@@ -299,6 +306,9 @@ class Harness {
     return track.fault_seen != kNever ? track.fault_seen : track.seen_high;
   }
   void settle_fault(WarpTrack &track, const Inflight &fault);
+  // the watchdog pulse of a warp that issues nothing more, c + WATCHDOG + 2 after its last issue c
+  uint64_t watchdog_pulse(uint32_t warp) const { return warps_[warp].last_issue_cycle + workload_.watchdog + 2; }
+  void check_watchdog_meets();
   void check_squashed_exit(uint32_t warp, WarpTrack &track);
   void on_sfu_issue(const Inflight &record, WarpTrack &track);
   void aim_load(WarpTrack &track, Inflight &record);
@@ -869,6 +879,14 @@ void Harness::drive_units() {
       }
     }
 
+    // results timed by a watchdog meet
+    if (unit == 5) {
+      for (auto &held : queue) {
+        if (held.pulse_of >= 0) held.ready_cycle = watchdog_pulse(static_cast<uint32_t>(held.pulse_of)) - kResultToRelease;
+        if (held.past_pulse) held.ready_cycle = std::max(held.ready_cycle, watchdog_pulse(held.warp) + 4);
+      }
+    }
+
     // an aimed result goes in its own cycle, and no other load-store result goes just before it
     if (unit == 5 && unit_offer_[unit] < 0 && !hold_bus) {
       for (size_t index = 0; index < queue.size(); ++index) {
@@ -1071,6 +1089,21 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
     } else {
       queued.ready_cycle = cycle + kHoldLimit;
       queued.sfu_hold = true;
+    }
+  }
+  // watchdog meets. At half rate the low half of the poisoned load returns at once, as above.
+  if (unit == 5) {
+    PendingResult &queued = unit_queue_[unit].back();
+    for (const auto &meet : workload_.watchdog_meets) {
+      if (warp == meet.warp && record->faulting && record->step.cause == kCausePoison) {
+        if (options.half_rate && half == 0) {
+          queued.ready_cycle = cycle + 1;
+        } else {
+          queued.aimed = true;
+          queued.pulse_of = static_cast<int>(meet.other);
+        }
+      }
+      if (warp == meet.other && record->step.valid && record->step.access == meet.access) queued.past_pulse = true;
     }
   }
   if (unit == 4 && half == (options.half_rate ? 1 : 0)) {
@@ -1333,6 +1366,11 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   last_progress_ = cycle;
   ++issued_;
   WarpTrack &track = warps_[warp];
+  for (const auto &meet : workload_.watchdog_meets)
+    if (warp == meet.other && track.resident && cycle > watchdog_pulse(warp))
+      fail("warp %u: %s issued in cycle %llu, after its watchdog pulse in cycle %llu", warp,
+           opcode_name(static_cast<uint8_t>(opcode)), static_cast<unsigned long long>(cycle),
+           static_cast<unsigned long long>(watchdog_pulse(warp)));
   track.last_issue_cycle = cycle;
   if (!track.resident) fail("issue record for warp %u, which is not resident", warp);
   if (seq != (track.next_seq & 0xFFFFu)) fail("warp %u: issue sequence %u, expected %u", warp, seq, track.next_seq & 0xFFFFu);
@@ -1788,6 +1826,7 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   track.squashing = true;
   if (record.faulting) {
     track.fault_retired = cycle;
+    track.prior_retire = previous_retire;
     settle_fault(track, record);
     if (record.step.pc != record.pc)
       fail("warp %u seq %u: pc %08x squashed as the trap, the model traps at pc %08x", warp, seq, record.pc,
@@ -1908,6 +1947,7 @@ void Harness::sample_launch_exit() {
     const bool clean = std::count(workload_.expect_clean_exit.begin(), workload_.expect_clean_exit.end(), warp) != 0;
     if (workload_.expect_timing && !timing && !clean)
       fail("warp %u: exit record trapped %d cause %u, the test expects a timing trap", warp, trapped, cause);
+    if (timing && cause == kCauseWatchdog) track.pulse_seen = watchdog_pulse(warp);
     if (timing) {
       track.timing_trap = true;
     } else if (track.unexplained_squash) {
@@ -2472,6 +2512,7 @@ void Harness::final_checks() {
     fail("unexpected error record warp %u cause %u (%s) pc %08x mask %08x", seen.warp, seen.cause,
          cause_name(static_cast<uint8_t>(seen.cause)), seen.pc, seen.mask);
   }
+  check_watchdog_meets();
   for (const auto &expect : workload_.expect_mem) {
     const auto found = memory_.find(expect.addr);
     const uint32_t value = found == memory_.end() ? 0u : found->second;
@@ -2484,6 +2525,52 @@ void Harness::final_checks() {
     track.unperformed_stores.clear();
   }
   check_memory();
+}
+
+// a watchdog meet makes both warps request their traps in one cycle: the poisoned load is released in the
+// cycle of the other warp's pulse, at the head of its warp. Each warp leaves one record, and the records
+// of warps in different partitions, which arrive in one cycle, are queued partition 0 first.
+void Harness::check_watchdog_meets() {
+  uint64_t met = 0;
+  for (const auto &meet : workload_.watchdog_meets) {
+    const WarpTrack &faulting = warps_[meet.warp];
+    const WarpTrack &waiting = warps_[meet.other];
+    int fault_records = 0, pulse_records = 0;
+    size_t fault_index = 0, pulse_index = 0;
+    for (size_t index = 0; index < design_traps_.size(); ++index) {
+      const TrapRecord &record = design_traps_[index];
+      if (record.warp == meet.warp && record.cause == kCausePoison && fault_records++ == 0) fault_index = index;
+      if (record.warp == meet.other && record.cause == kCauseWatchdog && pulse_records++ == 0) pulse_index = index;
+    }
+    if (fault_records != 1 || pulse_records != 1)
+      fail("warps %u and %u: %d poisoned-result and %d watchdog records in the error queue, expected one each",
+           meet.warp, meet.other, fault_records, pulse_records);
+    if (waiting.pulse_seen == kNever) {
+      fail("warp %u: no watchdog trap in its exit record, so the meet with warp %u was not reached", meet.other,
+           meet.warp);
+      continue;
+    }
+    if (faulting.fault_seen != waiting.pulse_seen) {
+      fail("warp %u: fault seen in cycle %lld, warp %u pulsed in cycle %llu, so their trap requests were not in "
+           "one cycle", meet.warp, faulting.fault_seen == kNever ? -1LL : static_cast<long long>(faulting.fault_seen),
+           meet.other, static_cast<unsigned long long>(waiting.pulse_seen));
+      continue;
+    }
+    if (faulting.prior_retire + 2 > faulting.fault_seen) {
+      fail("warp %u: the instruction before its fault retired in cycle %llu, so the fault of cycle %llu was not at "
+           "the head", meet.warp, static_cast<unsigned long long>(faulting.prior_retire),
+           static_cast<unsigned long long>(faulting.fault_seen));
+      continue;
+    }
+    ++met;
+    if (partition_of(meet.warp) != partition_of(meet.other) && fault_records == 1 && pulse_records == 1 &&
+        (fault_index < pulse_index) != (partition_of(meet.warp) == 0))
+      fail("warps %u and %u: records of one cycle queued with the record of partition 1 first", meet.warp,
+           meet.other);
+  }
+  if (!workload_.watchdog_meets.empty())
+    std::printf("corner: %llu of %zu poisoned results released in the cycle of another warp's watchdog pulse\n",
+                static_cast<unsigned long long>(met), workload_.watchdog_meets.size());
 }
 
 // stack blocks are compared as they move, so the backing stores are left out here

@@ -185,6 +185,16 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
         return false;
       }
       workload->poison_aims.push_back(aim);
+    } else if (kind == "watchdog_meet") {
+      WatchdogMeet meet;
+      meet.warp = get(fields, "warp", 0);
+      meet.other = get(fields, "other", 0);
+      meet.access = get(fields, "access", 0);
+      if (meet.warp >= kWarps || meet.other >= kWarps || meet.warp == meet.other) {
+        *error = where + "watchdog meet names no pair of warps";
+        return false;
+      }
+      workload->watchdog_meets.push_back(meet);
     } else if (kind == "expect_mem") {
       workload->expect_mem.push_back({get(fields, "addr", 0), get(fields, "value", 0)});
     } else if (kind == "expect_exit") {

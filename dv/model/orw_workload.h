@@ -79,6 +79,15 @@ struct PoisonAim {
   bool meet = false;
 };
 
+// the poisoned load at which the model traps a warp, answered so that its fault is seen in the cycle of
+// the watchdog pulse of another warp, whose load or store numbered as in a poison aim is held past that
+// pulse
+struct WatchdogMeet {
+  uint32_t warp = 0;
+  uint32_t other = 0;
+  uint32_t access = 0;
+};
+
 enum AimKind : uint32_t {
   kAimSsy = 1,
   kAimBra = 2,
@@ -139,6 +148,7 @@ struct Workload {
   // before the fault is seen
   bool aim_sfu = false;
   std::vector<PoisonAim> poison_aims;
+  std::vector<WatchdogMeet> watchdog_meets;
   // cycles from the presentation of a discarded access to its result, or 0 for the harness's range
   uint32_t discard_latency = 0;
   // the LSU dispatch ready is held low for this many cycles from the first presentation of one load or
