@@ -220,9 +220,9 @@ dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(D
 .PHONY: dv-top-issue-cases
 TESTS += dv-top-issue-cases
 
-# trap precision and squashed dispatches, at both rates
+# trap precision and squashed dispatches, and two warps that request a trap in one cycle, at both rates
 DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store lsu_discard \
-  trap_seen_aim sfu_corner
+  trap_seen_aim sfu_corner trap_pair trap_pair_cross
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
