@@ -403,6 +403,11 @@ two such rows.
             - ``sb_trap_event_valid <= trap_stage_valid_q;``
             - ``sb_trap_event_valid <= 1'b0;``
             - ``test-sched``
+          * - ``trap_event_owed_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``trap_grant[trap_pick] = trap_any;``
+            - ``trap_grant = trap_request;``
+            - ``test-sched``, ``dv-top-trap_pair``, ``dv-top-trap_pair-half``
           * - ``release_warp_range_a``
             - dv/unit/sched/orw_sched_tb.sv
             - ``wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];``
@@ -500,11 +505,27 @@ two such rows.
             - ``dv-top-spill_store_order``
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
-       because the warp of that test also has loads unanswered. A copy that grants every warp
-       requesting a trap in one cycle, the fault that ``trap_onehot_a`` was written for, passes
-       ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
-       trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
-       dropped, and the case of two requests in one cycle is not tested.
+       because the warp of that test also has loads unanswered.
+
+       Two warps of one partition request a trap in one cycle in ``test-sched``, whose testbench
+       releases the poisoned first instructions of two warps together on two result buses and
+       pulses the watchdogs of two warps together, and in ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half``, where the harness returns the poisoned load of one warp so that
+       its fault is seen in the cycle of the watchdog pulse of another (a ``.watchdog_meet`` line).
+       The unit test reads the two requests from the retire checker, which covers them as
+       ``trap_request_pair_c``. The harness takes the fault cycle from a quiet write-back bus and
+       the pulse cycle from the last issue (see Hazard checks of the top-level harness), and fails
+       when the two differ or when an older instruction of the faulting warp retired less than two
+       cycles before. The copy that grants every warp requesting a trap in one cycle, the fault
+       that ``trap_onehot_a`` was written for, fails ``test-sched``, ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half`` on ``trap_event_owed_a`` (the second row of that assertion above).
+       With the assertions off, ``test-sched`` finds the trap event of the higher warp missing and
+       ``dv-top-trap_pair`` the record of the poisoned load, and both runs hang.
+       ``dv-top-trap_pair_cross`` and ``dv-top-trap_pair_cross-half``, whose two requests of one
+       cycle lie in different partitions, pass on that copy. The Interface specification leaves the
+       order of the records of two warps of one partition free, so the top-level tests check only
+       that both arrive, and ``test-sched`` checks the lower warp first, because the trap grant of
+       the Architecture manual takes the lowest requester.
    * - ``m41``
      - The mutant makes a guarded instruction wait for an older write of any predicate of its
        warp, not only of its guard. Results stay correct, so the tests that compare with the
