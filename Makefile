@@ -33,9 +33,9 @@ PNR_UNITS := orw_trap orw_warpctl orw_simt orw_decode orw_fetch orw_port_arb orw
 PNR_HALF_RATE_UNITS := orw_trap orw_port_arb orw_sched orw_wb orw_collect
 PNR_UNIT ?= orw_trap
 
-# The stack unit is 81,000 cells at 24 warps, past what one layout takes, so it is laid out at
-# 8 warps of 32 entries, which keeps its 256-word stack macro.
-PNR_PARAMS_orw_simt := Warps=8 Depth=32
+# The SIMT unit is 262,000 cells at 24 warps, nearly all of it thread PCs and barrier masks in
+# flops, so it is laid out at 8 warps with every lane and barrier.
+PNR_PARAMS_orw_simt := Warps=8
 
 # The RFC is 402,776 cells with its 32 lanes, so it is laid out with 4 lanes of data and every
 # slot and way.
