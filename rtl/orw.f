@@ -33,10 +33,12 @@ rtl/orw_scoreboard_retire.sv
 rtl/orw_simt.sv
 rtl/orw_simt_arb.sv
 rtl/orw_simt_brx.sv
+rtl/orw_simt_exec.sv
+rtl/orw_simt_pcs.sv
 rtl/orw_simt_pred.sv
+rtl/orw_simt_select.sv
 rtl/orw_simt_slot.sv
-rtl/orw_simt_spill.sv
-rtl/orw_simt_step.sv
+rtl/orw_simt_state.sv
 rtl/orw_skid.sv
 rtl/orw_trap.sv
 rtl/orw_warpctl.sv

@@ -7,7 +7,6 @@ rtl/chk/orw_complete_chk.sv
 rtl/chk/orw_sched_chk.sv
 rtl/chk/orw_sched_slot_chk.sv
 rtl/chk/orw_simt_chk.sv
-rtl/chk/orw_simt_spill_chk.sv
 rtl/chk/orw_collect_chk.sv
 rtl/chk/orw_collect_issue_chk.sv
 rtl/chk/orw_collect_release_chk.sv

@@ -2,25 +2,22 @@ module orw_simt
   import orw_pkg::*;
   import orw_simt_pkg::*;
 #(
-    parameter  bit PartitionId   = 1'b0,
-    parameter  int Warps         = WarpsPerPartition,
-    parameter  int Lanes         = NumLanes,
-    parameter  int Depth         = StackEntries,
-    parameter  int BlockEntries  = SpillEntries,
-    parameter  int FillSlots     = 2,
-    parameter  int StoresPerWarp = 3,
-    localparam int PredRegs      = NumPredicates - 1,
-    localparam int PredChannels  = 2
+    parameter  bit PartitionId  = 1'b0,
+    parameter  int Warps        = WarpsPerPartition,
+    parameter  int Lanes        = NumLanes,
+    parameter  int Barriers     = NumConvergenceBarriers,
+    localparam int PredRegs     = NumPredicates - 1,
+    localparam int PredChannels = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // warps
-    input logic                   launch_valid,
-    input launch_t                launch,
-    input warp_info_t [Warps-1:0] warp_info,
-    input logic       [Warps-1:0] warp_kill,
-    input logic       [Warps-1:0] sb_simt_stopped,
+    input logic                            launch_valid,
+    input launch_t                         launch,
+    input logic    [YieldQuantumWidth-1:0] ctrl_simt_yield_quantum,
+    input logic    [            Warps-1:0] warp_kill,
+    input logic    [            Warps-1:0] sb_simt_stopped,
 
     // control instructions
     input logic       sched_issue_valid,
@@ -37,13 +34,6 @@ module orw_simt
     input logic       [PredChannels-1:0][PredWidth-1:0] wb_simt_pred_index,
     input lane_mask_t [PredChannels-1:0]                wb_simt_pred_mask,
     input lane_mask_t [PredChannels-1:0]                wb_simt_pred_value,
-
-    // spill and fill
-    output logic      simt_arb_req_valid,
-    output dispatch_t simt_arb_req,
-    input  logic      arb_simt_grant,
-    input  logic      wb_simt_fill_valid,
-    input  result_t   wb_simt_fill,
 
     // barriers and exit
     input  logic     [Warps-1:0] warpctl_simt_bar_release,
@@ -69,159 +59,133 @@ module orw_simt
 
     // status and events
     output logic [Warps-1:0] simt_part_idle,
-    output logic             simt_event_spill,
-    output logic             simt_event_fill
+    output logic             simt_event_switch,
+    output logic             simt_event_yield
 );
 
-  localparam int CountWidth = $clog2(Depth + 1);
-  localparam int LevelWidth = $clog2(Depth);
   localparam int WarpIndexWidth = $clog2(Warps);
+  localparam int BarrierIndex = Barriers > 1 ? $clog2(Barriers) : 1;
+  localparam int LaneIndex = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam warp_id_t LastWarp = warp_id_t'(Warps - 1);
-  localparam int RamDepth = 2 ** $clog2(Warps * Depth);
-  localparam int RamAddrWidth = $clog2(RamDepth);
-  localparam int RamWidth = 64;
-  localparam int BlockBytes = 8 * BlockEntries;
   localparam int GlobalBase = int'(PartitionId) * WarpsPerPartition;
-  localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
 
-  typedef logic [CountWidth-1:0] count_t;
-  typedef logic [LevelWidth-1:0] level_t;
+  typedef logic [YieldQuantumWidth-1:0] count_t;
 
-  function automatic level_t level_add(level_t base, count_t offset);
-    logic [CountWidth:0] sum;
-    sum = (CountWidth + 1)'(base) + (CountWidth + 1)'(offset);
-    if (sum >= (CountWidth + 1)'(Depth)) begin
-      sum = sum - (CountWidth + 1)'(Depth);
-    end
-    return sum[LevelWidth-1:0];
-  endfunction
+  // thread state
+  lane_mask_t [         Warps-1:0]                   running_q;
+  lane_mask_t [         Warps-1:0]                   runnable_q;
+  lane_mask_t [         Warps-1:0]                   waiting_q;
+  lane_mask_t [         Warps-1:0]                   exited_q;
+  lane_mask_t [         Warps-1:0][    Barriers-1:0] barrier_q;
+  logic       [         Warps-1:0]                   switching_q;
+  logic       [         Warps-1:0]                   warp_halted;
 
-  function automatic logic [RamAddrWidth-1:0] ram_address(warp_id_t warp, level_t level);
-    return RamAddrWidth'(int'(warp) * Depth) + RamAddrWidth'(level);
-  endfunction
-
-  // per-warp state
-  simt_op_t     [         Warps-1:0] slot_q;
-  logic         [         Warps-1:0] slot_valid_q;
-  lane_mask_t   [         Warps-1:0] active_q;
-  lane_mask_t   [         Warps-1:0] exited_q;
-  lane_mask_t   [         Warps-1:0] launch_mask_q;
-  stack_entry_t [         Warps-1:0] top_q;
-  count_t       [         Warps-1:0] count_q;
-  level_t       [         Warps-1:0] bottom_q;
-  pc_t          [         Warps-1:0] spill_addr_q;
-  logic         [         Warps-1:0] poisoned_q;
-  logic         [         Warps-1:0] warp_halted;
-
-  // launch and issue capture
-  logic                              launch_here;
-  warp_id_t                          launch_warp;
-  logic                              issue_control;
+  // pending operations
+  simt_op_t   [         Warps-1:0]                   slot_q;
+  logic       [         Warps-1:0]                   slot_valid_q;
+  logic                                              launch_here;
+  warp_id_t                                          launch_warp;
+  logic                                              issue_control;
+  logic       [         Warps-1:0]                   brx_write;
+  lane_mask_t                                        brx_write_mask;
+  row_data_t                                         brx_write_row;
 
   // pick stage
-  logic         [         Warps-1:0] pickable;
-  logic                              pick_valid;
-  logic         [WarpIndexWidth-1:0] pick_index;
-  logic         [         Warps-1:0] pick_grant;
+  logic       [         Warps-1:0]                   pickable;
+  logic                                              pick_valid;
+  logic       [WarpIndexWidth-1:0]                   pick_index;
+  logic       [         Warps-1:0]                   pick_grant;
 
   // read stage
-  logic                              r_valid_q;
-  logic         [         Warps-1:0] r_grant_q;
-  warp_id_t                          r_warp_q;
-  simt_op_t                          r_op;
-  count_t                            r_count;
-  level_t                            r_bottom;
-  lane_mask_t                        r_active;
-  lane_mask_t                        r_exited;
-  lane_mask_t                        r_launch_mask;
-  stack_entry_t                      r_top;
-  pc_t                               r_spill_addr;
-  pc_t                               r_stack_base;
-  pc_t                               r_stack_limit;
-  logic                              r_poisoned;
-  logic                              r_push;
-  logic                              r_pop;
-  logic                              r_ram_ce;
-  level_t                            r_level;
+  logic                                              r_valid_q;
+  logic       [         Warps-1:0]                   r_grant_q;
+  warp_id_t                                          r_warp_q;
+  simt_op_t                                          r_op;
+  lane_mask_t                                        r_running;
+  lane_mask_t                                        r_runnable;
+  lane_mask_t                                        r_waiting;
+  lane_mask_t                                        r_exited;
+  lane_mask_t [      Barriers-1:0]                   r_barrier;
+  logic       [         Lanes-1:0][BarrierIndex-1:0] r_wait_barrier;
+  logic       [     LaneIndex-1:0]                   r_pointer;
+  count_t                                            r_count;
+  count_t                                            r_quantum;
 
   // execute stage
-  logic                              x_valid_q;
-  logic         [         Warps-1:0] x_grant_q;
-  warp_id_t                          x_warp_q;
-  simt_op_t                          x_op_q;
-  pc_t                               x_pc_next_q;
-  lane_mask_t                        x_active_q;
-  lane_mask_t                        x_exited_q;
-  lane_mask_t                        x_launch_mask_q;
-  stack_entry_t                      x_top_q;
-  count_t                            x_count_q;
-  pc_t                               x_spill_addr_q;
-  pc_t                               x_stack_base_q;
-  pc_t                               x_stack_limit_q;
-  logic                              x_poisoned_q;
-  logic                              x_kill;
-  stack_entry_t                      x_below;
-  logic                              x_blocks;
-  logic                              x_room;
+  logic                                              x_valid_q;
+  logic       [         Warps-1:0]                   x_grant_q;
+  warp_id_t                                          x_warp_q;
+  simt_op_t                                          x_op_q;
+  pc_t                                               x_pc_next_q;
+  logic                                              x_backward_q;
+  count_t                                            x_count_q;
+  logic                                              x_count_full_q;
+  logic                                              x_count_fills_q;
+  lane_mask_t                                        x_running_q;
+  lane_mask_t                                        x_runnable_q;
+  lane_mask_t                                        x_waiting_q;
+  lane_mask_t                                        x_exited_q;
+  lane_mask_t [      Barriers-1:0]                   x_barrier_q;
+  logic       [         Lanes-1:0][BarrierIndex-1:0] x_wait_barrier_q;
+  logic       [     LaneIndex-1:0]                   x_pointer_q;
+  logic                                              x_kill;
 
   // execute results
-  logic                              x_state_we;
-  lane_mask_t                        x_active_d;
-  lane_mask_t                        x_exited_d;
-  stack_entry_t                      x_top_d;
-  count_t                            x_count_d;
-  logic                              x_done;
-  logic                              x_rearm;
-  step_e                             x_next_step;
-  logic                              x_bar_wait;
-  logic                              x_complete;
-  cause_e                            x_cause;
-  logic                              x_redirect;
-  pc_t                               x_redirect_pc;
-  logic                              x_exit;
-  logic                              x_bar_arrive;
-  logic                              x_spill_request;
-  logic                              x_fill_request;
+  logic                                              x_state_we;
+  lane_mask_t                                        x_running_d;
+  lane_mask_t                                        x_runnable_d;
+  lane_mask_t                                        x_waiting_d;
+  lane_mask_t                                        x_exited_d;
+  lane_mask_t [      Barriers-1:0]                   x_barrier_d;
+  lane_mask_t                                        x_arrive;
+  logic       [  BarrierIndex-1:0]                   x_arrive_barrier;
+  count_t                                            x_count_d;
+  logic                                              x_pc_we;
+  lane_mask_t                                        x_pc_lanes;
+  lane_mask_t                                        x_pc_target_lanes;
+  logic                                              x_done;
+  logic                                              x_bar_wait;
+  logic                                              x_complete;
+  cause_e                                            x_cause;
+  logic                                              x_redirect;
+  pc_t                                               x_redirect_pc;
+  logic                                              x_bar_arrive;
+  logic                                              x_switch;
+  logic                                              x_switch_yield;
+  lane_mask_t                                        x_switch_parked;
+  logic                                              x_switch_waiting;
 
-  // push and pop of the execute stage
-  logic                              push_valid;
-  stack_entry_t                      push_entry;
-  logic                              push_merge;
-  logic                              pop_valid;
-  lane_mask_t                        pop_exited;
+  // step applied by the execute stage
+  logic                                              execute_valid;
+  warp_id_t                                          execute_warp;
+  step_e                                             execute_step;
+  lane_mask_t                                        execute_release;
+  logic       [      Barriers-1:0]                   execute_released;
 
-  // stack ram
-  logic                              ram_ce;
-  logic                              ram_we;
-  logic         [  RamAddrWidth-1:0] ram_addr;
-  logic         [      RamWidth-1:0] ram_wdata;
-  logic         [      RamWidth-1:0] ram_rdata;
-
-  // spill and fill engine
-  logic                              spill_ram_claim;
-  logic                              spill_ram_use;
-  logic                              spill_ram_wdata_use;
-  logic                              spill_ram_we;
-  logic         [  RamAddrWidth-1:0] spill_ram_addr;
-  logic         [      RamWidth-1:0] spill_ram_wdata;
-  logic                              spill_done_valid;
-  warp_id_t                          spill_done_warp;
-  level_t                            spill_done_bottom;
-  pc_t                               spill_done_addr;
-  logic                              fill_done_valid;
-  warp_id_t                          fill_done_warp;
-  stack_entry_t                      fill_done_top;
-  pc_t                               fill_done_addr;
-  logic         [         Warps-1:0] spill_poison;
-  logic         [         Warps-1:0] spill_busy;
-  logic         [         Warps-1:0] fill_busy;
-  logic         [         Warps-1:0] spill_idle;
+  // group selection
+  logic                                              lead_valid_q;
+  warp_id_t                                          lead_warp_q;
+  pc_t        [         Lanes-1:0]                   lead_pcs;
+  logic                                              select_redirect;
+  pc_t                                               select_redirect_pc;
+  logic                                              select_complete;
+  cause_e                                            select_cause;
+  logic                                              select_exit;
+  logic                                              select_switch;
+  logic                                              select_yield;
+  warp_id_t                                          select_warp;
+  entry_id_t                                         select_entry;
+  logic                                              commit_valid;
+  warp_id_t                                          commit_warp;
+  lane_mask_t                                        commit_group;
+  pc_t                                               commit_pc;
+  logic       [     LaneIndex-1:0]                   commit_pointer;
 
   // fields the unit does not use
-  logic                              unused_inputs;
+  logic                                              unused_inputs;
 
   assign unused_inputs = ^{launch.cta, launch.barrier, launch.cta_warps, launch.reg_base,
-                           launch.reg_count, launch.stack_limit, warp_info};
+                           launch.reg_count};
 
   // launch into this partition
   always_comb begin
@@ -252,12 +216,13 @@ module orw_simt
       .x_valid_q               (x_valid_q),
       .x_warp_q                (x_warp_q),
       .x_done                  (x_done),
-      .x_rearm                 (x_rearm),
-      .x_next_step             (x_next_step),
       .x_bar_wait              (x_bar_wait),
       .issue_control           (issue_control),
       .slot_q                  (slot_q),
-      .slot_valid_q            (slot_valid_q)
+      .slot_valid_q            (slot_valid_q),
+      .brx_write               (brx_write),
+      .brx_write_mask          (brx_write_mask),
+      .brx_write_row           (brx_write_row)
   );
 
   // An operation of a stopped warp is younger than the fault and is squashed. It is completed
@@ -266,12 +231,13 @@ module orw_simt
 
   // A halted warp is picked even while it waits for targets or a barrier, so that its
   // instruction still completes. The warps in the read and execute stages are kept out by
-  // one-hot copies of their stage registers, away from the wide read muxes.
+  // one-hot copies of their stage registers. No pick is made while a selection is in its lead
+  // stage, because the output cycle of that operation would fall on the selection's commit.
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
-      pickable[w] = slot_valid_q[w] && !spill_busy[w] && !fill_busy[w] &&
+      pickable[w] = slot_valid_q[w] &&
                     (!slot_q[w].wait_targets && !slot_q[w].wait_barrier || warp_halted[w]) &&
-                    !r_grant_q[w] && !x_grant_q[w] && !spill_ram_claim;
+                    !r_grant_q[w] && !x_grant_q[w] && !lead_valid_q;
     end
   end
 
@@ -303,70 +269,51 @@ module orw_simt
     end
   end
 
-  // state of the warp in the read stage, zero past the last warp
-  always_comb begin
-    r_op          = '0;
-    r_count       = '0;
-    r_bottom      = '0;
-    r_active      = '0;
-    r_exited      = '0;
-    r_launch_mask = '0;
-    r_top         = '0;
-    r_spill_addr  = '0;
-    r_stack_base  = '0;
-    r_stack_limit = '0;
-    r_poisoned    = 1'b0;
-    if (r_warp_q <= LastWarp) begin
-      r_op          = slot_q[r_warp_q];
-      r_count       = count_q[r_warp_q];
-      r_bottom      = bottom_q[r_warp_q];
-      r_active      = active_q[r_warp_q];
-      r_exited      = exited_q[r_warp_q];
-      r_launch_mask = launch_mask_q[r_warp_q];
-      r_top         = top_q[r_warp_q];
-      r_spill_addr  = spill_addr_q[r_warp_q];
-      r_stack_base  = warp_info[r_warp_q].stack_base;
-      r_stack_limit = warp_info[r_warp_q].stack_limit;
-      r_poisoned    = poisoned_q[r_warp_q];
-    end
-  end
-
-  // read stage: every push step writes the old top into its own level before
-  // the outcome is known, which is safe because that level holds nothing else.
-  // A pop step reads the entry below the top.
-  always_comb begin
-    r_push = r_op.step inside {StepSsy, StepBra, StepBrxFirst, StepBrxSecond};
-    r_pop = r_op.step inside {StepSync, StepPop, StepExit};
-    r_ram_ce = r_valid_q && (r_push && r_count != '0 || r_pop && r_count > count_t'(1));
-    r_level = r_push ? level_add(r_bottom, r_count - count_t'(1)) :
-        level_add(r_bottom, r_count - count_t'(2));
-  end
-
-  // the write data has a select of its own, a copy of the sequencer's use
-  always_comb begin
-    if (spill_ram_use) begin
-      ram_ce   = 1'b1;
-      ram_we   = spill_ram_we;
-      ram_addr = spill_ram_addr;
-    end else begin
-      ram_ce   = r_ram_ce;
-      ram_we   = r_push;
-      ram_addr = ram_address(r_warp_q, r_level);
-    end
-    ram_wdata = spill_ram_wdata_use ? spill_ram_wdata : RamWidth'(r_top);
-  end
-
-  orw_ram_sp #(
-      .Width(RamWidth),
-      .Depth(RamDepth)
-  ) u_stack_ram (
-      .clk      (clk),
-      .ram_ce   (ram_ce),
-      .ram_we   (ram_we),
-      .ram_addr (ram_addr),
-      .ram_wdata(ram_wdata),
-      .ram_rdata(ram_rdata)
+  // thread state
+  orw_simt_state #(
+      .Warps   (Warps),
+      .Lanes   (Lanes),
+      .Barriers(Barriers)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .launch_here     (launch_here),
+      .launch_warp     (launch_warp),
+      .launch_mask     (launch.mask),
+      .launch_quantum  (ctrl_simt_yield_quantum),
+      .x_state_we      (x_state_we),
+      .x_warp_q        (x_warp_q),
+      .x_running_d     (x_running_d),
+      .x_runnable_d    (x_runnable_d),
+      .x_waiting_d     (x_waiting_d),
+      .x_exited_d      (x_exited_d),
+      .x_barrier_d     (x_barrier_d),
+      .x_arrive        (x_arrive),
+      .x_arrive_barrier(x_arrive_barrier),
+      .x_count_d       (x_count_d),
+      .commit_valid    (commit_valid),
+      .commit_warp     (commit_warp),
+      .commit_group    (commit_group),
+      .commit_pointer  (commit_pointer),
+      .r_warp_q        (r_warp_q),
+      .r_running       (r_running),
+      .r_runnable      (r_runnable),
+      .r_waiting       (r_waiting),
+      .r_exited        (r_exited),
+      .r_barrier       (r_barrier),
+      .r_wait_barrier  (r_wait_barrier),
+      .r_pointer       (r_pointer),
+      .r_count         (r_count),
+      .r_quantum       (r_quantum),
+      .running_q       (running_q),
+      .runnable_q      (runnable_q),
+      .waiting_q       (waiting_q),
+      .exited_q        (exited_q),
+      .barrier_q       (barrier_q)
   );
+
+  // read stage
+  assign r_op = r_warp_q <= LastWarp ? slot_q[r_warp_q] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,158 +329,127 @@ module orw_simt
 
   always_ff @(posedge clk) begin
     if (r_valid_q) begin
-      x_op_q          <= r_op;
-      x_pc_next_q     <= r_op.pc + 32'd8;
-      x_active_q      <= r_active;
-      x_exited_q      <= r_exited;
-      x_launch_mask_q <= r_launch_mask;
-      x_top_q         <= r_top;
-      x_count_q       <= r_count;
-      x_spill_addr_q  <= r_spill_addr;
-      x_stack_base_q  <= r_stack_base;
-      x_stack_limit_q <= r_stack_limit;
-      x_poisoned_q    <= r_poisoned;
+      x_op_q           <= r_op;
+      x_pc_next_q      <= r_op.pc + 32'd8;
+      x_backward_q     <= r_op.target <= r_op.pc;
+      x_count_q        <= r_count;
+      x_count_full_q   <= r_count == r_quantum;
+      x_count_fills_q  <= r_count + count_t'(1) == r_quantum;
+      x_running_q      <= r_running;
+      x_runnable_q     <= r_runnable;
+      x_waiting_q      <= r_waiting;
+      x_exited_q       <= r_exited;
+      x_barrier_q      <= r_barrier;
+      x_wait_barrier_q <= r_wait_barrier;
+      x_pointer_q      <= r_pointer;
     end
   end
 
   // execute stage
-  always_comb begin
-    x_kill   = x_warp_q <= LastWarp ? warp_halted[x_warp_q] : 1'b0;
-    x_below  = ram_rdata[StackEntryWidth-1:0];
-    x_blocks = x_spill_addr_q != x_stack_base_q;
-    x_room   = {1'b0, x_spill_addr_q} + (PcWidth + 1)'(BlockBytes) <= {1'b0, x_stack_limit_q};
-  end
+  assign x_kill = x_warp_q <= LastWarp ? warp_halted[x_warp_q[WarpIndexWidth-1:0]] : 1'b0;
 
-  // outcome of the step
-  orw_simt_step #(
-      .Depth(Depth)
-  ) u_step (
-      .x_valid_q      (x_valid_q),
-      .x_op_q         (x_op_q),
-      .x_pc_next_q    (x_pc_next_q),
-      .x_active_q     (x_active_q),
-      .x_exited_q     (x_exited_q),
-      .x_launch_mask_q(x_launch_mask_q),
-      .x_top_q        (x_top_q),
-      .x_count_q      (x_count_q),
-      .x_poisoned_q   (x_poisoned_q),
-      .x_kill         (x_kill),
-      .x_below        (x_below),
-      .x_blocks       (x_blocks),
-      .x_room         (x_room),
-      .push_valid     (push_valid),
-      .push_entry     (push_entry),
-      .push_merge     (push_merge),
-      .pop_valid      (pop_valid),
-      .pop_exited     (pop_exited),
-      .x_state_we     (x_state_we),
-      .x_active_d     (x_active_d),
-      .x_exited_d     (x_exited_d),
-      .x_top_d        (x_top_d),
-      .x_count_d      (x_count_d),
-      .x_done         (x_done),
-      .x_rearm        (x_rearm),
-      .x_next_step    (x_next_step),
-      .x_bar_wait     (x_bar_wait),
-      .x_complete     (x_complete),
-      .x_cause        (x_cause),
-      .x_redirect     (x_redirect),
-      .x_redirect_pc  (x_redirect_pc),
-      .x_exit         (x_exit),
-      .x_bar_arrive   (x_bar_arrive),
-      .x_spill_request(x_spill_request),
-      .x_fill_request (x_fill_request)
+  orw_simt_exec #(
+      .Lanes   (Lanes),
+      .Barriers(Barriers)
+  ) u_exec (
+      .x_valid_q        (x_valid_q),
+      .x_kill           (x_kill),
+      .x_op_q           (x_op_q),
+      .x_pc_next_q      (x_pc_next_q),
+      .x_backward_q     (x_backward_q),
+      .x_count_q        (x_count_q),
+      .x_count_full_q   (x_count_full_q),
+      .x_count_fills_q  (x_count_fills_q),
+      .x_running_q      (x_running_q),
+      .x_runnable_q     (x_runnable_q),
+      .x_waiting_q      (x_waiting_q),
+      .x_exited_q       (x_exited_q),
+      .x_barrier_q      (x_barrier_q),
+      .x_wait_barrier_q (x_wait_barrier_q),
+      .x_state_we       (x_state_we),
+      .x_running_d      (x_running_d),
+      .x_runnable_d     (x_runnable_d),
+      .x_waiting_d      (x_waiting_d),
+      .x_exited_d       (x_exited_d),
+      .x_barrier_d      (x_barrier_d),
+      .x_arrive         (x_arrive),
+      .x_arrive_barrier (x_arrive_barrier),
+      .x_count_d        (x_count_d),
+      .x_pc_we          (x_pc_we),
+      .x_pc_lanes       (x_pc_lanes),
+      .x_pc_target_lanes(x_pc_target_lanes),
+      .x_done           (x_done),
+      .x_bar_wait       (x_bar_wait),
+      .x_complete       (x_complete),
+      .x_cause          (x_cause),
+      .x_redirect       (x_redirect),
+      .x_redirect_pc    (x_redirect_pc),
+      .x_bar_arrive     (x_bar_arrive),
+      .x_switch         (x_switch),
+      .x_switch_yield   (x_switch_yield),
+      .x_switch_parked  (x_switch_parked),
+      .x_switch_waiting (x_switch_waiting),
+      .execute_valid    (execute_valid),
+      .execute_release  (execute_release),
+      .execute_released (execute_released)
   );
 
-  // warp state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q      <= '0;
-      exited_q      <= '0;
-      launch_mask_q <= '0;
-      top_q         <= '0;
-      count_q       <= '0;
-      bottom_q      <= '0;
-      spill_addr_q  <= '0;
-      poisoned_q    <= '0;
-    end else begin
-      for (int w = 0; w < Warps; w++) begin
-        if (launch_here && launch_warp == warp_id_t'(w)) begin
-          active_q[w]      <= launch.mask & LaneMask;
-          exited_q[w]      <= '0;
-          launch_mask_q[w] <= launch.mask & LaneMask;
-          top_q[w]         <= '0;
-          count_q[w]       <= '0;
-          bottom_q[w]      <= '0;
-          spill_addr_q[w]  <= launch.stack_base;
-          poisoned_q[w]    <= 1'b0;
-        end else begin
-          if (x_valid_q && x_warp_q == warp_id_t'(w) && x_state_we) begin
-            active_q[w] <= x_active_d;
-            exited_q[w] <= x_exited_d;
-            top_q[w]    <= x_top_d;
-            count_q[w]  <= x_count_d;
-          end else if (spill_done_valid && spill_done_warp == warp_id_t'(w)) begin
-            count_q[w]      <= count_t'(Depth - BlockEntries);
-            bottom_q[w]     <= spill_done_bottom;
-            spill_addr_q[w] <= spill_done_addr;
-          end else if (fill_done_valid && fill_done_warp == warp_id_t'(w)) begin
-            top_q[w]        <= fill_done_top;
-            count_q[w]      <= count_t'(BlockEntries);
-            bottom_q[w]     <= '0;
-            spill_addr_q[w] <= fill_done_addr;
-          end
-          if (spill_poison[w]) begin
-            poisoned_q[w] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  assign execute_warp = x_warp_q;
+  assign execute_step = x_op_q.step;
 
-  orw_simt_spill #(
-      .PartitionId  (PartitionId),
-      .Warps        (Warps),
-      .Depth        (Depth),
-      .BlockEntries (BlockEntries),
-      .FillSlots    (FillSlots),
-      .StoresPerWarp(StoresPerWarp)
-  ) u_spill (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .warp_kill          (warp_kill),
-      .stack_spill_valid  (x_spill_request),
-      .stack_spill_warp   (x_warp_q),
-      .stack_fill_valid   (x_fill_request),
-      .stack_fill_warp    (x_warp_q),
-      .stack_bottom       (bottom_q),
-      .stack_spill_addr   (spill_addr_q),
-      .spill_ram_claim    (spill_ram_claim),
-      .spill_ram_use      (spill_ram_use),
-      .spill_ram_wdata_use(spill_ram_wdata_use),
-      .spill_ram_we       (spill_ram_we),
-      .spill_ram_addr     (spill_ram_addr),
-      .spill_ram_wdata    (spill_ram_wdata),
-      .ram_rdata          (ram_rdata),
-      .spill_done_valid   (spill_done_valid),
-      .spill_done_warp    (spill_done_warp),
-      .spill_done_bottom  (spill_done_bottom),
-      .spill_done_addr    (spill_done_addr),
-      .fill_done_valid    (fill_done_valid),
-      .fill_done_warp     (fill_done_warp),
-      .fill_done_top      (fill_done_top),
-      .fill_done_addr     (fill_done_addr),
-      .spill_poison       (spill_poison),
-      .spill_busy         (spill_busy),
-      .fill_busy          (fill_busy),
-      .spill_idle         (spill_idle),
-      .simt_arb_req_valid (simt_arb_req_valid),
-      .simt_arb_req       (simt_arb_req),
-      .arb_simt_grant     (arb_simt_grant),
-      .wb_simt_fill_valid (wb_simt_fill_valid),
-      .wb_simt_fill       (wb_simt_fill),
-      .simt_event_spill   (simt_event_spill),
-      .simt_event_fill    (simt_event_fill)
+  // thread PCs
+  orw_simt_pcs #(
+      .Warps(Warps),
+      .Lanes(Lanes)
+  ) u_pcs (
+      .clk              (clk),
+      .x_pc_we          (x_pc_we),
+      .x_warp_q         (x_warp_q),
+      .x_pc_lanes       (x_pc_lanes),
+      .x_pc_target_lanes(x_pc_target_lanes),
+      .x_pc_target      (x_op_q.target),
+      .x_pc_next        (x_pc_next_q),
+      .brx_write        (brx_write),
+      .brx_write_mask   (brx_write_mask),
+      .brx_write_row    (brx_write_row),
+      .lead_warp_q      (lead_warp_q),
+      .lead_pcs         (lead_pcs)
+  );
+
+  // group selection
+  orw_simt_select #(
+      .Warps(Warps),
+      .Lanes(Lanes)
+  ) u_select (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .warp_halted       (warp_halted),
+      .x_switch          (x_switch),
+      .x_warp_q          (x_warp_q),
+      .x_entry           (x_op_q.entry),
+      .x_runnable_d      (x_runnable_d),
+      .x_switch_parked   (x_switch_parked),
+      .x_switch_yield    (x_switch_yield),
+      .x_switch_waiting  (x_switch_waiting),
+      .x_pointer_q       (x_pointer_q),
+      .lead_valid_q      (lead_valid_q),
+      .lead_warp_q       (lead_warp_q),
+      .lead_pcs          (lead_pcs),
+      .select_redirect   (select_redirect),
+      .select_redirect_pc(select_redirect_pc),
+      .select_complete   (select_complete),
+      .select_cause      (select_cause),
+      .select_exit       (select_exit),
+      .select_switch     (select_switch),
+      .select_yield      (select_yield),
+      .select_warp       (select_warp),
+      .select_entry      (select_entry),
+      .switching_q       (switching_q),
+      .commit_valid      (commit_valid),
+      .commit_warp       (commit_warp),
+      .commit_group      (commit_group),
+      .commit_pc         (commit_pc),
+      .commit_pointer    (commit_pointer)
   );
 
   orw_simt_pred #(
@@ -552,27 +468,40 @@ module orw_simt
       .simt_sched_pred   (simt_sched_pred)
   );
 
-  // registered outputs of the execute stage
+  // Registered outputs of the execute and compare stages. The pick rule keeps the two from
+  // loading in one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       simt_fetch_redirect_valid     <= 1'b0;
       simt_sb_complete_valid        <= 1'b0;
       simt_warpctl_bar_arrive_valid <= 1'b0;
       simt_warpctl_exit_valid       <= 1'b0;
+      simt_event_switch             <= 1'b0;
+      simt_event_yield              <= 1'b0;
     end else begin
-      simt_fetch_redirect_valid     <= x_redirect;
-      simt_sb_complete_valid        <= x_complete;
+      simt_fetch_redirect_valid     <= x_redirect || select_redirect;
+      simt_sb_complete_valid        <= x_complete || select_complete;
       simt_warpctl_bar_arrive_valid <= x_bar_arrive;
-      simt_warpctl_exit_valid       <= x_exit;
+      simt_warpctl_exit_valid       <= select_exit;
+      simt_event_switch             <= select_switch;
+      simt_event_yield              <= select_yield;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (x_redirect) begin
+    if (select_redirect) begin
+      simt_fetch_redirect_warp <= select_warp;
+      simt_fetch_redirect_pc   <= select_redirect_pc;
+    end else if (x_redirect) begin
       simt_fetch_redirect_warp <= x_warp_q;
       simt_fetch_redirect_pc   <= x_redirect_pc;
     end
-    if (x_complete) begin
+    if (select_complete) begin
+      simt_sb_complete_warp  <= select_warp;
+      simt_sb_complete_entry <= select_entry;
+      simt_sb_complete_fault <= select_cause != CauseNone;
+      simt_sb_complete_cause <= select_cause;
+    end else if (x_complete) begin
       simt_sb_complete_warp  <= x_warp_q;
       simt_sb_complete_entry <= x_op_q.entry;
       simt_sb_complete_fault <= x_cause != CauseNone;
@@ -581,20 +510,20 @@ module orw_simt
     if (x_bar_arrive) begin
       simt_warpctl_bar_arrive_warp <= x_warp_q;
     end
-    if (x_exit) begin
-      simt_warpctl_exit_warp <= x_warp_q;
+    if (select_exit) begin
+      simt_warpctl_exit_warp <= select_warp;
     end
   end
 
-  assign simt_sched_active = active_q;
-  assign simt_sched_wait   = slot_valid_q | spill_busy | fill_busy;
+  assign simt_sched_active = running_q;
+  assign simt_sched_wait   = slot_valid_q | switching_q;
+  assign simt_part_idle    = ~(slot_valid_q | switching_q);
 
-  // a fill or a barrier is a long wait, which demotes the warp
+  // a barrier is a long wait, which demotes the warp
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
-      simt_sched_wait_long[w] = fill_busy[w] | (slot_valid_q[w] & slot_q[w].wait_barrier);
+      simt_sched_wait_long[w] = slot_valid_q[w] & slot_q[w].wait_barrier;
     end
   end
-  assign simt_part_idle = ~slot_valid_q & spill_idle;
 
 endmodule

@@ -28,13 +28,14 @@ module orw_simt_slot
     input logic     x_valid_q,
     input warp_id_t x_warp_q,
     input logic     x_done,
-    input logic     x_rearm,
-    input step_e    x_next_step,
     input logic     x_bar_wait,
 
-    output logic                 issue_control,
-    output simt_op_t [Warps-1:0] slot_q,
-    output logic     [Warps-1:0] slot_valid_q
+    output logic                   issue_control,
+    output simt_op_t   [Warps-1:0] slot_q,
+    output logic       [Warps-1:0] slot_valid_q,
+    output logic       [Warps-1:0] brx_write,
+    output lane_mask_t             brx_write_mask,
+    output row_data_t              brx_write_row
 );
 
   localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
@@ -51,7 +52,9 @@ module orw_simt_slot
   warp_id_t                  brx_resolve_warp;
   entry_id_t                 brx_resolve_entry;
   pc_t                       brx_resolve_target;
+  lane_mask_t                brx_resolve_mask;
   lane_mask_t                brx_resolve_same;
+  row_data_t                 brx_resolve_row;
 
   // fields the unit does not use
   logic                      unused_inputs;
@@ -65,31 +68,32 @@ module orw_simt_slot
                            sched_issue.inst.src, sched_issue.inst.src_hint,
                            sched_issue.inst.pred_src_valid, sched_issue.inst.pred_src,
                            sched_issue.inst.imm_valid, sched_issue.inst.is_load,
-                           sched_issue.inst.is_store, sched_issue.inst.is_control,
-                           collect_simt_brx_mask};
+                           sched_issue.inst.is_store, sched_issue.inst.is_control};
 
   // control issue capture, brx included so that its warp waits for the targets
   always_comb begin
     issue_control = sched_issue_valid && sched_issue.inst.port == PortCtrl &&
                     !sched_issue.inst.fault;
     unique case (sched_issue.inst.opcode)
-      OpSsy:   issue_step = StepSsy;
+      OpBssy:  issue_step = StepBssy;
       OpBra:   issue_step = StepBra;
-      OpBrx:   issue_step = StepBrxFirst;
-      OpSync:  issue_step = StepSync;
+      OpBrx:   issue_step = StepBrx;
+      OpBsync: issue_step = StepBsync;
       OpBar:   issue_step = StepBar;
       OpExit:  issue_step = StepExit;
+      OpYield: issue_step = StepYield;
       default: issue_step = StepNop;
     endcase
   end
 
   // The branch target is added in the cycle after capture, off the issue path. The operation
-  // reaches the read stage no earlier than the cycle after that.
+  // reaches the read stage no earlier than the cycle after that. A BRX takes its target from
+  // the collector instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_valid_q <= 1'b0;
     end else begin
-      target_valid_q <= issue_control;
+      target_valid_q <= issue_control && issue_step != StepBrx;
     end
   end
 
@@ -118,10 +122,26 @@ module orw_simt_slot
       .brx_resolve_warp       (brx_resolve_warp),
       .brx_resolve_entry      (brx_resolve_entry),
       .brx_resolve_target     (brx_resolve_target),
-      .brx_resolve_same       (brx_resolve_same)
+      .brx_resolve_mask       (brx_resolve_mask),
+      .brx_resolve_same       (brx_resolve_same),
+      .brx_resolve_row        (brx_resolve_row)
   );
 
-  // pending instruction of each warp
+  // Targets count only for an operation that still waits for them, and not for one that a
+  // halted warp has taken into the execute stage. The row goes into the thread PCs in the same
+  // cycle.
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      brx_write[w] = brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && slot_valid_q[w] &&
+                     slot_q[w].wait_targets && slot_q[w].entry == brx_resolve_entry &&
+                     !(x_valid_q && x_warp_q == warp_id_t'(w));
+    end
+  end
+
+  assign brx_write_mask = brx_resolve_mask;
+  assign brx_write_row  = brx_resolve_row;
+
+  // pending operation of each warp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
@@ -137,25 +157,22 @@ module orw_simt_slot
           slot_valid_q[w]        <= 1'b1;
           slot_q[w]              <= '0;
           slot_q[w].step         <= issue_step;
-          slot_q[w].wait_targets <= issue_step == StepBrxFirst;
+          slot_q[w].wait_targets <= issue_step == StepBrx;
           slot_q[w].entry        <= sched_issue.entry;
           slot_q[w].pc           <= sched_issue.inst.pc;
           slot_q[w].mask         <= sched_issue.mask & LaneMask;
+          slot_q[w].barrier      <= sched_issue.inst.barrier;
         end else if (x_valid_q && x_warp_q == warp_id_t'(w)) begin
           if (x_done) begin
             slot_valid_q[w] <= 1'b0;
-          end
-          if (x_rearm) begin
-            slot_q[w].step <= x_next_step;
           end
           if (x_bar_wait) begin
             slot_q[w].wait_barrier <= 1'b1;
           end
         end else if (slot_valid_q[w]) begin
-          if (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
-              slot_q[w].wait_targets && slot_q[w].entry == brx_resolve_entry) begin
+          if (brx_write[w]) begin
             slot_q[w].wait_targets <= 1'b0;
-            slot_q[w].brx_target   <= brx_resolve_target;
+            slot_q[w].target       <= brx_resolve_target;
             slot_q[w].brx_same     <= brx_resolve_same;
           end
           if (slot_q[w].wait_barrier && warpctl_simt_bar_release[w]) begin

@@ -1,74 +1,98 @@
 module orw_simt_chk
   import orw_pkg::*;
+  import orw_simt_pkg::*;
 #(
-    parameter  int Warps          = WarpsPerPartition,
-    parameter  int Depth          = StackEntries,
-    parameter  int Heights        = 16,
-    localparam int CountWidth     = $clog2(Depth + 1),
-    localparam int WarpIndexWidth = $clog2(Warps)
+    parameter  int Warps     = WarpsPerPartition,
+    parameter  int Lanes     = NumLanes,
+    parameter  int Barriers  = NumConvergenceBarriers,
+    localparam int WarpIndex = $clog2(Warps),
+    localparam int LaneIndex = Lanes > 1 ? $clog2(Lanes) : 1
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            launch_here,
-    input warp_id_t                                        launch_warp,
-    input logic       [         Warps-1:0]                 warp_kill,
-    input logic       [         Warps-1:0]                 sb_simt_stopped,
-    input logic                                            issue_control,
-    input logic       [WarpIndexWidth-1:0]                 issue_warp,
-    input logic       [         Warps-1:0]                 slot_valid_q,
-    input logic                                            r_valid_q,
-    input warp_id_t                                        r_warp_q,
-    input logic       [         Warps-1:0]                 r_grant_q,
-    input logic                                            r_ram_ce,
-    input logic                                            x_valid_q,
-    input warp_id_t                                        x_warp_q,
-    input logic       [         Warps-1:0]                 x_grant_q,
-    input logic                                            x_kill,
-    input logic                                            x_launch,
-    input logic                                            x_poisoned_q,
-    input logic                                            x_complete,
-    input logic                                            x_redirect,
-    input logic                                            x_exit,
-    input logic                                            x_bar_arrive,
-    input logic                                            pop_valid,
-    input logic                                            push_valid,
-    input logic                                            push_merge,
-    input logic                                            x_blocks,
-    input logic       [    CountWidth-1:0]                 x_count_q,
-    input logic       [    CountWidth-1:0]                 x_count_d,
-    input logic                                            x_state_we,
-    input lane_mask_t                                      x_active_q,
-    input lane_mask_t                                      x_active_d,
-    input logic                                            push_reconv,
-    input lane_mask_t                                      pop_exited,
-    input logic                                            x_spill_request,
-    input logic                                            x_fill_request,
-    input cause_e                                          x_cause,
-    input logic       [         Warps-1:0][CountWidth-1:0] count_q,
-    input lane_mask_t [         Warps-1:0]                 active_q,
-    input logic                                            spill_ram_use,
-    input logic                                            spill_done_valid,
-    input logic                                            fill_done_valid,
-    input warp_id_t                                        fill_done_warp,
-    input logic       [         Warps-1:0]                 spill_idle,
-    input logic                                            simt_arb_req_valid,
-    input dispatch_t                                       simt_arb_req,
-    input logic                                            arb_simt_grant,
-    input logic                                            wb_simt_fill_valid,
-    input logic       [WarpIndexWidth-1:0]                 fill_warp,
-    input logic                                            fill_simt,
-    input logic                                            simt_fetch_redirect_valid,
-    input warp_id_t                                        simt_fetch_redirect_warp,
-    input logic                                            simt_sb_complete_valid,
-    input warp_id_t                                        simt_sb_complete_warp,
-    input entry_id_t                                       simt_sb_complete_entry,
-    input logic                                            simt_sb_complete_fault,
-    input cause_e                                          simt_sb_complete_cause,
-    input logic                                            simt_warpctl_bar_arrive_valid,
-    input warp_id_t                                        simt_warpctl_bar_arrive_warp,
-    input logic                                            simt_warpctl_exit_valid,
-    input warp_id_t                                        simt_warpctl_exit_warp
+    input logic clk,
+    input logic rst_n,
+
+    // warps and issue
+    input logic                     launch_here,
+    input warp_id_t                 launch_warp,
+    input logic     [    Warps-1:0] warp_kill,
+    input logic     [    Warps-1:0] sb_simt_stopped,
+    input logic                     issue_control,
+    input logic     [WarpIndex-1:0] issue_warp,
+    input logic     [    Warps-1:0] slot_valid_q,
+    input simt_op_t [    Warps-1:0] slot_q,
+    input logic     [    Warps-1:0] brx_write,
+
+    // operation pipeline
+    input logic                      r_valid_q,
+    input warp_id_t                  r_warp_q,
+    input logic       [   Warps-1:0] r_grant_q,
+    input logic                      x_valid_q,
+    input warp_id_t                  x_warp_q,
+    input logic       [   Warps-1:0] x_grant_q,
+    input lane_mask_t                x_op_mask,
+    input lane_mask_t                x_op_brx_same,
+    input logic                      x_op_wait_targets,
+    input logic                      x_kill,
+    input logic                      x_state_we,
+    input logic                      x_pc_we,
+    input logic                      x_complete,
+    input cause_e                    x_cause,
+    input logic                      x_redirect,
+    input logic                      x_bar_arrive,
+    input logic                      x_switch,
+    input lane_mask_t                x_running_q,
+    input lane_mask_t                x_running_d,
+    input lane_mask_t                x_runnable_d,
+    input logic                      execute_valid,
+    input warp_id_t                  execute_warp,
+    input step_e                     execute_step,
+    input lane_mask_t                execute_release,
+    input logic       [Barriers-1:0] execute_released,
+
+    // thread state
+    input lane_mask_t [Warps-1:0]                        running_q,
+    input lane_mask_t [Warps-1:0]                        runnable_q,
+    input lane_mask_t [Warps-1:0]                        waiting_q,
+    input lane_mask_t [Warps-1:0]                        exited_q,
+    input lane_mask_t [Warps-1:0][         Barriers-1:0] barrier_q,
+    input logic       [Warps-1:0][        LaneIndex-1:0] pointer_q,
+    input logic       [Warps-1:0][YieldQuantumWidth-1:0] count_q,
+    input logic       [Warps-1:0][YieldQuantumWidth-1:0] quantum_q,
+    input logic       [Warps-1:0]                        switching_q,
+
+    // group selection
+    input logic       lead_valid_q,
+    input warp_id_t   lead_warp_q,
+    input logic       select_valid_q,
+    input warp_id_t   select_warp_q,
+    input logic       compare_valid_q,
+    input warp_id_t   compare_warp_q,
+    input logic       commit_valid_q,
+    input logic       select_redirect,
+    input logic       select_complete,
+    input logic       commit_valid,
+    input warp_id_t   commit_warp,
+    input lane_mask_t commit_group,
+    input pc_t        commit_pc,
+
+    // outputs
+    input logic      simt_fetch_redirect_valid,
+    input warp_id_t  simt_fetch_redirect_warp,
+    input pc_t       simt_fetch_redirect_pc,
+    input logic      simt_sb_complete_valid,
+    input warp_id_t  simt_sb_complete_warp,
+    input entry_id_t simt_sb_complete_entry,
+    input logic      simt_sb_complete_fault,
+    input cause_e    simt_sb_complete_cause,
+    input logic      simt_warpctl_bar_arrive_valid,
+    input warp_id_t  simt_warpctl_bar_arrive_warp,
+    input logic      simt_warpctl_exit_valid,
+    input warp_id_t  simt_warpctl_exit_warp,
+    input logic      simt_event_switch,
+    input logic      simt_event_yield
 );
+
+  localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,9 +102,35 @@ module orw_simt_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // neighbours keep the one-instruction rule
+  // Launched warps, and warps that can no longer select a group: halted, or trapped by a
+  // deadlock, which the unit reports itself.
+  logic [Warps-1:0] launched_q;
+  logic [Warps-1:0] dead_q;
+  logic             commit_redirect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launched_q        <= '0;
+      dead_q            <= '0;
+      commit_redirect_q <= 1'b0;
+    end else begin
+      commit_redirect_q <= select_redirect;
+      for (int w = 0; w < Warps; w++) begin
+        if (launch_here && launch_warp == warp_id_t'(w)) begin
+          launched_q[w] <= 1'b1;
+          dead_q[w]     <= 1'b0;
+        end else if (warp_kill[w] || sb_simt_stopped[w] ||
+                     simt_sb_complete_valid && simt_sb_complete_cause == CauseDeadlock &&
+                     simt_sb_complete_warp == warp_id_t'(w)) begin
+          dead_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // neighbours keep the one-operation rule
   control_issue_one_pending_a :
-  assert property (issue_control |-> !slot_valid_q[issue_warp]);
+  assert property (issue_control |-> !slot_valid_q[issue_warp] && !switching_q[issue_warp]);
 
   // one-hot copies of the stage registers
   read_grant_copy_a :
@@ -89,62 +139,166 @@ module orw_simt_chk
   execute_grant_copy_a :
   assert property (x_grant_q == (x_valid_q ? Warps'(1) << x_warp_q : '0));
 
-  // one owner of the stack ram port
-  ram_port_one_owner_a :
-  assert property (!(spill_ram_use && r_ram_ce));
-
-  // a warp is never in two stages at once
+  // a warp is in one stage at most
   pipeline_warp_distinct_a :
   assert property (r_valid_q && x_valid_q |-> r_warp_q != x_warp_q);
 
-  // on-chip depth
+  // one selection per stage, each of its own warp
+  selection_warps_distinct_a :
+  assert property (
+      (!lead_valid_q || !select_valid_q || lead_warp_q != select_warp_q) &&
+      (!lead_valid_q || !compare_valid_q || lead_warp_q != compare_warp_q) &&
+      (!lead_valid_q || !commit_valid_q || lead_warp_q != commit_warp) &&
+      (!select_valid_q || !compare_valid_q || select_warp_q != compare_warp_q) &&
+      (!select_valid_q || !commit_valid_q || select_warp_q != commit_warp) &&
+      (!compare_valid_q || !commit_valid_q || compare_warp_q != commit_warp));
+
+  switching_count_a :
+  assert property ($countones(
+      switching_q
+  ) == 32'(lead_valid_q) + 32'(select_valid_q) + 32'(compare_valid_q) + 32'(commit_valid_q));
+
+  // the output registers have one source per cycle
+  redirect_one_source_a :
+  assert property (!(x_redirect && select_redirect));
+
+  complete_one_source_a :
+  assert property (!(x_complete && select_complete));
+
+  // an operation of a halted warp completes and changes nothing
+  halted_op_no_effect_a :
+  assert property (x_valid_q && execute_step != StepLaunch && x_kill |->
+                   x_complete && x_cause == CauseNone && !x_state_we && !x_pc_we && !x_redirect &&
+                   !x_bar_arrive && !x_switch && !execute_valid);
+
+  switch_from_applied_step_a :
+  assert property (x_switch |-> execute_valid && x_running_d == '0);
+
+  // a group continues only with lanes
+  continue_group_a :
+  assert property (x_redirect && execute_step != StepLaunch |-> x_running_d != '0);
+
+  // brx targets arrive only for a waiting operation outside the pipeline
+  brx_write_onehot_a :
+  assert property ($onehot0(brx_write));
+
+  brx_write_waiting_a :
+  assert property (brx_write != '0 |-> (brx_write & (x_grant_q | switching_q)) == '0);
+
+  brx_shared_lowest_a :
+  assert property (execute_valid && execute_step == StepBrx && (x_op_mask & x_running_q) != '0 |->
+                   (x_op_brx_same & x_op_mask & x_running_q) != '0);
+
+  brx_targets_before_execute_a :
+  assert property (execute_valid && execute_step == StepBrx |-> !x_op_wait_targets);
+
+  // released lanes join the running group of a BSYNC or become runnable after an EXIT
+  execute_release_known_a :
+  assert property (execute_valid |-> execute_warp == x_warp_q &&
+                   (execute_release == '0) == (execute_released == '0));
+
+  bsync_release_running_a :
+  assert property (execute_valid && execute_step == StepBsync |-> $onehot0(
+      execute_released
+  ) && (execute_release & ~x_running_d) == '0);
+
+  exit_release_runnable_a :
+  assert property (execute_valid && execute_step == StepExit |->
+                   (execute_release & ~x_runnable_d) == '0);
+
+  release_only_sync_exit_a :
+  assert property (execute_valid && !(execute_step inside {StepBsync, StepExit}) |->
+                   execute_release == '0 && execute_released == '0);
+
+  // thread states
   for (genvar w = 0; w < Warps; w++) begin : g_warp
-    stack_count_range_a :
-    assert property (int'(count_q[w]) <= Depth);
+    lane_mask_t lanes;
+
+    assign lanes = running_q[w] | runnable_q[w] | waiting_q[w] | exited_q[w];
+
+    states_exclusive_a :
+    assert property ((running_q[w] & (runnable_q[w] | waiting_q[w] | exited_q[w])) == '0 &&
+                     (runnable_q[w] & (waiting_q[w] | exited_q[w])) == '0 &&
+                     (waiting_q[w] & exited_q[w]) == '0);
+
+    states_cover_lanes_a :
+    assert property (launched_q[w] ? lanes == LaneMask : lanes == '0);
+
+    for (genvar b = 0; b < Barriers; b++) begin : g_barrier
+      barrier_lanes_a :
+      assert property ((barrier_q[w][b] & ~LaneMask) == '0);
+    end
+
+    // A live warp always has a running group outside a switch. It has ended when no lane is
+    // running, runnable or waiting.
+    running_outside_switch_a :
+    assert property (launched_q[w] && !dead_q[w] && !warp_kill[w] && !sb_simt_stopped[w] &&
+                     !switching_q[w] |->
+                     running_q[w] != '0 || runnable_q[w] == '0 && waiting_q[w] == '0);
+
+    running_empty_in_switch_a :
+    assert property (switching_q[w] |-> running_q[w] == '0);
+
+    pointer_range_a :
+    assert property (32'(pointer_q[w]) < Lanes);
+
+    quantum_count_a :
+    assert property (launched_q[w] |-> quantum_q[w] != '0 && count_q[w] <= quantum_q[w]);
+
+    wait_long_slot_a :
+    assert property (slot_q[w].wait_barrier |-> slot_valid_q[w]);
+
+    // a warp in a stage has no operation elsewhere
+    read_not_switching_a :
+    assert property (r_valid_q && r_warp_q == warp_id_t'(w) |-> !switching_q[w]);
+
+    execute_not_switching_a :
+    assert property (x_valid_q && x_warp_q == warp_id_t'(w) |-> !switching_q[w]);
+
+    lead_switching_a :
+    assert property (lead_valid_q && lead_warp_q == warp_id_t'(w) |->
+                     switching_q[w] && !slot_valid_q[w]);
+
+    select_switching_a :
+    assert property (select_valid_q && select_warp_q == warp_id_t'(w) |-> switching_q[w]);
+
+    compare_switching_a :
+    assert property (compare_valid_q && compare_warp_q == warp_id_t'(w) |-> switching_q[w]);
+
+    commit_switching_a :
+    assert property (commit_valid_q && commit_warp == warp_id_t'(w) |-> switching_q[w]);
+
+    // a committed group comes from the runnable lanes
+    commit_group_runnable_a :
+    assert property (commit_valid && commit_warp == warp_id_t'(w) |->
+                     (commit_group & ~runnable_q[w]) == '0 && running_q[w] == '0);
+
+    // every redirect outside a commit finds a running group
+    redirect_mask_live_a :
+    assert property (simt_fetch_redirect_valid && !commit_redirect_q &&
+                     simt_fetch_redirect_warp == warp_id_t'(w) |-> running_q[w] != '0);
+
+    // the end of a warp and a deadlock leave no runnable lane
+    exit_no_lanes_a :
+    assert property (simt_warpctl_exit_valid && simt_warpctl_exit_warp == warp_id_t'(w) |->
+                     running_q[w] == '0 && runnable_q[w] == '0 && waiting_q[w] == '0);
+
+    deadlock_waiting_a :
+    assert property (simt_sb_complete_valid && simt_sb_complete_cause == CauseDeadlock &&
+                     simt_sb_complete_warp == warp_id_t'(w) |->
+                     runnable_q[w] == '0 && waiting_q[w] != '0);
   end
 
-  // a pop never finds spilled blocks below an empty on-chip stack
-  pop_empty_no_blocks_a :
-  assert property (x_valid_q && pop_valid && !push_valid && !x_kill && !x_poisoned_q &&
-                   x_count_q == '0 |-> !x_blocks);
+  redirect_commit_group_a :
+  assert property (simt_fetch_redirect_valid && commit_redirect_q |->
+                   commit_valid_q && commit_group != '0 && commit_warp == simt_fetch_redirect_warp &&
+                   commit_pc == simt_fetch_redirect_pc);
 
-  // an operation of a killed or stopped warp completes and changes nothing
-  halted_op_no_effect_a :
-  assert property (x_valid_q && !x_launch &&
-                   (warp_kill[x_warp_q[WarpIndexWidth-1:0]] ||
-                    sb_simt_stopped[x_warp_q[WarpIndexWidth-1:0]]) |->
-                   x_complete && x_cause == CauseNone && !x_state_we && !x_redirect && !x_exit &&
-                   !x_bar_arrive && !x_spill_request && !x_fill_request);
+  switch_event_redirect_a :
+  assert property (simt_event_switch |-> simt_fetch_redirect_valid && commit_redirect_q);
 
-  // spill only from a full stack, fill only from the last on-chip entry
-  spill_from_full_a :
-  assert property (x_spill_request |-> int'(x_count_q) == Depth);
-
-  fill_from_last_a :
-  assert property (x_fill_request |-> x_count_q == CountWidth'(1));
-
-  fill_lands_on_empty_a :
-  assert property (fill_done_valid |-> count_q[fill_done_warp] == '0);
-
-  // a warp never runs on with an empty mask
-  redirect_mask_live_a :
-  assert property (simt_fetch_redirect_valid |-> active_q[simt_fetch_redirect_warp] != '0);
-
-  // request held until granted
-  arb_request_stable_a :
-  assert property (simt_arb_req_valid && !arb_simt_grant |=> simt_arb_req_valid && $stable(
-      simt_arb_req
-  ));
-
-  arb_grant_requested_a :
-  assert property (arb_simt_grant |-> simt_arb_req_valid);
-
-  // every stack response was asked for
-  fill_response_expected_a :
-  assert property (wb_simt_fill_valid |-> !spill_idle[fill_warp]);
-
-  fill_response_tag_a :
-  assert property (wb_simt_fill_valid |-> fill_simt);
+  yield_event_switch_a :
+  assert property (simt_event_yield |-> simt_event_switch);
 
   // completion fields known and consistent
   complete_known_a :
@@ -169,74 +323,27 @@ module orw_simt_chk
   exit_warp_range_a :
   assert property (simt_warpctl_exit_valid |-> 32'(simt_warpctl_exit_warp) < Warps);
 
-  // Stack height and divergence masks of every warp, up to Heights entries. A mask is read only
-  // where its reconvergence bit was written with it, so the masks are not reset.
-  localparam int HeightIndexWidth = $clog2(Heights);
-
-  logic       [         Warps-1:0][        7:0] height_q;
-  logic       [         Warps-1:0][Heights-1:0] reconv_q;
-  lane_mask_t [         Warps-1:0][Heights-1:0] diverge_mask_q;
-  logic       [WarpIndexWidth-1:0]              x_warp;
-  logic                                         step_push;
-  logic                                         step_pop;
-  logic                                         pop_reconv;
-  lane_mask_t                                   pop_diverge_mask;
-
-  assign x_warp = x_warp_q[WarpIndexWidth-1:0];
-  assign step_push = x_valid_q && x_state_we && x_count_d == x_count_q + 1'b1;
-  assign step_pop = x_valid_q && x_state_we && x_count_d == x_count_q - 1'b1;
-
-  always_comb begin
-    pop_reconv = 1'b0;
-    pop_diverge_mask = '0;
-    if (height_q[x_warp] != '0 && int'(height_q[x_warp]) <= Heights) begin
-      pop_reconv = reconv_q[x_warp][HeightIndexWidth'(height_q[x_warp]-1'b1)];
-      pop_diverge_mask = diverge_mask_q[x_warp][HeightIndexWidth'(height_q[x_warp]-1'b1)];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      height_q <= '0;
-      reconv_q <= '0;
-    end else begin
-      if (launch_here) begin
-        height_q[launch_warp[WarpIndexWidth-1:0]] <= '0;
-      end
-      if (step_push) begin
-        height_q[x_warp] <= height_q[x_warp] + 1'b1;
-        if (int'(height_q[x_warp]) < Heights) begin
-          reconv_q[x_warp][HeightIndexWidth'(height_q[x_warp])] <= push_reconv;
-          diverge_mask_q[x_warp][HeightIndexWidth'(height_q[x_warp])] <= x_active_q;
-        end
-      end else if (step_pop) begin
-        height_q[x_warp] <= height_q[x_warp] - 1'b1;
-      end
-    end
-  end
-
-  // reconvergence restores the divergence mask, less the lanes that exited
-  reconv_mask_restored_a :
-  assert property (step_pop && pop_reconv |-> x_active_d == (pop_diverge_mask & ~pop_exited));
-
   // interesting cases
-  spill_c :
-  cover property (spill_done_valid);
+  yield_switch_c :
+  cover property (x_switch && execute_step inside {StepBra, StepBrx});
 
-  fill_c :
-  cover property (fill_done_valid);
+  deadlock_c :
+  cover property (simt_sb_complete_valid && simt_sb_complete_cause == CauseDeadlock);
 
-  merge_c :
-  cover property (x_valid_q && push_valid && push_merge && !x_kill);
+  warp_end_c :
+  cover property (simt_warpctl_exit_valid);
 
-  spill_limit_c :
-  cover property (x_valid_q && x_cause == CauseSpillLimit);
+  exit_release_c :
+  cover property (execute_valid && execute_step == StepExit && execute_released != '0);
 
-  underflow_c :
-  cover property (x_valid_q && x_cause == CauseStackUnderflow);
+  bsync_wait_switch_c :
+  cover property (x_switch && execute_step == StepBsync);
 
-  mismatch_c :
-  cover property (x_valid_q && x_cause == CauseReconvMismatch);
+  selections_adjacent_c :
+  cover property (lead_valid_q && select_valid_q);
+
+  selection_dropped_c :
+  cover property (commit_valid_q && !commit_valid);
 
   barrier_timeout_c :
   cover property (x_valid_q && x_cause == CauseBarrierTimeout);
@@ -244,15 +351,12 @@ module orw_simt_chk
   kill_in_flight_c :
   cover property (x_valid_q && x_kill);
 
-  stopped_in_flight_c :
-  cover property (x_valid_q && !x_launch && sb_simt_stopped[x_warp_q[WarpIndexWidth-1:0]] &&
-                  !warp_kill[x_warp_q[WarpIndexWidth-1:0]]);
-
 endmodule
 
 bind orw_simt orw_simt_chk #(
-    .Warps(Warps),
-    .Depth(Depth)
+    .Warps   (Warps),
+    .Lanes   (Lanes),
+    .Barriers(Barriers)
 ) u_orw_simt_chk (
     .clk                          (clk),
     .rst_n                        (rst_n),
@@ -263,49 +367,58 @@ bind orw_simt orw_simt_chk #(
     .issue_control                (issue_control),
     .issue_warp                   (sched_issue.warp[WarpIndexWidth-1:0]),
     .slot_valid_q                 (slot_valid_q),
+    .slot_q                       (slot_q),
+    .brx_write                    (brx_write),
     .r_valid_q                    (r_valid_q),
     .r_warp_q                     (r_warp_q),
     .r_grant_q                    (r_grant_q),
-    .r_ram_ce                     (r_ram_ce),
     .x_valid_q                    (x_valid_q),
     .x_warp_q                     (x_warp_q),
     .x_grant_q                    (x_grant_q),
+    .x_op_mask                    (x_op_q.mask),
+    .x_op_brx_same                (x_op_q.brx_same),
+    .x_op_wait_targets            (x_op_q.wait_targets),
     .x_kill                       (x_kill),
-    .x_launch                     (x_op_q.step == StepLaunch),
-    .x_poisoned_q                 (x_poisoned_q),
-    .x_complete                   (x_complete),
-    .x_redirect                   (x_redirect),
-    .x_exit                       (x_exit),
-    .x_bar_arrive                 (x_bar_arrive),
-    .pop_valid                    (pop_valid),
-    .push_valid                   (push_valid),
-    .push_merge                   (push_merge),
-    .x_blocks                     (x_blocks),
-    .x_count_q                    (x_count_q),
-    .x_count_d                    (x_count_d),
     .x_state_we                   (x_state_we),
-    .x_active_q                   (x_active_q),
-    .x_active_d                   (x_active_d),
-    .push_reconv                  (push_entry.kind == StackReconv),
-    .pop_exited                   (pop_exited),
-    .x_spill_request              (x_spill_request),
-    .x_fill_request               (x_fill_request),
+    .x_pc_we                      (x_pc_we),
+    .x_complete                   (x_complete),
     .x_cause                      (x_cause),
-    .count_q                      (count_q),
-    .active_q                     (active_q),
-    .spill_ram_use                (spill_ram_use),
-    .spill_done_valid             (spill_done_valid),
-    .fill_done_valid              (fill_done_valid),
-    .fill_done_warp               (fill_done_warp),
-    .spill_idle                   (spill_idle),
-    .simt_arb_req_valid           (simt_arb_req_valid),
-    .simt_arb_req                 (simt_arb_req),
-    .arb_simt_grant               (arb_simt_grant),
-    .wb_simt_fill_valid           (wb_simt_fill_valid),
-    .fill_warp                    (wb_simt_fill.tag.warp[WarpIndexWidth-1:0]),
-    .fill_simt                    (wb_simt_fill.tag.simt),
+    .x_redirect                   (x_redirect),
+    .x_bar_arrive                 (x_bar_arrive),
+    .x_switch                     (x_switch),
+    .x_running_q                  (x_running_q),
+    .x_running_d                  (x_running_d),
+    .x_runnable_d                 (x_runnable_d),
+    .execute_valid                (execute_valid),
+    .execute_warp                 (execute_warp),
+    .execute_step                 (execute_step),
+    .execute_release              (execute_release),
+    .execute_released             (execute_released),
+    .running_q                    (running_q),
+    .runnable_q                   (runnable_q),
+    .waiting_q                    (waiting_q),
+    .exited_q                     (exited_q),
+    .barrier_q                    (barrier_q),
+    .pointer_q                    (u_state.pointer_q),
+    .count_q                      (u_state.count_q),
+    .quantum_q                    (u_state.quantum_q),
+    .switching_q                  (switching_q),
+    .lead_valid_q                 (lead_valid_q),
+    .lead_warp_q                  (lead_warp_q),
+    .select_valid_q               (u_select.select_valid_q),
+    .select_warp_q                (u_select.select_warp_q),
+    .compare_valid_q              (u_select.compare_valid_q),
+    .compare_warp_q               (u_select.compare_warp_q),
+    .commit_valid_q               (u_select.commit_valid_q),
+    .select_redirect              (select_redirect),
+    .select_complete              (select_complete),
+    .commit_valid                 (commit_valid),
+    .commit_warp                  (commit_warp),
+    .commit_group                 (commit_group),
+    .commit_pc                    (commit_pc),
     .simt_fetch_redirect_valid    (simt_fetch_redirect_valid),
     .simt_fetch_redirect_warp     (simt_fetch_redirect_warp),
+    .simt_fetch_redirect_pc       (simt_fetch_redirect_pc),
     .simt_sb_complete_valid       (simt_sb_complete_valid),
     .simt_sb_complete_warp        (simt_sb_complete_warp),
     .simt_sb_complete_entry       (simt_sb_complete_entry),
@@ -314,5 +427,7 @@ bind orw_simt orw_simt_chk #(
     .simt_warpctl_bar_arrive_valid(simt_warpctl_bar_arrive_valid),
     .simt_warpctl_bar_arrive_warp (simt_warpctl_bar_arrive_warp),
     .simt_warpctl_exit_valid      (simt_warpctl_exit_valid),
-    .simt_warpctl_exit_warp       (simt_warpctl_exit_warp)
+    .simt_warpctl_exit_warp       (simt_warpctl_exit_warp),
+    .simt_event_switch            (simt_event_switch),
+    .simt_event_yield             (simt_event_yield)
 );
