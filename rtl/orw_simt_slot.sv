@@ -164,7 +164,9 @@ module orw_simt_slot
           slot_q[w].barrier      <= sched_issue.inst.barrier;
         end else if (x_valid_q && x_warp_q == warp_id_t'(w)) begin
           if (x_done) begin
-            slot_valid_q[w] <= 1'b0;
+            slot_valid_q[w]        <= 1'b0;
+            slot_q[w].wait_targets <= 1'b0;
+            slot_q[w].wait_barrier <= 1'b0;
           end
           if (x_bar_wait) begin
             slot_q[w].wait_barrier <= 1'b1;

@@ -43,6 +43,9 @@ module orw_simt_chk
     input lane_mask_t                x_running_q,
     input lane_mask_t                x_running_d,
     input lane_mask_t                x_runnable_d,
+    input lane_mask_t                x_exited_q,
+    input lane_mask_t                x_exited_d,
+    input lane_mask_t [Barriers-1:0] x_barrier_q,
     input logic                      execute_valid,
     input warp_id_t                  execute_warp,
     input step_e                     execute_step,
@@ -195,7 +198,7 @@ module orw_simt_chk
   // released lanes join the running group of a BSYNC or become runnable after an EXIT
   execute_release_known_a :
   assert property (execute_valid |-> execute_warp == x_warp_q &&
-                   (execute_release == '0) == (execute_released == '0));
+                   (execute_release == '0 || execute_released != '0));
 
   bsync_release_running_a :
   assert property (execute_valid && execute_step == StepBsync |-> $onehot0(
@@ -204,11 +207,22 @@ module orw_simt_chk
 
   exit_release_runnable_a :
   assert property (execute_valid && execute_step == StepExit |->
-                   (execute_release & ~x_runnable_d) == '0);
+                   (execute_release & ~x_runnable_d) == '0 &&
+                   (execute_release == '0) == (execute_released == '0));
 
   release_only_sync_exit_a :
   assert property (execute_valid && !(execute_step inside {StepBsync, StepExit}) |->
                    execute_release == '0 && execute_released == '0);
+
+  // Every live lane of a released barrier runs again, at once after a BSYNC and through a
+  // later selection after an EXIT.
+  for (genvar b = 0; b < Barriers; b++) begin : g_release
+    barrier_release_lanes_a :
+    assert property (execute_valid && execute_released[b] |->
+                     (execute_step == StepBsync ?
+                          (x_barrier_q[b] & ~x_exited_q & ~x_running_d) == '0 :
+                          (x_barrier_q[b] & ~x_exited_d & ~x_runnable_d) == '0));
+  end
 
   // thread states
   for (genvar w = 0; w < Warps; w++) begin : g_warp
@@ -246,7 +260,7 @@ module orw_simt_chk
     assert property (launched_q[w] |-> quantum_q[w] != '0 && count_q[w] <= quantum_q[w]);
 
     wait_long_slot_a :
-    assert property (slot_q[w].wait_barrier |-> slot_valid_q[w]);
+    assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
 
     // a warp in a stage has no operation elsewhere
     read_not_switching_a :
@@ -389,6 +403,9 @@ bind orw_simt orw_simt_chk #(
     .x_running_q                  (x_running_q),
     .x_running_d                  (x_running_d),
     .x_runnable_d                 (x_runnable_d),
+    .x_exited_q                   (x_exited_q),
+    .x_exited_d                   (x_exited_d),
+    .x_barrier_q                  (x_barrier_q),
     .execute_valid                (execute_valid),
     .execute_warp                 (execute_warp),
     .execute_step                 (execute_step),
