@@ -572,11 +572,14 @@ waits at a BAR, which the scheduler treats as a long wait.
    * - Pick (I+1)
      - Round robin among warps whose operation is not waiting for BRX
        targets or a barrier, and whose warp is not in the operation or
-       selection stages.
+       selection stages. No pick is made while a selection is in its Lead
+       stage, because the Output cycle of the picked operation would fall on
+       that selection's Commit.
      - warp number
    * - Read (I+2)
      - The warp's masks, barrier masks, waiting-lane barriers, pointer and
-       counts are read into the Execute registers.
+       counts are read into the Execute registers. PC + 8 is formed, the
+       target is compared with the PC, and the count with the quantum.
      - ``x_*_q``
    * - Execute (I+3)
      - The step is applied. Parked lanes get their PCs, arriving lanes their
@@ -613,11 +616,13 @@ lane of the lane mask, then selects the lowest lane's target in one stage and
 compares every lane's target with it in the next, and hands the target, the
 mask of lanes that share it and the row to the slot. The row is written into
 the thread PCs of the lanes of the lane mask in that cycle, which is safe
-because those lanes are running and their stored PCs are unused. In its
-Execute stage a BRX with an empty lane mask continues at PC + 8. Otherwise the
-lanes of the lane mask outside the shared mask become runnable at the targets
-already written, the lanes of the group outside the lane mask are parked at
-PC + 8, and the shared lanes continue at the target.
+because those lanes are running and their stored PCs are unused. A row is
+dropped when its warp has no operation with that entry waiting for targets,
+so the targets of a BRX completed while its warp was halted are written
+nowhere. In its Execute stage a BRX with an empty lane mask continues at
+PC + 8. Otherwise the lanes of the lane mask outside the shared mask become
+runnable at the targets already written, the lanes of the group outside the
+lane mask are parked at PC + 8, and the shared lanes continue at the target.
 
 Group selection
 ~~~~~~~~~~~~~~~
@@ -640,8 +645,9 @@ at most.
        32 thread PCs of the warp are read from the per-lane arrays.
      - leader (one-hot), PCs of the warp, runnable mask
    * - Select (I+5)
-     - The leader's PC is selected from the 32 registered PCs.
-     - leader PC
+     - The leader's PC is selected from the 32 registered PCs, and the lane
+       after the leader is encoded.
+     - leader PC, PCs of the warp, runnable mask, next pointer
    * - Compare (I+6)
      - Every runnable lane's PC is compared with the leader's PC on all 32
        bits.
@@ -649,7 +655,8 @@ at most.
    * - Commit (I+7)
      - The group moves from runnable to running, the pointer moves past the
        leader and the count is cleared. The redirect, completion and switch
-       events are valid.
+       events are valid. They are loaded at the end of Compare, as the
+       outputs of Output are loaded at the end of Execute.
      -
 
 No stage holds more than one of the wide steps: the 24:1 read of the PCs and
@@ -691,6 +698,11 @@ Differences from the reviewed architecture
 
 * A waiting lane stores its resume address (BSYNC + 8) rather than the BSYNC's
   own PC, so a release by an EXIT needs no adder per lane.
+* A kill or stop is checked in the Lead, Select and Compare stages for the
+  outputs. One that is first seen in the Commit cycle no longer withdraws the
+  registered redirect and events of that cycle, as in the Output cycle of an
+  operation, but the Commit still writes no thread state. The warp issues
+  nothing more in either case.
 
 Operand collectors
 ------------------
@@ -1659,9 +1671,10 @@ of the block are asserted as follows.
      - ``operand_capture_order_a``, ``operand_read_order_a``,
        ``operand_capture_value_a``, ``operand_read_value_a``,
        ``operand_capture_lanes_a``, ``operand_read_lanes_a``
-   * - The active mask at reconvergence equals the mask at divergence.
+   * - Every live lane of a convergence barrier runs again when the barrier
+       is released.
      - ``orw_simt_chk``, ``orw_simt``
-     - ``reconv_mask_restored_a``
+     - ``barrier_release_lanes_a``
    * - No shared port is granted twice.
      - ``orw_port_arb_chk``, ``orw_top``
      - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
@@ -1674,7 +1687,7 @@ of the block are asserted as follows.
        ``entry_launch_drained_a``, ``entry_lost_a``
 
 The scoreboard, operand and completion checkers run in the top-level tests,
-and the scoreboard and completion checkers also in ``test-sched``. The stack
+and the scoreboard and completion checkers also in ``test-sched``. The SIMT
 checker runs in ``test-simt`` and the arbiter checker in ``test-port_arb``.
 
 The hazard assertions look at the issue cycle. The issuing instruction is
@@ -1723,9 +1736,12 @@ RFC did not supply. Lanes not written since the launch are not compared. The
 two order assertions check that no capture or bank read happens while an older
 write of the same register is pending.
 
-The stack checker records the active mask with each push, for up to 16 levels
-of each warp including spilled ones, and checks at the pop of a RECONV entry
-that the new active mask is the recorded mask less the lanes that exited.
+The SIMT checker compares each released barrier with the Execute registers.
+After a releasing BSYNC every live lane of the barrier mask must be in the new
+running group, and after an EXIT every live lane of a released barrier must be
+runnable. The same checker asserts that the four thread-state masks of a
+launched warp are disjoint and cover its lanes, that a live warp has a running
+group outside a switch, and that each selection stage holds one warp at most.
 
 The arbiter checker allows one grant per shared port and cycle, only to a
 request that the port shows, and checks that a collector does not request the
