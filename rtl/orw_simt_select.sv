@@ -56,7 +56,6 @@ module orw_simt_select
   endfunction
 
   // lead stage
-  logic       lead_dropped_q;
   entry_id_t  lead_entry_q;
   lane_mask_t lead_runnable_q;
   lane_mask_t lead_parked_q;
@@ -109,7 +108,6 @@ module orw_simt_select
       select_valid_q    <= 1'b0;
       compare_valid_q   <= 1'b0;
       commit_valid_q    <= 1'b0;
-      lead_dropped_q    <= 1'b0;
       select_dropped_q  <= 1'b0;
       compare_dropped_q <= 1'b0;
       commit_dropped_q  <= 1'b0;
@@ -118,7 +116,6 @@ module orw_simt_select
       select_valid_q    <= lead_valid_q;
       compare_valid_q   <= select_valid_q;
       commit_valid_q    <= compare_valid_q;
-      lead_dropped_q    <= 1'b0;
       select_dropped_q  <= lead_valid_q && lead_drop;
       compare_dropped_q <= select_valid_q && select_drop;
       commit_dropped_q  <= compare_valid_q && compare_drop;
@@ -139,7 +136,7 @@ module orw_simt_select
   end
 
   always_comb begin
-    lead_drop   = lead_dropped_q || halted(warp_halted, lead_warp_q);
+    lead_drop   = halted(warp_halted, lead_warp_q);
     lead_others = lead_runnable_q & ~lead_parked_q;
     for (int l = 0; l < Lanes; l++) begin
       lead_candidates[l] = lead_others != '0 ? lead_others[l] : lead_runnable_q[l];
