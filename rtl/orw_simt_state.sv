@@ -95,7 +95,7 @@ module orw_simt_state
           exited_q[w]   <= x_exited_d;
           barrier_q[w]  <= x_barrier_d;
           count_q[w]    <= x_count_d;
-        end else if (commit_valid && commit_warp == warp_id_t'(w)) begin
+        end else if (commit_valid && commit_warp == warp_id_t'(w) && commit_group != '0) begin
           running_q[w]  <= commit_group;
           runnable_q[w] <= runnable_q[w] & ~commit_group;
           pointer_q[w]  <= commit_pointer;
