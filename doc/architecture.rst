@@ -602,18 +602,19 @@ into its barrier. BSYNC forms the arriving lanes (lane mask and barrier), the
 lanes waiting at that barrier (waiting lanes whose 4-bit barrier matches) and
 the release condition, which is that the barrier less the exited lanes, the
 lanes waiting at that barrier and the arriving lanes is empty. Lanes that wait
-at another barrier do not count. A released BSYNC makes every lane of the group and the
-waiting lanes of the barrier the running group at PC + 8 and clears the
+at another barrier do not count. A released BSYNC makes every lane of the group
+and the waiting lanes of the barrier the running group at PC + 8 and clears the
 barrier. A BSYNC that does not release parks the arriving lanes as waiting,
-with PC + 8 and the barrier number, and switches when no lane passes. BRA
-parks the not-taken lanes of a partial branch at PC + 8 and continues the
-taken lanes at the target. EXIT moves its lanes to the exited mask and then
-checks every barrier at once. A barrier is released when some lane waits at
-it and the barrier less the exited and waiting-at-it lanes is empty, and its
-waiting lanes become runnable with the PCs they hold. YIELD parks the group
-at PC + 8. A taken backward BRA or BRX increments the backward-branch count up
-to the quantum, and when the count reaches the quantum and the runnable mask
-is not empty after the step, the running group is parked at the target and the
+with PC + 8 and the barrier number, and switches when no lane passes. BRA parks
+the not-taken lanes of a partial branch at PC + 8 and continues the taken lanes
+at the target. EXIT moves its lanes to the exited mask and then checks every
+barrier at once. A barrier is released when some lane waits at it and the
+barrier less the exited and waiting-at-it lanes is empty, and its waiting lanes
+become runnable with the PCs they hold. YIELD with an empty lane mask continues
+at PC + 8 with a redirect, and any other YIELD parks the group at PC + 8 and
+switches. A taken backward BRA or BRX increments the backward-branch count up
+to the quantum, and when the count reaches the quantum and the runnable mask is
+not empty after the step, the running group is parked at the target and the
 warp switches.
 
 BRX waits for its targets, which a collector reads like any operand and sends
@@ -690,13 +691,18 @@ complete the operation with their cause. A killed warp's pending operation is
 completed without effect, even while it waits for targets or a barrier. An
 operation of a warp that is stopped (``sb_sched_stopped``, taken as
 ``sb_simt_stopped``) is treated the same way at its pick, in its Execute stage
-and in every selection stage, so a selection of a killed or stopped warp ends
-with no redirect and changes no thread state. The stop rises in the cycle
-after the fault is seen, no later than the first pick of a control instruction
-issued in that cycle. Such an instruction therefore changes no thread state,
-barrier, mask, memory or fetch state. The stop alone marks the operations to
-squash, because a squashed entry always belongs to a stopped warp. A squashed
-BRX completes its entry here, not in the collector.
+and in every selection stage. A selection of a killed or stopped warp sends no
+redirect, exit or switch event, and at Commit it only gives the warp back its
+switching group. The outputs of Commit are loaded at the end of Compare, and a
+kill or stop first seen in the Commit cycle withdraws them in that cycle. The
+completion stays, without a fault, so the operation still completes exactly
+once. The outputs of the Output stage are not withdrawn, because Execute has
+already written the state of that operation. The stop rises in the cycle after
+the fault is seen, no later than the first pick of a control instruction issued
+in that cycle. Such an instruction therefore changes no thread state, barrier,
+mask, memory or fetch state. The stop alone marks the operations to squash,
+because a squashed entry always belongs to a stopped warp. A squashed BRX
+completes its entry here, not in the collector.
 
 Results of a parked group that are still in flight write their registers and
 predicates by the lane mask that they carry, and the scoreboard keeps its
@@ -705,21 +711,18 @@ its own.
 
 A launch sets the running mask to the launch mask at the start PC and the
 exited mask to the other lanes, clears the runnable and waiting masks, the
-barriers, the pointer and the count, latches the quantum and sends the start
-PC as a redirect. The warp controller samples YIELD_QUANTUM in the cycle in
-which it accepts the launch and sends it with the launch to the SIMT unit, so
-the value does not depend on how long the launch waits there.
+barrier numbers of the waiting lanes, the barriers, the pointer and the count,
+latches the quantum and sends the start PC as a redirect. The warp controller
+samples YIELD_QUANTUM in the cycle in which it accepts the launch and sends it
+with the launch to the SIMT unit (``launch_yield_quantum``, valid with
+``launch_valid``), so the value does not depend on how long the launch waits
+there.
 
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A waiting lane stores its resume address (BSYNC + 8) rather than the BSYNC's
   own PC, so a release by an EXIT needs no adder per lane.
-* A kill or stop is checked in the Lead, Select and Compare stages for the
-  outputs. One that is first seen in the Commit cycle no longer withdraws the
-  registered redirect and events of that cycle, as in the Output cycle of an
-  operation, but the Commit still writes no thread state. The warp issues
-  nothing more in either case.
 
 Operand collectors
 ------------------
@@ -1763,8 +1766,12 @@ The SIMT checker compares each released barrier with the Execute registers.
 After a releasing BSYNC every live lane of the barrier mask must be in the new
 running group, and after an EXIT every live lane of a released barrier must be
 runnable. The same checker asserts that the four thread-state masks of a
-launched warp are disjoint and cover its lanes, that a live warp has a running
-group outside a switch, and that each selection stage holds one warp at most.
+launched warp are disjoint and cover its lanes, that a launched warp that has
+not ended has a running group outside a switch (killed, stopped and trapped
+warps included), and that each selection stage holds one warp at most. It also
+checks the launch state, the restore of the switching group at a dropped or
+deadlocking Commit, and that a kill or stop seen in the Commit cycle leaves
+only the completion, without a fault.
 
 The SIMT properties record the lane mask of each BSSY per warp and barrier,
 and the lanes that exit, and check at every release that the released lanes

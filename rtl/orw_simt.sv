@@ -15,7 +15,7 @@ module orw_simt
     // warps
     input logic                            launch_valid,
     input launch_t                         launch,
-    input logic    [YieldQuantumWidth-1:0] ctrl_simt_yield_quantum,
+    input logic    [YieldQuantumWidth-1:0] launch_yield_quantum,
     input logic    [            Warps-1:0] warp_kill,
     input logic    [            Warps-1:0] sb_simt_stopped,
 
@@ -180,6 +180,17 @@ module orw_simt
   lane_mask_t                                        commit_group;
   pc_t                                               commit_pc;
   logic       [     LaneIndex-1:0]                   commit_pointer;
+  logic                                              commit_halted;
+  logic                                              commit_restore_valid;
+  lane_mask_t                                        commit_restore;
+
+  // registered outputs, withdrawn in a commit cycle of a halted warp
+  logic                                              redirect_valid_q;
+  logic                                              complete_fault_q;
+  cause_e                                            complete_cause_q;
+  logic                                              exit_valid_q;
+  logic                                              switch_valid_q;
+  logic                                              yield_valid_q;
 
   // fields the unit does not use
   logic                                              unused_inputs;
@@ -275,41 +286,43 @@ module orw_simt
       .Lanes   (Lanes),
       .Barriers(Barriers)
   ) u_state (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .launch_here     (launch_here),
-      .launch_warp     (launch_warp),
-      .launch_mask     (launch.mask),
-      .launch_quantum  (ctrl_simt_yield_quantum),
-      .x_state_we      (x_state_we),
-      .x_warp_q        (x_warp_q),
-      .x_running_d     (x_running_d),
-      .x_runnable_d    (x_runnable_d),
-      .x_waiting_d     (x_waiting_d),
-      .x_exited_d      (x_exited_d),
-      .x_barrier_d     (x_barrier_d),
-      .x_arrive        (x_arrive),
-      .x_arrive_barrier(x_arrive_barrier),
-      .x_count_d       (x_count_d),
-      .commit_valid    (commit_valid),
-      .commit_warp     (commit_warp),
-      .commit_group    (commit_group),
-      .commit_pointer  (commit_pointer),
-      .r_warp_q        (r_warp_q),
-      .r_running       (r_running),
-      .r_runnable      (r_runnable),
-      .r_waiting       (r_waiting),
-      .r_exited        (r_exited),
-      .r_barrier       (r_barrier),
-      .r_wait_barrier  (r_wait_barrier),
-      .r_pointer       (r_pointer),
-      .r_count         (r_count),
-      .r_quantum       (r_quantum),
-      .running_q       (running_q),
-      .runnable_q      (runnable_q),
-      .waiting_q       (waiting_q),
-      .exited_q        (exited_q),
-      .barrier_q       (barrier_q)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .launch_here         (launch_here),
+      .launch_warp         (launch_warp),
+      .launch_mask         (launch.mask),
+      .launch_quantum      (launch_yield_quantum),
+      .x_state_we          (x_state_we),
+      .x_warp_q            (x_warp_q),
+      .x_running_d         (x_running_d),
+      .x_runnable_d        (x_runnable_d),
+      .x_waiting_d         (x_waiting_d),
+      .x_exited_d          (x_exited_d),
+      .x_barrier_d         (x_barrier_d),
+      .x_arrive            (x_arrive),
+      .x_arrive_barrier    (x_arrive_barrier),
+      .x_count_d           (x_count_d),
+      .commit_valid        (commit_valid),
+      .commit_warp         (commit_warp),
+      .commit_group        (commit_group),
+      .commit_pointer      (commit_pointer),
+      .commit_restore_valid(commit_restore_valid),
+      .commit_restore      (commit_restore),
+      .r_warp_q            (r_warp_q),
+      .r_running           (r_running),
+      .r_runnable          (r_runnable),
+      .r_waiting           (r_waiting),
+      .r_exited            (r_exited),
+      .r_barrier           (r_barrier),
+      .r_wait_barrier      (r_wait_barrier),
+      .r_pointer           (r_pointer),
+      .r_count             (r_count),
+      .r_quantum           (r_quantum),
+      .running_q           (running_q),
+      .runnable_q          (runnable_q),
+      .waiting_q           (waiting_q),
+      .exited_q            (exited_q),
+      .barrier_q           (barrier_q)
   );
 
   // read stage
@@ -421,35 +434,39 @@ module orw_simt
       .Warps(Warps),
       .Lanes(Lanes)
   ) u_select (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .warp_halted       (warp_halted),
-      .x_switch          (x_switch),
-      .x_warp_q          (x_warp_q),
-      .x_entry           (x_op_q.entry),
-      .x_runnable_d      (x_runnable_d),
-      .x_switch_parked   (x_switch_parked),
-      .x_switch_yield    (x_switch_yield),
-      .x_switch_waiting  (x_switch_waiting),
-      .x_pointer_q       (x_pointer_q),
-      .lead_valid_q      (lead_valid_q),
-      .lead_warp_q       (lead_warp_q),
-      .lead_pcs          (lead_pcs),
-      .select_redirect   (select_redirect),
-      .select_redirect_pc(select_redirect_pc),
-      .select_complete   (select_complete),
-      .select_cause      (select_cause),
-      .select_exit       (select_exit),
-      .select_switch     (select_switch),
-      .select_yield      (select_yield),
-      .select_warp       (select_warp),
-      .select_entry      (select_entry),
-      .switching_q       (switching_q),
-      .commit_valid      (commit_valid),
-      .commit_warp       (commit_warp),
-      .commit_group      (commit_group),
-      .commit_pc         (commit_pc),
-      .commit_pointer    (commit_pointer)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .warp_halted         (warp_halted),
+      .x_switch            (x_switch),
+      .x_warp_q            (x_warp_q),
+      .x_entry             (x_op_q.entry),
+      .x_runnable_d        (x_runnable_d),
+      .x_switch_parked     (x_switch_parked),
+      .x_switch_yield      (x_switch_yield),
+      .x_switch_waiting    (x_switch_waiting),
+      .x_switch_group      (x_running_q),
+      .x_pointer_q         (x_pointer_q),
+      .lead_valid_q        (lead_valid_q),
+      .lead_warp_q         (lead_warp_q),
+      .lead_pcs            (lead_pcs),
+      .select_redirect     (select_redirect),
+      .select_redirect_pc  (select_redirect_pc),
+      .select_complete     (select_complete),
+      .select_cause        (select_cause),
+      .select_exit         (select_exit),
+      .select_switch       (select_switch),
+      .select_yield        (select_yield),
+      .select_warp         (select_warp),
+      .select_entry        (select_entry),
+      .switching_q         (switching_q),
+      .commit_valid        (commit_valid),
+      .commit_warp         (commit_warp),
+      .commit_group        (commit_group),
+      .commit_pc           (commit_pc),
+      .commit_pointer      (commit_pointer),
+      .commit_halted       (commit_halted),
+      .commit_restore_valid(commit_restore_valid),
+      .commit_restore      (commit_restore)
   );
 
   orw_simt_pred #(
@@ -472,19 +489,19 @@ module orw_simt
   // loading in one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      simt_fetch_redirect_valid     <= 1'b0;
+      redirect_valid_q              <= 1'b0;
       simt_sb_complete_valid        <= 1'b0;
       simt_warpctl_bar_arrive_valid <= 1'b0;
-      simt_warpctl_exit_valid       <= 1'b0;
-      simt_event_switch             <= 1'b0;
-      simt_event_yield              <= 1'b0;
+      exit_valid_q                  <= 1'b0;
+      switch_valid_q                <= 1'b0;
+      yield_valid_q                 <= 1'b0;
     end else begin
-      simt_fetch_redirect_valid     <= x_redirect || select_redirect;
+      redirect_valid_q              <= x_redirect || select_redirect;
       simt_sb_complete_valid        <= x_complete || select_complete;
       simt_warpctl_bar_arrive_valid <= x_bar_arrive;
-      simt_warpctl_exit_valid       <= select_exit;
-      simt_event_switch             <= select_switch;
-      simt_event_yield              <= select_yield;
+      exit_valid_q                  <= select_exit;
+      switch_valid_q                <= select_switch;
+      yield_valid_q                 <= select_yield;
     end
   end
 
@@ -499,13 +516,13 @@ module orw_simt
     if (select_complete) begin
       simt_sb_complete_warp  <= select_warp;
       simt_sb_complete_entry <= select_entry;
-      simt_sb_complete_fault <= select_cause != CauseNone;
-      simt_sb_complete_cause <= select_cause;
+      complete_fault_q       <= select_cause != CauseNone;
+      complete_cause_q       <= select_cause;
     end else if (x_complete) begin
       simt_sb_complete_warp  <= x_warp_q;
       simt_sb_complete_entry <= x_op_q.entry;
-      simt_sb_complete_fault <= x_cause != CauseNone;
-      simt_sb_complete_cause <= x_cause;
+      complete_fault_q       <= x_cause != CauseNone;
+      complete_cause_q       <= x_cause;
     end
     if (x_bar_arrive) begin
       simt_warpctl_bar_arrive_warp <= x_warp_q;
@@ -513,6 +530,17 @@ module orw_simt
     if (select_exit) begin
       simt_warpctl_exit_warp <= select_warp;
     end
+  end
+
+  // A kill or stop that rises in the commit cycle still drops the selection. Its completion
+  // stays, without a fault, so the operation completes exactly once.
+  always_comb begin
+    simt_fetch_redirect_valid = redirect_valid_q && !commit_halted;
+    simt_sb_complete_fault    = complete_fault_q && !commit_halted;
+    simt_sb_complete_cause    = commit_halted ? CauseNone : complete_cause_q;
+    simt_warpctl_exit_valid   = exit_valid_q && !commit_halted;
+    simt_event_switch         = switch_valid_q && !commit_halted;
+    simt_event_yield          = yield_valid_q && !commit_halted;
   end
 
   assign simt_sched_active = running_q;

@@ -269,15 +269,19 @@ module orw_simt_exec
           end
 
           StepYield: begin
-            x_state_we      = 1'b1;
-            x_running_d     = '0;
-            x_runnable_d    = x_runnable_q | x_running_q;
-            x_pc_we         = 1'b1;
-            x_pc_lanes      = x_running_q;
-            x_complete      = 1'b0;
-            x_switch        = 1'b1;
-            x_switch_yield  = 1'b1;
-            x_switch_parked = x_running_q;
+            if (lanes != '0) begin
+              x_state_we      = 1'b1;
+              x_running_d     = '0;
+              x_runnable_d    = x_runnable_q | x_running_q;
+              x_pc_we         = 1'b1;
+              x_pc_lanes      = x_running_q;
+              x_complete      = 1'b0;
+              x_switch        = 1'b1;
+              x_switch_yield  = 1'b1;
+              x_switch_parked = x_running_q;
+            end else begin
+              x_redirect = 1'b1;
+            end
           end
 
           StepBar: begin

@@ -18,6 +18,7 @@ module orw_simt_select
     input lane_mask_t                 x_switch_parked,
     input logic                       x_switch_yield,
     input logic                       x_switch_waiting,
+    input lane_mask_t                 x_switch_group,
     input logic       [LaneIndex-1:0] x_pointer_q,
 
     // thread PCs of the warp in the lead stage
@@ -42,7 +43,10 @@ module orw_simt_select
     output warp_id_t                   commit_warp,
     output lane_mask_t                 commit_group,
     output pc_t                        commit_pc,
-    output logic       [LaneIndex-1:0] commit_pointer
+    output logic       [LaneIndex-1:0] commit_pointer,
+    output logic                       commit_halted,
+    output logic                       commit_restore_valid,
+    output lane_mask_t                 commit_restore
 );
 
   localparam lane_mask_t LaneMask = lane_mask_t'((64'(1) << Lanes) - 1);
@@ -56,50 +60,56 @@ module orw_simt_select
   endfunction
 
   // lead stage
-  entry_id_t  lead_entry_q;
-  lane_mask_t lead_runnable_q;
-  lane_mask_t lead_parked_q;
-  logic       lead_yield_q;
-  logic       lead_waiting_q;
-  pointer_t   lead_pointer_q;
-  lane_mask_t lead_others;
-  lanes_t     lead_candidates;
-  lanes_t     lead_above;
-  lanes_t     lead_leader;
-  lanes_t     unused_lead_leader_above;
-  logic       lead_drop;
+  entry_id_t              lead_entry_q;
+  lane_mask_t             lead_runnable_q;
+  lane_mask_t             lead_parked_q;
+  logic                   lead_yield_q;
+  logic                   lead_waiting_q;
+  lane_mask_t             lead_switch_group_q;
+  pointer_t               lead_pointer_q;
+  lane_mask_t             lead_others;
+  lanes_t                 lead_candidates;
+  lanes_t                 lead_above;
+  lanes_t                 lead_leader;
+  lanes_t                 unused_lead_leader_above;
+  logic                   lead_drop;
 
   // select stage
-  logic       select_valid_q;
-  logic       select_dropped_q;
-  warp_id_t   select_warp_q;
-  entry_id_t  select_entry_q;
-  lane_mask_t select_runnable_q;
-  lanes_t     select_leader_q;
-  lane_pcs_t  select_pcs_q;
-  logic       select_yield_q;
-  logic       select_waiting_q;
-  pc_t        select_leader_pc;
-  pointer_t   select_pointer;
-  logic       select_drop;
+  logic                   select_valid_q;
+  logic                   select_dropped_q;
+  warp_id_t               select_warp_q;
+  entry_id_t              select_entry_q;
+  lane_mask_t             select_runnable_q;
+  lanes_t                 select_leader_q;
+  lane_pcs_t              select_pcs_q;
+  logic                   select_yield_q;
+  logic                   select_waiting_q;
+  lane_mask_t             select_switch_group_q;
+  pc_t                    select_leader_pc;
+  pointer_t               select_pointer;
+  logic                   select_drop;
 
   // compare stage
-  logic       compare_valid_q;
-  logic       compare_dropped_q;
-  warp_id_t   compare_warp_q;
-  entry_id_t  compare_entry_q;
-  lane_mask_t compare_runnable_q;
-  lane_pcs_t  compare_pcs_q;
-  pc_t        compare_leader_pc_q;
-  pointer_t   compare_pointer_q;
-  logic       compare_yield_q;
-  logic       compare_waiting_q;
-  lane_mask_t compare_group;
-  logic       compare_drop;
+  logic                   compare_valid_q;
+  logic                   compare_dropped_q;
+  warp_id_t               compare_warp_q;
+  entry_id_t              compare_entry_q;
+  lane_mask_t             compare_runnable_q;
+  lane_pcs_t              compare_pcs_q;
+  pc_t                    compare_leader_pc_q;
+  pointer_t               compare_pointer_q;
+  logic                   compare_yield_q;
+  logic                   compare_waiting_q;
+  lane_mask_t             compare_switch_group_q;
+  lane_mask_t             compare_group;
+  logic                   compare_drop;
 
   // commit stage
-  logic       commit_valid_q;
-  logic       commit_dropped_q;
+  logic                   commit_valid_q;
+  logic                   commit_dropped_q;
+  logic       [Warps-1:0] commit_grant_q;
+  logic                   commit_deadlock_q;
+  lane_mask_t             commit_switch_group_q;
 
   // stage valids
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,13 +135,14 @@ module orw_simt_select
   // lead: candidates and the leader by rotation from the lane pointer
   always_ff @(posedge clk) begin
     if (x_switch) begin
-      lead_warp_q     <= x_warp_q;
-      lead_entry_q    <= x_entry;
-      lead_runnable_q <= x_runnable_d & LaneMask;
-      lead_parked_q   <= x_switch_parked;
-      lead_yield_q    <= x_switch_yield;
-      lead_waiting_q  <= x_switch_waiting;
-      lead_pointer_q  <= x_pointer_q;
+      lead_warp_q         <= x_warp_q;
+      lead_entry_q        <= x_entry;
+      lead_runnable_q     <= x_runnable_d & LaneMask;
+      lead_parked_q       <= x_switch_parked;
+      lead_yield_q        <= x_switch_yield;
+      lead_waiting_q      <= x_switch_waiting;
+      lead_pointer_q      <= x_pointer_q;
+      lead_switch_group_q <= x_switch_group & LaneMask;
     end
   end
 
@@ -155,13 +166,14 @@ module orw_simt_select
 
   always_ff @(posedge clk) begin
     if (lead_valid_q) begin
-      select_warp_q     <= lead_warp_q;
-      select_entry_q    <= lead_entry_q;
-      select_runnable_q <= lead_runnable_q;
-      select_leader_q   <= lead_leader;
-      select_pcs_q      <= lead_pcs;
-      select_yield_q    <= lead_yield_q;
-      select_waiting_q  <= lead_waiting_q;
+      select_warp_q         <= lead_warp_q;
+      select_entry_q        <= lead_entry_q;
+      select_runnable_q     <= lead_runnable_q;
+      select_leader_q       <= lead_leader;
+      select_pcs_q          <= lead_pcs;
+      select_yield_q        <= lead_yield_q;
+      select_waiting_q      <= lead_waiting_q;
+      select_switch_group_q <= lead_switch_group_q;
     end
   end
 
@@ -180,14 +192,15 @@ module orw_simt_select
 
   always_ff @(posedge clk) begin
     if (select_valid_q) begin
-      compare_warp_q      <= select_warp_q;
-      compare_entry_q     <= select_entry_q;
-      compare_runnable_q  <= select_runnable_q;
-      compare_pcs_q       <= select_pcs_q;
-      compare_leader_pc_q <= select_leader_pc;
-      compare_pointer_q   <= select_pointer;
-      compare_yield_q     <= select_yield_q;
-      compare_waiting_q   <= select_waiting_q;
+      compare_warp_q         <= select_warp_q;
+      compare_entry_q        <= select_entry_q;
+      compare_runnable_q     <= select_runnable_q;
+      compare_pcs_q          <= select_pcs_q;
+      compare_leader_pc_q    <= select_leader_pc;
+      compare_pointer_q      <= select_pointer;
+      compare_yield_q        <= select_yield_q;
+      compare_waiting_q      <= select_waiting_q;
+      compare_switch_group_q <= select_switch_group_q;
     end
   end
 
@@ -217,15 +230,27 @@ module orw_simt_select
 
   always_ff @(posedge clk) begin
     if (compare_valid_q) begin
-      commit_warp    <= compare_warp_q;
-      commit_group   <= compare_group;
-      commit_pc      <= compare_leader_pc_q;
-      commit_pointer <= compare_pointer_q;
+      commit_warp           <= compare_warp_q;
+      commit_group          <= compare_group;
+      commit_pc             <= compare_leader_pc_q;
+      commit_pointer        <= compare_pointer_q;
+      commit_deadlock_q     <= compare_group == '0 && compare_waiting_q;
+      commit_switch_group_q <= compare_switch_group_q;
+      for (int w = 0; w < Warps; w++) begin
+        commit_grant_q[w] <= compare_warp_q == warp_id_t'(w);
+      end
     end
   end
 
-  // commit
-  assign commit_valid = commit_valid_q && !commit_dropped_q && !halted(warp_halted, commit_warp);
+  // A commit that deadlocks or is dropped gives the warp back the group that switched, so a
+  // trapped warp keeps a running group and its RFC entries are written back.
+  always_comb begin
+    commit_halted = commit_valid_q && (commit_grant_q & warp_halted) != '0;
+    commit_valid = commit_valid_q && !commit_dropped_q && !commit_halted;
+    commit_restore_valid = commit_valid_q &&
+                           (commit_dropped_q || commit_halted || commit_deadlock_q);
+    commit_restore = commit_switch_group_q;
+  end
 
   // from the cycle after the switch to the commit, dropped or not
   always_ff @(posedge clk or negedge rst_n) begin

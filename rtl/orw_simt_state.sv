@@ -33,6 +33,8 @@ module orw_simt_state
     input warp_id_t                   commit_warp,
     input lane_mask_t                 commit_group,
     input logic       [LaneIndex-1:0] commit_pointer,
+    input logic                       commit_restore_valid,
+    input lane_mask_t                 commit_restore,
 
     // read stage
     input  warp_id_t                                             r_warp_q,
@@ -100,17 +102,28 @@ module orw_simt_state
           runnable_q[w] <= runnable_q[w] & ~commit_group;
           pointer_q[w]  <= commit_pointer;
           count_q[w]    <= '0;
+        end else if (commit_restore_valid && commit_warp == warp_id_t'(w)) begin
+          running_q[w]  <= commit_restore;
+          runnable_q[w] <= runnable_q[w] & ~commit_restore;
+          waiting_q[w]  <= waiting_q[w] & ~commit_restore;
+          exited_q[w]   <= exited_q[w] & ~commit_restore;
         end
       end
     end
   end
 
-  // barrier of each waiting lane, read only where the lane waits
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < Warps; w++) begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (x_state_we && x_warp_q == warp_id_t'(w) && x_arrive[l]) begin
-          wait_barrier_q[w][l] <= x_arrive_barrier;
+  // barrier of each waiting lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_barrier_q <= '0;
+    end else begin
+      for (int w = 0; w < Warps; w++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (launch_here && launch_warp == warp_id_t'(w)) begin
+            wait_barrier_q[w][l] <= '0;
+          end else if (x_state_we && x_warp_q == warp_id_t'(w) && x_arrive[l]) begin
+            wait_barrier_q[w][l] <= x_arrive_barrier;
+          end
         end
       end
     end
