@@ -2,66 +2,80 @@ module orw_simt_chk
   import orw_pkg::*;
   import orw_simt_pkg::*;
 #(
-    parameter  int Warps     = WarpsPerPartition,
-    parameter  int Lanes     = NumLanes,
-    parameter  int Barriers  = NumConvergenceBarriers,
-    localparam int WarpIndex = $clog2(Warps),
-    localparam int LaneIndex = Lanes > 1 ? $clog2(Lanes) : 1
+    parameter  int Warps        = WarpsPerPartition,
+    parameter  int Lanes        = NumLanes,
+    parameter  int Barriers     = NumConvergenceBarriers,
+    localparam int WarpIndex    = $clog2(Warps),
+    localparam int LaneIndex    = Lanes > 1 ? $clog2(Lanes) : 1,
+    localparam int BarrierIndex = Barriers > 1 ? $clog2(Barriers) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // warps and issue
-    input logic                     launch_here,
-    input warp_id_t                 launch_warp,
-    input logic     [    Warps-1:0] warp_kill,
-    input logic     [    Warps-1:0] sb_simt_stopped,
-    input logic                     issue_control,
-    input logic     [WarpIndex-1:0] issue_warp,
-    input logic     [    Warps-1:0] slot_valid_q,
-    input simt_op_t [    Warps-1:0] slot_q,
-    input logic     [    Warps-1:0] brx_write,
+    input logic                               launch_here,
+    input warp_id_t                           launch_warp,
+    input lane_mask_t                         launch_mask,
+    input logic       [YieldQuantumWidth-1:0] launch_yield_quantum,
+    input logic       [            Warps-1:0] warp_kill,
+    input logic       [            Warps-1:0] sb_simt_stopped,
+    input logic                               issue_control,
+    input logic       [        WarpIndex-1:0] issue_warp,
+    input logic       [            Warps-1:0] slot_valid_q,
+    input simt_op_t   [            Warps-1:0] slot_q,
+    input logic       [            Warps-1:0] brx_write,
+    input logic                               brx_resolve_valid,
+    input warp_id_t                           brx_resolve_warp,
+    input entry_id_t                          brx_resolve_entry,
 
     // operation pipeline
-    input logic                      r_valid_q,
-    input warp_id_t                  r_warp_q,
-    input logic       [   Warps-1:0] r_grant_q,
-    input logic                      x_valid_q,
-    input warp_id_t                  x_warp_q,
-    input logic       [   Warps-1:0] x_grant_q,
-    input lane_mask_t                x_op_mask,
-    input lane_mask_t                x_op_brx_same,
-    input logic                      x_op_wait_targets,
-    input logic                      x_kill,
-    input logic                      x_state_we,
-    input logic                      x_pc_we,
-    input logic                      x_complete,
-    input cause_e                    x_cause,
-    input logic                      x_redirect,
-    input logic                      x_bar_arrive,
-    input logic                      x_switch,
-    input lane_mask_t                x_running_q,
-    input lane_mask_t                x_running_d,
-    input lane_mask_t                x_runnable_d,
-    input lane_mask_t                x_exited_q,
-    input lane_mask_t                x_exited_d,
-    input lane_mask_t [Barriers-1:0] x_barrier_q,
-    input logic                      execute_valid,
-    input warp_id_t                  execute_warp,
-    input step_e                     execute_step,
-    input lane_mask_t                execute_release,
-    input logic       [Barriers-1:0] execute_released,
+    input logic                                                       pick_valid,
+    input logic                                                       r_valid_q,
+    input warp_id_t                                                   r_warp_q,
+    input logic       [                  Warps-1:0]                   r_grant_q,
+    input logic                                                       x_valid_q,
+    input warp_id_t                                                   x_warp_q,
+    input logic       [                  Warps-1:0]                   x_grant_q,
+    input lane_mask_t                                                 x_op_mask,
+    input lane_mask_t                                                 x_op_brx_same,
+    input logic                                                       x_op_wait_targets,
+    input logic       [ConvergenceBarrierWidth-1:0]                   x_op_barrier,
+    input pc_t                                                        x_pc_next_q,
+    input logic                                                       x_kill,
+    input logic                                                       x_state_we,
+    input logic                                                       x_pc_we,
+    input logic                                                       x_complete,
+    input cause_e                                                     x_cause,
+    input logic                                                       x_redirect,
+    input pc_t                                                        x_redirect_pc,
+    input logic                                                       x_bar_arrive,
+    input logic                                                       x_switch,
+    input lane_mask_t                                                 x_switch_parked,
+    input lane_mask_t                                                 x_running_q,
+    input lane_mask_t                                                 x_running_d,
+    input lane_mask_t                                                 x_waiting_q,
+    input logic       [                  Lanes-1:0][BarrierIndex-1:0] x_wait_barrier_q,
+    input lane_mask_t                                                 x_runnable_d,
+    input lane_mask_t                                                 x_exited_q,
+    input lane_mask_t                                                 x_exited_d,
+    input lane_mask_t [               Barriers-1:0]                   x_barrier_q,
+    input logic                                                       execute_valid,
+    input warp_id_t                                                   execute_warp,
+    input step_e                                                      execute_step,
+    input lane_mask_t                                                 execute_release,
+    input logic       [               Barriers-1:0]                   execute_released,
 
     // thread state
-    input lane_mask_t [Warps-1:0]                        running_q,
-    input lane_mask_t [Warps-1:0]                        runnable_q,
-    input lane_mask_t [Warps-1:0]                        waiting_q,
-    input lane_mask_t [Warps-1:0]                        exited_q,
-    input lane_mask_t [Warps-1:0][         Barriers-1:0] barrier_q,
-    input logic       [Warps-1:0][        LaneIndex-1:0] pointer_q,
-    input logic       [Warps-1:0][YieldQuantumWidth-1:0] count_q,
-    input logic       [Warps-1:0][YieldQuantumWidth-1:0] quantum_q,
-    input logic       [Warps-1:0]                        switching_q,
+    input lane_mask_t [Warps-1:0]                                          running_q,
+    input lane_mask_t [Warps-1:0]                                          runnable_q,
+    input lane_mask_t [Warps-1:0]                                          waiting_q,
+    input lane_mask_t [Warps-1:0]                                          exited_q,
+    input lane_mask_t [Warps-1:0][         Barriers-1:0]                   barrier_q,
+    input logic       [Warps-1:0][            Lanes-1:0][BarrierIndex-1:0] wait_barrier_q,
+    input logic       [Warps-1:0][        LaneIndex-1:0]                   pointer_q,
+    input logic       [Warps-1:0][YieldQuantumWidth-1:0]                   count_q,
+    input logic       [Warps-1:0][YieldQuantumWidth-1:0]                   quantum_q,
+    input logic       [Warps-1:0]                                          switching_q,
 
     // group selection
     input logic       lead_valid_q,
@@ -77,6 +91,9 @@ module orw_simt_chk
     input warp_id_t   commit_warp,
     input lane_mask_t commit_group,
     input pc_t        commit_pc,
+    input logic       commit_halted,
+    input logic       commit_restore_valid,
+    input lane_mask_t commit_restore,
 
     // outputs
     input logic      simt_fetch_redirect_valid,
@@ -105,35 +122,65 @@ module orw_simt_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // Launched warps, and warps that can no longer select a group: halted, or trapped by a
-  // deadlock, which the unit reports itself.
+  typedef logic [YieldQuantumWidth-1:0] count_t;
+
+  // launched warps
   logic [Warps-1:0] launched_q;
-  logic [Warps-1:0] dead_q;
   logic             commit_redirect_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launched_q        <= '0;
-      dead_q            <= '0;
       commit_redirect_q <= 1'b0;
     end else begin
       commit_redirect_q <= select_redirect;
       for (int w = 0; w < Warps; w++) begin
         if (launch_here && launch_warp == warp_id_t'(w)) begin
           launched_q[w] <= 1'b1;
-          dead_q[w]     <= 1'b0;
-        end else if (warp_kill[w] || sb_simt_stopped[w] ||
-                     simt_sb_complete_valid && simt_sb_complete_cause == CauseDeadlock &&
-                     simt_sb_complete_warp == warp_id_t'(w)) begin
-          dead_q[w] <= 1'b1;
         end
       end
     end
   end
 
-  // neighbours keep the one-operation rule
+  // halted state of the warp in the commit stage
+  logic commit_warp_halted;
+
+  assign commit_warp_halted = 32'(commit_warp) < Warps &&
+                              (warp_kill[commit_warp[WarpIndex-1:0]] ||
+                               sb_simt_stopped[commit_warp[WarpIndex-1:0]]);
+
+  // lanes of a bsync, from the execute registers
+  lane_mask_t sync_mask;
+  lane_mask_t sync_waiting;
+  lane_mask_t sync_arrive;
+  logic       sync_release;
+
+  always_comb begin
+    sync_mask    = '0;
+    sync_waiting = '0;
+    if (32'(x_op_barrier) < Barriers) begin
+      sync_mask = x_barrier_q[x_op_barrier[BarrierIndex-1:0]];
+      for (int l = 0; l < Lanes; l++) begin
+        sync_waiting[l] = x_waiting_q[l] && x_wait_barrier_q[l] == x_op_barrier[BarrierIndex-1:0];
+      end
+    end
+    sync_arrive  = x_op_mask & x_running_q & sync_mask;
+    sync_release = (sync_mask & ~x_exited_q & ~sync_waiting & ~sync_arrive) == '0;
+  end
+
+  // neighbours keep the one-operation rule and issue only to a running group
   control_issue_one_pending_a :
   assert property (issue_control |-> !slot_valid_q[issue_warp] && !switching_q[issue_warp]);
+
+  control_issue_running_a :
+  assert property (issue_control |-> running_q[issue_warp] != '0);
+
+  // no pick beside a lead stage, so an output never falls in a commit cycle
+  pick_not_beside_lead_a :
+  assert property (pick_valid |-> !lead_valid_q);
+
+  output_apart_from_commit_a :
+  assert property (!(x_valid_q && compare_valid_q));
 
   // one-hot copies of the stage registers
   read_grant_copy_a :
@@ -181,6 +228,34 @@ module orw_simt_chk
   continue_group_a :
   assert property (x_redirect && execute_step != StepLaunch |-> x_running_d != '0);
 
+  // fetch does not stop after nop and bssy, so they send no redirect
+  nop_bssy_no_redirect_a :
+  assert property (execute_valid && execute_step inside {StepNop, StepBssy} |->
+                   x_complete && !x_redirect && !x_switch);
+
+  // a yield with no lane continues at pc + 8, and one with lanes parks the whole group
+  yield_empty_continues_a :
+  assert property (execute_valid && execute_step == StepYield && (x_op_mask & x_running_q) == '0
+                   |-> x_complete && x_redirect && x_redirect_pc == x_pc_next_q && !x_switch &&
+                   !x_state_we && !x_pc_we);
+
+  yield_parks_group_a :
+  assert property (execute_valid && execute_step == StepYield && (x_op_mask & x_running_q) != '0
+                   |-> x_switch && x_switch_parked == x_running_q);
+
+  // a quantum switch leaves out the group that runs after the branch
+  quantum_parks_taken_a :
+  assert property (x_switch && execute_step inside {StepBra, StepBrx} |->
+                   x_switch_parked == (execute_step == StepBrx ?
+                                           x_op_brx_same & x_op_mask & x_running_q :
+                                           x_op_mask & x_running_q));
+
+  // a bsync releases by the lanes that wait at its own barrier
+  bsync_release_condition_a :
+  assert property (execute_valid && execute_step == StepBsync && 32'(x_op_barrier) < Barriers |->
+                   (execute_released != '0) == sync_release &&
+                   execute_release == (sync_release ? sync_waiting | sync_arrive : '0));
+
   // brx targets arrive only for a waiting operation outside the pipeline
   brx_write_onehot_a :
   assert property ($onehot0(brx_write));
@@ -194,6 +269,9 @@ module orw_simt_chk
 
   brx_targets_before_execute_a :
   assert property (execute_valid && execute_step == StepBrx |-> !x_op_wait_targets);
+
+  brx_shared_in_mask_a :
+  assert property (execute_valid && execute_step == StepBrx |-> (x_op_brx_same & ~x_op_mask) == '0);
 
   // released lanes join the running group of a BSYNC or become runnable after an EXIT
   execute_release_known_a :
@@ -243,11 +321,10 @@ module orw_simt_chk
       assert property ((barrier_q[w][b] & ~LaneMask) == '0);
     end
 
-    // A live warp always has a running group outside a switch. It has ended when no lane is
-    // running, runnable or waiting.
+    // Outside a switch a warp has a running group, killed, stopped and trapped warps included,
+    // unless it has ended with no lane running, runnable or waiting.
     running_outside_switch_a :
-    assert property (launched_q[w] && !dead_q[w] && !warp_kill[w] && !sb_simt_stopped[w] &&
-                     !switching_q[w] |->
+    assert property (launched_q[w] && !switching_q[w] |->
                      running_q[w] != '0 || runnable_q[w] == '0 && waiting_q[w] == '0);
 
     running_empty_in_switch_a :
@@ -261,6 +338,43 @@ module orw_simt_chk
 
     wait_long_slot_a :
     assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
+
+    // a target row is taken only by a brx of its entry that waits for it
+    brx_write_entry_a :
+    assert property (brx_write[w] |-> brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
+                     slot_valid_q[w] && slot_q[w].wait_targets &&
+                     slot_q[w].entry == brx_resolve_entry);
+
+    // a launch starts from clean state and latches its own quantum
+    launch_state_a :
+    assert property (launch_here && launch_warp == warp_id_t'(w) |=> running_q[w] == ($past(
+        launch_mask
+    ) & LaneMask) && exited_q[w] == (~$past(
+        launch_mask
+    ) & LaneMask) && runnable_q[w] == '0 && waiting_q[w] == '0 && barrier_q[w] == '0 &&
+        wait_barrier_q[w] == '0 && pointer_q[w] == '0 && count_q[w] == '0 && quantum_q[w] == ($past(
+        launch_yield_quantum
+    ) == '0 ? count_t'(1) : $past(
+        launch_yield_quantum
+    )));
+
+    // a dropped or deadlocking commit makes the switching group run again
+    commit_restore_state_a :
+    assert property (commit_restore_valid && commit_warp == warp_id_t'(w) |=> running_q[w] == $past(
+        commit_restore
+    ) && ((runnable_q[w] | waiting_q[w] | exited_q[w]) & $past(
+        commit_restore
+    )) == '0);
+
+    commit_restore_group_a :
+    assert property (commit_restore_valid && commit_warp == warp_id_t'(w) |->
+                     commit_restore != '0 && running_q[w] == '0 &&
+                     (commit_restore & ~(runnable_q[w] | waiting_q[w] | exited_q[w])) == '0);
+
+    commit_restore_when_a :
+    assert property (commit_valid_q && commit_warp == warp_id_t'(w) |->
+                     commit_restore_valid ==
+                     (!commit_valid || commit_group == '0 && waiting_q[w] != '0));
 
     // a warp in a stage has no operation elsewhere
     read_not_switching_a :
@@ -307,6 +421,32 @@ module orw_simt_chk
   assert property (simt_fetch_redirect_valid && commit_redirect_q |->
                    commit_valid_q && commit_group != '0 && commit_warp == simt_fetch_redirect_warp &&
                    commit_pc == simt_fetch_redirect_pc);
+
+  // A kill or stop seen in the commit cycle drops the selection, and its operation completes
+  // there without a fault.
+  commit_halted_dropped_a :
+  assert property (commit_halted |-> !simt_fetch_redirect_valid && !simt_event_switch &&
+                   !simt_event_yield && !simt_warpctl_exit_valid && !simt_sb_complete_fault &&
+                   !commit_valid && commit_restore_valid);
+
+  commit_halted_known_a :
+  assert property (commit_halted == (commit_valid_q && commit_warp_halted));
+
+  commit_completes_a :
+  assert property (commit_valid_q |-> simt_sb_complete_valid &&
+                   simt_sb_complete_warp == commit_warp);
+
+  complete_selection_at_commit_a :
+  assert property (select_complete |=> commit_valid_q);
+
+  // the end of a warp and a deadlock are decided at commit
+  exit_at_commit_a :
+  assert property (simt_warpctl_exit_valid |-> commit_valid && commit_group == '0 &&
+                   commit_warp == simt_warpctl_exit_warp);
+
+  deadlock_at_commit_a :
+  assert property (simt_sb_complete_valid && simt_sb_complete_cause == CauseDeadlock |->
+                   commit_valid && commit_group == '0 && commit_warp == simt_sb_complete_warp);
 
   switch_event_redirect_a :
   assert property (simt_event_switch |-> simt_fetch_redirect_valid && commit_redirect_q);
@@ -359,6 +499,15 @@ module orw_simt_chk
   selection_dropped_c :
   cover property (commit_valid_q && !commit_valid);
 
+  commit_halted_first_c :
+  cover property (commit_halted && !$past(commit_warp_halted));
+
+  yield_empty_c :
+  cover property (execute_valid && execute_step == StepYield && !x_switch);
+
+  deadlock_restore_c :
+  cover property (commit_restore_valid && commit_valid);
+
   barrier_timeout_c :
   cover property (x_valid_q && x_cause == CauseBarrierTimeout);
 
@@ -376,6 +525,8 @@ bind orw_simt orw_simt_chk #(
     .rst_n                        (rst_n),
     .launch_here                  (launch_here),
     .launch_warp                  (launch_warp),
+    .launch_mask                  (launch.mask),
+    .launch_yield_quantum         (launch_yield_quantum),
     .warp_kill                    (warp_kill),
     .sb_simt_stopped              (sb_simt_stopped),
     .issue_control                (issue_control),
@@ -383,6 +534,10 @@ bind orw_simt orw_simt_chk #(
     .slot_valid_q                 (slot_valid_q),
     .slot_q                       (slot_q),
     .brx_write                    (brx_write),
+    .brx_resolve_valid            (u_slot.brx_resolve_valid),
+    .brx_resolve_warp             (u_slot.brx_resolve_warp),
+    .brx_resolve_entry            (u_slot.brx_resolve_entry),
+    .pick_valid                   (pick_valid),
     .r_valid_q                    (r_valid_q),
     .r_warp_q                     (r_warp_q),
     .r_grant_q                    (r_grant_q),
@@ -392,16 +547,22 @@ bind orw_simt orw_simt_chk #(
     .x_op_mask                    (x_op_q.mask),
     .x_op_brx_same                (x_op_q.brx_same),
     .x_op_wait_targets            (x_op_q.wait_targets),
+    .x_op_barrier                 (x_op_q.barrier),
+    .x_pc_next_q                  (x_pc_next_q),
     .x_kill                       (x_kill),
     .x_state_we                   (x_state_we),
     .x_pc_we                      (x_pc_we),
     .x_complete                   (x_complete),
     .x_cause                      (x_cause),
     .x_redirect                   (x_redirect),
+    .x_redirect_pc                (x_redirect_pc),
     .x_bar_arrive                 (x_bar_arrive),
     .x_switch                     (x_switch),
+    .x_switch_parked              (x_switch_parked),
     .x_running_q                  (x_running_q),
     .x_running_d                  (x_running_d),
+    .x_waiting_q                  (x_waiting_q),
+    .x_wait_barrier_q             (x_wait_barrier_q),
     .x_runnable_d                 (x_runnable_d),
     .x_exited_q                   (x_exited_q),
     .x_exited_d                   (x_exited_d),
@@ -416,6 +577,7 @@ bind orw_simt orw_simt_chk #(
     .waiting_q                    (waiting_q),
     .exited_q                     (exited_q),
     .barrier_q                    (barrier_q),
+    .wait_barrier_q               (u_state.wait_barrier_q),
     .pointer_q                    (u_state.pointer_q),
     .count_q                      (u_state.count_q),
     .quantum_q                    (u_state.quantum_q),
@@ -433,6 +595,9 @@ bind orw_simt orw_simt_chk #(
     .commit_warp                  (commit_warp),
     .commit_group                 (commit_group),
     .commit_pc                    (commit_pc),
+    .commit_halted                (commit_halted),
+    .commit_restore_valid         (commit_restore_valid),
+    .commit_restore               (commit_restore),
     .simt_fetch_redirect_valid    (simt_fetch_redirect_valid),
     .simt_fetch_redirect_warp     (simt_fetch_redirect_warp),
     .simt_fetch_redirect_pc       (simt_fetch_redirect_pc),
