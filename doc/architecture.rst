@@ -580,7 +580,8 @@ waits at a BAR, which the scheduler treats as a long wait.
      - warp number
    * - Read (I+2)
      - The warp's masks, barrier masks, waiting-lane barriers, pointer and
-       counts are read into the Execute registers.
+       counts are read into the Execute registers. PC + 8 is formed, the
+       target is compared with the PC, and the count with the quantum.
      - ``x_*_q``
    * - Execute (I+3)
      - The step is applied. Parked lanes get their PCs, arriving lanes their
@@ -601,18 +602,19 @@ into its barrier. BSYNC forms the arriving lanes (lane mask and barrier), the
 lanes waiting at that barrier (waiting lanes whose 4-bit barrier matches) and
 the release condition, which is that the barrier less the exited lanes, the
 lanes waiting at that barrier and the arriving lanes is empty. Lanes that wait
-at another barrier do not count. A released BSYNC makes every lane of the group and the
-waiting lanes of the barrier the running group at PC + 8 and clears the
+at another barrier do not count. A released BSYNC makes every lane of the group
+and the waiting lanes of the barrier the running group at PC + 8 and clears the
 barrier. A BSYNC that does not release parks the arriving lanes as waiting,
-with PC + 8 and the barrier number, and switches when no lane passes. BRA
-parks the not-taken lanes of a partial branch at PC + 8 and continues the
-taken lanes at the target. EXIT moves its lanes to the exited mask and then
-checks every barrier at once. A barrier is released when some lane waits at
-it and the barrier less the exited and waiting-at-it lanes is empty, and its
-waiting lanes become runnable with the PCs they hold. YIELD parks the group
-at PC + 8. A taken backward BRA or BRX increments the backward-branch count up
-to the quantum, and when the count reaches the quantum and the runnable mask
-is not empty after the step, the running group is parked at the target and the
+with PC + 8 and the barrier number, and switches when no lane passes. BRA parks
+the not-taken lanes of a partial branch at PC + 8 and continues the taken lanes
+at the target. EXIT moves its lanes to the exited mask and then checks every
+barrier at once. A barrier is released when some lane waits at it and the
+barrier less the exited and waiting-at-it lanes is empty, and its waiting lanes
+become runnable with the PCs they hold. YIELD with an empty lane mask continues
+at PC + 8 with a redirect, and any other YIELD parks the group at PC + 8 and
+switches. A taken backward BRA or BRX increments the backward-branch count up
+to the quantum, and when the count reaches the quantum and the runnable mask is
+not empty after the step, the running group is parked at the target and the
 warp switches.
 
 BRX waits for its targets, which a collector reads like any operand and sends
@@ -622,13 +624,13 @@ compares the target of every lane of the lane mask with it in the next, and
 hands the target, the mask of lanes that share it (a subset of the lane mask)
 and the row to the slot. A resolved row is taken only when the warp's slot
 holds a BRX of the same entry that waits for its targets, so a row that
-arrives after a kill has completed the BRX writes nothing. The row is written into
-the thread PCs of the lanes of the lane mask in that cycle, which is safe
+arrives after a kill has completed the BRX writes nothing. The row is written
+into the thread PCs of the lanes of the lane mask in that cycle, which is safe
 because those lanes are running and their stored PCs are unused. In its
-Execute stage a BRX with an empty lane mask continues at PC + 8. Otherwise the
-lanes of the lane mask outside the shared mask become runnable at the targets
-already written, the lanes of the group outside the lane mask are parked at
-PC + 8, and the shared lanes continue at the target.
+Execute stage a BRX with an empty lane mask continues at
+PC + 8. Otherwise the lanes of the lane mask outside the shared mask become
+runnable at the targets already written, the lanes of the group outside the
+lane mask are parked at PC + 8, and the shared lanes continue at the target.
 
 Group selection
 ~~~~~~~~~~~~~~~
@@ -651,8 +653,9 @@ at most.
        32 thread PCs of the warp are read from the per-lane arrays.
      - leader (one-hot), PCs of the warp, runnable mask
    * - Select (I+5)
-     - The leader's PC is selected from the 32 registered PCs.
-     - leader PC
+     - The leader's PC is selected from the 32 registered PCs, and the lane
+       after the leader is encoded.
+     - leader PC, PCs of the warp, runnable mask, next pointer
    * - Compare (I+6)
      - Every runnable lane's PC is compared with the leader's PC on all 32
        bits.
@@ -660,7 +663,8 @@ at most.
    * - Commit (I+7)
      - The group moves from runnable to running, the pointer moves past the
        leader and the count is cleared. The redirect, completion and switch
-       events are valid.
+       events are valid. They are loaded at the end of Compare, as the
+       outputs of Output are loaded at the end of Execute.
      -
 
 No stage holds more than one of the wide steps: the 24:1 read of the PCs and
@@ -687,13 +691,18 @@ complete the operation with their cause. A killed warp's pending operation is
 completed without effect, even while it waits for targets or a barrier. An
 operation of a warp that is stopped (``sb_sched_stopped``, taken as
 ``sb_simt_stopped``) is treated the same way at its pick, in its Execute stage
-and in every selection stage, so a selection of a killed or stopped warp ends
-with no redirect and changes no thread state. The stop rises in the cycle
-after the fault is seen, no later than the first pick of a control instruction
-issued in that cycle. Such an instruction therefore changes no thread state,
-barrier, mask, memory or fetch state. The stop alone marks the operations to
-squash, because a squashed entry always belongs to a stopped warp. A squashed
-BRX completes its entry here, not in the collector.
+and in every selection stage. A selection of a killed or stopped warp sends no
+redirect, exit or switch event, and at Commit it only gives the warp back its
+switching group. The outputs of Commit are loaded at the end of Compare, and a
+kill or stop first seen in the Commit cycle withdraws them in that cycle. The
+completion stays, without a fault, so the operation still completes exactly
+once. The outputs of the Output stage are not withdrawn, because Execute has
+already written the state of that operation. The stop rises in the cycle after
+the fault is seen, no later than the first pick of a control instruction issued
+in that cycle. Such an instruction therefore changes no thread state, barrier,
+mask, memory or fetch state. The stop alone marks the operations to squash,
+because a squashed entry always belongs to a stopped warp. A squashed BRX
+completes its entry here, not in the collector.
 
 Results of a parked group that are still in flight write their registers and
 predicates by the lane mask that they carry, and the scoreboard keeps its
@@ -702,10 +711,12 @@ its own.
 
 A launch sets the running mask to the launch mask at the start PC and the
 exited mask to the other lanes, clears the runnable and waiting masks, the
-barriers, the pointer and the count, latches the quantum and sends the start
-PC as a redirect. The warp controller samples YIELD_QUANTUM in the cycle in
-which it accepts the launch and sends it with the launch to the SIMT unit, so
-the value does not depend on how long the launch waits there.
+barrier numbers of the waiting lanes, the barriers, the pointer and the count,
+latches the quantum and sends the start PC as a redirect. The warp controller
+samples YIELD_QUANTUM in the cycle in which it accepts the launch and sends it
+with the launch to the SIMT unit (``launch_yield_quantum``, valid with
+``launch_valid``), so the value does not depend on how long the launch waits
+there.
 
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1687,9 +1698,9 @@ of the block are asserted as follows.
        ``operand_capture_value_a``, ``operand_read_value_a``,
        ``operand_capture_lanes_a``, ``operand_read_lanes_a``
    * - The mask released at a BSYNC equals the mask of its BSSY less the
-       exited lanes.
-     - ``orw_simt_props``, ``orw_simt``
-     - ``simt_release_mask_a``
+       exited lanes, and every live lane of a released barrier runs again.
+     - ``orw_simt_props`` and ``orw_simt_chk``, ``orw_simt``
+     - ``simt_release_mask_a``, ``barrier_release_lanes_a``
    * - No shared port is granted twice.
      - ``orw_port_arb_chk``, ``orw_top``
      - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
@@ -1702,7 +1713,7 @@ of the block are asserted as follows.
        ``entry_launch_drained_a``, ``entry_lost_a``
 
 The scoreboard, operand and completion checkers run in the top-level tests,
-and the scoreboard and completion checkers also in ``test-sched``. The stack
+and the scoreboard and completion checkers also in ``test-sched``. The SIMT
 checker runs in ``test-simt`` and the arbiter checker in ``test-port_arb``.
 
 The hazard assertions look at the issue cycle. The issuing instruction is
@@ -1750,6 +1761,17 @@ hit lanes, and a bank read in the cycle after its macro read on the lanes the
 RFC did not supply. Lanes not written since the launch are not compared. The
 two order assertions check that no capture or bank read happens while an older
 write of the same register is pending.
+
+The SIMT checker compares each released barrier with the Execute registers.
+After a releasing BSYNC every live lane of the barrier mask must be in the new
+running group, and after an EXIT every live lane of a released barrier must be
+runnable. The same checker asserts that the four thread-state masks of a
+launched warp are disjoint and cover its lanes, that a launched warp that has
+not ended has a running group outside a switch (killed, stopped and trapped
+warps included), and that each selection stage holds one warp at most. It also
+checks the launch state, the restore of the switching group at a dropped or
+deadlocking Commit, and that a kill or stop seen in the Commit cycle leaves
+only the completion, without a fault.
 
 The SIMT properties record the lane mask of each BSSY per warp and barrier,
 and the lanes that exit, and check at every release that the released lanes
