@@ -9,8 +9,6 @@ module orw_port_arb_formal
 
     input logic [NumPartitions-1:0][NumSharedPorts-1:0]                  collect_arb_req_valid,
     input logic [NumPartitions-1:0][NumSharedPorts-1:0][PayloadBits-1:0] collect_arb_req_bits,
-    input logic [NumPartitions-1:0]                                      simt_arb_req_valid,
-    input logic [NumPartitions-1:0][   PayloadBits-1:0]                  simt_arb_req_bits,
     input logic                                                          sfu_dispatch_ready,
     input logic                                                          lsu_dispatch_ready,
     input logic                                                          media_dispatch_ready,
@@ -20,7 +18,6 @@ module orw_port_arb_formal
 
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
-  logic      [NumPartitions-1:0]                     arb_simt_grant;
   logic                                              sfu_dispatch_valid;
   dispatch_t                                         sfu_dispatch;
   logic                                              lsu_dispatch_valid;
@@ -32,14 +29,11 @@ module orw_port_arb_formal
   logic                                              arb_event_wait;
 
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
-  dispatch_t [NumPartitions-1:0]                     simt_arb_req;
 
   logic                                              started = 1'b0;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_wait_q;
   logic      [NumPartitions-1:0][NumSharedPorts-1:0] collect_hold_q;
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_req_q;
-  logic      [NumPartitions-1:0]                     simt_wait_q;
-  dispatch_t [NumPartitions-1:0]                     simt_req_q;
 
   // The arbiter passes the payload through untouched, so a few distinct bits stand for it. At
   // half rate the sfu model sets which half a request carries.
@@ -54,7 +48,6 @@ module orw_port_arb_formal
         collect_arb_req[partition][port] = dispatch_t'(collect_arb_req_bits[partition][port]);
       end
       collect_arb_req[partition][SharedSfu].tag.half = HalfRate && low_sent_q[partition];
-      simt_arb_req[partition] = dispatch_t'(simt_arb_req_bits[partition]);
     end
   end
 
@@ -77,8 +70,6 @@ module orw_port_arb_formal
     collect_wait_q <= collect_arb_req_valid & ~arb_collect_grant;
     collect_hold_q <= arb_collect_hold & ~arb_collect_grant;
     collect_req_q  <= collect_arb_req;
-    simt_wait_q    <= simt_arb_req_valid & ~arb_simt_grant;
-    simt_req_q     <= simt_arb_req;
   end
 
   // half-rate sfu instructions: the partition that takes the shared credit presents the low half,
@@ -120,11 +111,6 @@ module orw_port_arb_formal
             assume (collect_arb_req[partition][port] == collect_req_q[partition][port]);
           end
         end
-        if (simt_wait_q[partition]) begin
-          assume (simt_arb_req_valid[partition]);
-          assume (simt_arb_req[partition] == simt_req_q[partition]);
-        end
-
         if (HalfRate) begin
           // the credit is taken only on the partition's turn, and a credit comes back only for
           // a withdrawn instruction, after its request fell

@@ -11,9 +11,6 @@ module orw_port_arb
     input  dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
     output logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
-    input  logic      [NumPartitions-1:0]                     simt_arb_req_valid,
-    input  dispatch_t [NumPartitions-1:0]                     simt_arb_req,
-    output logic      [NumPartitions-1:0]                     arb_simt_grant,
 
     // shared ports
     output logic      sfu_dispatch_valid,
@@ -38,23 +35,22 @@ module orw_port_arb
 
   localparam int SfuOccupancy = sfu_occupancy(HalfRate);
   localparam int TransferOccupancy = issue_cycles(HalfRate);
-  localparam int LsuRequesters = 2 * NumPartitions;
 
   logic      [ NumPartitions-1:0] sfu_valid;
   dispatch_t [ NumPartitions-1:0] sfu_request;
   logic      [ NumPartitions-1:0] sfu_grant;
   logic      [ NumPartitions-1:0] sfu_hold;
-  logic      [ LsuRequesters-1:0] lsu_valid;
-  dispatch_t [ LsuRequesters-1:0] lsu_request;
-  logic      [ LsuRequesters-1:0] lsu_grant;
-  logic      [ LsuRequesters-1:0] lsu_hold;
+  logic      [ NumPartitions-1:0] lsu_valid;
+  dispatch_t [ NumPartitions-1:0] lsu_request;
+  logic      [ NumPartitions-1:0] lsu_grant;
+  logic      [ NumPartitions-1:0] lsu_hold;
   logic      [ NumPartitions-1:0] media_valid;
   dispatch_t [ NumPartitions-1:0] media_request;
   logic      [ NumPartitions-1:0] media_grant;
   logic      [ NumPartitions-1:0] media_hold;
   logic      [NumSharedPorts-1:0] port_waiting;
 
-  // requesters of each port, collectors first
+  // one requester per partition on each port
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_requester
     assign sfu_valid[partition] = collect_arb_req_valid[partition][SharedSfu];
     assign sfu_request[partition] = collect_arb_req[partition][SharedSfu];
@@ -62,13 +58,10 @@ module orw_port_arb
     assign media_request[partition] = collect_arb_req[partition][SharedMedia];
     assign lsu_valid[partition] = collect_arb_req_valid[partition][SharedLsu];
     assign lsu_request[partition] = collect_arb_req[partition][SharedLsu];
-    assign lsu_valid[NumPartitions+partition] = simt_arb_req_valid[partition];
-    assign lsu_request[NumPartitions+partition] = simt_arb_req[partition];
 
     assign arb_collect_grant[partition][SharedSfu] = sfu_grant[partition];
     assign arb_collect_grant[partition][SharedLsu] = lsu_grant[partition];
     assign arb_collect_grant[partition][SharedMedia] = media_grant[partition];
-    assign arb_simt_grant[partition] = lsu_grant[NumPartitions+partition];
 
     assign arb_collect_hold[partition][SharedSfu] = sfu_hold[partition];
     assign arb_collect_hold[partition][SharedLsu] = lsu_hold[partition];
@@ -92,7 +85,7 @@ module orw_port_arb
   );
 
   orw_port_arb_port #(
-      .Requesters(LsuRequesters),
+      .Requesters(NumPartitions),
       .Occupancy (TransferOccupancy)
   ) u_lsu (
       .clk          (clk),
@@ -124,10 +117,6 @@ module orw_port_arb
   );
 
   assign arb_event_wait = |port_waiting;
-
-  // the stack units never withdraw a request, so they take no hold
-  logic unused_simt_hold;
-  assign unused_simt_hold = |lsu_hold[LsuRequesters-1:NumPartitions];
 
   // a credit comes back with the last transfer of an instruction or with its drop
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_credit

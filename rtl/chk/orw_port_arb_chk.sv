@@ -10,9 +10,6 @@ module orw_port_arb_chk
     input dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req,
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant,
     input logic      [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold,
-    input logic      [NumPartitions-1:0]                     simt_arb_req_valid,
-    input dispatch_t [NumPartitions-1:0]                     simt_arb_req,
-    input logic      [NumPartitions-1:0]                     arb_simt_grant,
 
     input logic      sfu_dispatch_valid,
     input logic      sfu_dispatch_ready,
@@ -85,17 +82,10 @@ module orw_port_arb_chk
     end
 
     // one grant per port and cycle, and only with the port taking it
-    if (port == SharedLsu) begin : g_lsu
-      arb_grant_onehot_a :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {collect_grant[port], arb_simt_grant}
-      ) && ((|{collect_grant[port], arb_simt_grant}) == (port_valid[port] && port_ready[port])));
-    end else begin : g_other
-      arb_grant_onehot_a :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          collect_grant[port]
-      ) && ((|collect_grant[port]) == (port_valid[port] && port_ready[port])));
-    end
+    arb_grant_onehot_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        collect_grant[port]
+    ) && ((|collect_grant[port]) == (port_valid[port] && port_ready[port])));
 
     arb_port_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,26 +177,6 @@ module orw_port_arb_chk
           arb_collect_grant[partition][port] &&
           reissued_q[partition][grant_warp][grant_entry]);
     end
-  end
-
-  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_simt
-    arb_simt_hold_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        simt_arb_req_valid[partition] && !arb_simt_grant[partition] |=>
-        simt_arb_req_valid[partition] && $stable(
-        simt_arb_req[partition]
-    ));
-
-    arb_simt_grant_valid_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        arb_simt_grant[partition] |-> simt_arb_req_valid[partition]);
-
-    arb_simt_grant_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        arb_simt_grant[partition] |=>
-        !(simt_arb_req_valid[partition] && simt_arb_req[partition] == $past(
-        simt_arb_req[partition]
-    )));
   end
 
   // the shared sfu credit is offered to one partition at a time and taken only when offered

@@ -5,7 +5,7 @@ module tb_port_arb;
   parameter int Cycles = 40000;
 
   localparam int CollectRequesters = NumPartitions * NumSharedPorts;
-  localparam int Requesters = CollectRequesters + NumPartitions;
+  localparam int Requesters = CollectRequesters;
   localparam int Transfers = HalfRate ? 2 : 1;
 
   logic                                                 clk;
@@ -15,9 +15,6 @@ module tb_port_arb;
   dispatch_t    [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
   logic         [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
   logic         [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
-  logic         [NumPartitions-1:0]                     simt_arb_req_valid;
-  dispatch_t    [NumPartitions-1:0]                     simt_arb_req;
-  logic         [NumPartitions-1:0]                     arb_simt_grant;
   logic                                                 sfu_dispatch_valid;
   logic                                                 sfu_dispatch_ready;
   dispatch_t                                            sfu_dispatch;
@@ -48,9 +45,6 @@ module tb_port_arb;
       .collect_arb_req          (collect_arb_req),
       .arb_collect_grant        (arb_collect_grant),
       .arb_collect_hold         (arb_collect_hold),
-      .simt_arb_req_valid       (simt_arb_req_valid),
-      .simt_arb_req             (simt_arb_req),
-      .arb_simt_grant           (arb_simt_grant),
       .sfu_dispatch_valid       (sfu_dispatch_valid),
       .sfu_dispatch_ready       (sfu_dispatch_ready),
       .sfu_dispatch             (sfu_dispatch),
@@ -77,9 +71,6 @@ module tb_port_arb;
       .collect_arb_req          (collect_arb_req),
       .arb_collect_grant        (arb_collect_grant),
       .arb_collect_hold         (arb_collect_hold),
-      .simt_arb_req_valid       (simt_arb_req_valid),
-      .simt_arb_req             (simt_arb_req),
-      .arb_simt_grant           (arb_simt_grant),
       .sfu_dispatch_valid       (sfu_dispatch_valid),
       .sfu_dispatch_ready       (sfu_dispatch_ready),
       .sfu_dispatch             (sfu_dispatch),
@@ -96,7 +87,7 @@ module tb_port_arb;
       .trace_issue              (trace_issue)
   );
 
-  // requester state, collectors first (partition-major), then the stack units
+  // requester state, partition-major
   typedef enum int {
     Idle,
     Delay,
@@ -151,12 +142,11 @@ module tb_port_arb;
   dispatch_t directed_withdrawn;
 
   function automatic int port_of(int requester);
-    return (requester < CollectRequesters) ? requester % NumSharedPorts : SharedLsu;
+    return requester % NumSharedPorts;
   endfunction
 
   function automatic int partition_of(int requester);
-    return (requester < CollectRequesters) ? requester / NumSharedPorts :
-        requester - CollectRequesters;
+    return requester / NumSharedPorts;
   endfunction
 
   function automatic void fail(string message);
@@ -165,16 +155,11 @@ module tb_port_arb;
   endfunction
 
   // A collector's instruction takes the tag issued for its requester, and its high half keeps the
-  // warp and entry of the low half. The stack units take any tag.
+  // warp and entry of the low half.
   function automatic dispatch_t new_request(int requester, int half);
     dispatch_t request;
     request = '0;
-    if (requester >= CollectRequesters) begin
-      request.tag.simt = 1'b1;
-      request.tag.partition = partition_of(requester) != 0;
-      request.tag.warp = warp_id_t'($urandom_range(0, WarpsPerPartition - 1));
-      request.tag.entry = entry_id_t'($urandom);
-    end else if (half == 0) begin
+    if (half == 0) begin
       if (!issued[requester]) fail($sformatf("requester %0d starts without an issue", requester));
       request.tag = issued_tag[requester];
       issued[requester] = 1'b0;
@@ -191,33 +176,24 @@ module tb_port_arb;
   endfunction
 
   function automatic logic get_valid(int requester);
-    return (requester < CollectRequesters) ? collect_arb_req_valid[partition_of(requester)][
-        port_of(requester)] : simt_arb_req_valid[partition_of(requester)];
+    return collect_arb_req_valid[partition_of(requester)][port_of(requester)];
   endfunction
 
   function automatic dispatch_t get_request(int requester);
-    return (requester < CollectRequesters) ? collect_arb_req[partition_of(requester)][
-        port_of(requester)] : simt_arb_req[partition_of(requester)];
+    return collect_arb_req[partition_of(requester)][port_of(requester)];
   endfunction
 
   function automatic logic get_hold(int requester);
-    return (requester < CollectRequesters) ?
-        arb_collect_hold[partition_of(requester)][port_of(requester)] : 1'b1;
+    return arb_collect_hold[partition_of(requester)][port_of(requester)];
   endfunction
 
   function automatic logic get_grant(int requester);
-    return (requester < CollectRequesters) ? arb_collect_grant[partition_of(requester)][
-        port_of(requester)] : arb_simt_grant[partition_of(requester)];
+    return arb_collect_grant[partition_of(requester)][port_of(requester)];
   endfunction
 
   task automatic set_request(int requester, logic valid, dispatch_t request);
-    if (requester < CollectRequesters) begin
-      collect_arb_req_valid[partition_of(requester)][port_of(requester)] <= valid;
-      if (valid) collect_arb_req[partition_of(requester)][port_of(requester)] <= request;
-    end else begin
-      simt_arb_req_valid[partition_of(requester)] <= valid;
-      if (valid) simt_arb_req[partition_of(requester)] <= request;
-    end
+    collect_arb_req_valid[partition_of(requester)][port_of(requester)] <= valid;
+    if (valid) collect_arb_req[partition_of(requester)][port_of(requester)] <= request;
   endtask
 
   // checks of one cycle
@@ -419,7 +395,7 @@ module tb_port_arb;
             end
           end else if (running && (first_after_reset || $urandom_range(
                   0, 99
-              ) < request_rate) && (requester >= CollectRequesters || issued[requester])) begin
+              ) < request_rate) && issued[requester]) begin
             state[requester] = Requesting;
             transfer[requester] = 0;
             wait_cycles[requester] = 0;
@@ -585,7 +561,6 @@ module tb_port_arb;
     sfu_credit_held = 1'b0;
     turn_wait = 0;
     collect_arb_req_valid     <= '0;
-    simt_arb_req_valid        <= '0;
     want_sfu                  <= '0;
     collect_arb_credit_return <= '0;
   endtask
