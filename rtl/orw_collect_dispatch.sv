@@ -83,7 +83,6 @@ module orw_collect_dispatch
     end
 
     payload               = '0;
-    payload.tag.simt      = 1'b0;
     payload.tag.partition = Partition;
     payload.tag.warp      = selected_info.warp;
     payload.tag.entry     = selected_info.entry;

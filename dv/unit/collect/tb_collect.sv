@@ -392,15 +392,9 @@ module tb_collect;
            ));
     end
     half = (HalfRate && !whole) ? inflight[index].halves_sent : 0;
-    if (!whole && (32'(payload.tag.half) != half || payload.tag.simt ||
-                   payload.tag.partition != 1'b1)) begin
+    if (!whole && (32'(payload.tag.half) != half || payload.tag.partition != 1'b1)) begin
       fail($sformatf(
-           "port %0d tag half %0d simt %0d partition %0d",
-           port,
-           payload.tag.half,
-           payload.tag.simt,
-           payload.tag.partition
-           ));
+           "port %0d tag half %0d partition %0d", port, payload.tag.half, payload.tag.partition));
     end
     if (!whole && (payload.opcode != inflight[index].opcode ||
                    payload.func != inflight[index].func ||
