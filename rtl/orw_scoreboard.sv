@@ -141,7 +141,7 @@ module orw_scoreboard
     end
 
     for (int b = 0; b < ResultBuses; b++) begin
-      if (wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt) begin
+      if (wb_sb_release_valid[b]) begin
         complete_hit[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry] = 1'b1;
         if (wb_sb_release_poison[b]) begin
           fault_hit[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry] = 1'b1;
@@ -167,10 +167,10 @@ module orw_scoreboard
     wake_hit  = '0;
     stall_hit = '0;
     for (int b = 0; b < ResultBuses; b++) begin
-      if (wb_sb_wake_valid[b] && !wb_sb_wake_tag[b].simt) begin
+      if (wb_sb_wake_valid[b]) begin
         wake_hit[wb_sb_wake_tag[b].warp][wb_sb_wake_tag[b].entry] = 1'b1;
       end
-      if (wb_sb_stall_valid[b] && !wb_sb_stall_tag[b].simt) begin
+      if (wb_sb_stall_valid[b]) begin
         stall_hit[wb_sb_stall_tag[b].warp][wb_sb_stall_tag[b].entry] = 1'b1;
       end
     end

@@ -59,7 +59,7 @@ module orw_scoreboard_hazard
       store_order = head.is_store & (entry[e].port == PortAlu || entry[e].port == PortFma
                                      || entry[e].port == PortSfu || entry[e].port == PortMedia);
 
-      // nothing follows a control instruction until the stack unit completes it
+      // nothing follows a control instruction until the SIMT unit completes it
       control = entry[e].port == PortCtrl;
 
       blocked[e] = entry_busy[e] & (((raw_reg | raw_pred) & ~entry_woken[e]) | waw | store_order

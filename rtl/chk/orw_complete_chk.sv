@@ -75,12 +75,12 @@ module orw_complete_chk
     end
   end
 
-  // completions by release, by the stack unit and by a drop
+  // completions by release, by the SIMT unit and by a drop
   always_comb begin
     complete_hit   = '0;
     complete_again = 1'b0;
     for (int b = 0; b < ResultBuses; b++) begin
-      complete_release[b] = wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt;
+      complete_release[b] = wb_sb_release_valid[b];
       if (complete_release[b]) begin
         complete_again |= complete_hit[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry];
         complete_hit[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry] = 1'b1;

@@ -174,7 +174,7 @@ module orw_scoreboard_chk
   for (genvar b = 0; b < ResultBuses; b++) begin : g_release
     release_pending_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt
+      wb_sb_release_valid[b]
       |-> valid_q[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry]
           && !done_q[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry]);
   end
@@ -224,8 +224,7 @@ module orw_scoreboard_chk
       if (wb_sb_stall_valid[b] && 32'(wb_sb_stall_tag[b].warp) < W) begin
         stall_entry[wb_sb_stall_tag[b].warp][wb_sb_stall_tag[b].entry] = 1'b1;
       end
-      if (wb_sb_release_valid[b] && !wb_sb_release_tag[b].simt &&
-          32'(wb_sb_release_tag[b].warp) < W) begin
+      if (wb_sb_release_valid[b] && 32'(wb_sb_release_tag[b].warp) < W) begin
         release_entry[wb_sb_release_tag[b].warp][wb_sb_release_tag[b].entry] = 1'b1;
       end
     end
