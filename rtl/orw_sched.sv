@@ -39,7 +39,7 @@ module orw_sched
     input seq_t      [WarpsPerPartition-1:0]                     sb_sched_seq,
     input logic      [WarpsPerPartition-1:0]                     sb_sched_stopped,
 
-    // stack unit
+    // SIMT unit
     input lane_mask_t [WarpsPerPartition-1:0]                    simt_sched_active,
     input lane_mask_t [WarpsPerPartition-1:0][NumPredicates-2:0] simt_sched_pred,
     input logic       [WarpsPerPartition-1:0]                    simt_sched_wait,
@@ -106,8 +106,8 @@ module orw_sched
     for (int w = 0; w < W; w++) begin
       launch_hit[w] = launch_valid && warp_in_partition(launch.warp, PartitionId) &&
           local_warp(launch.warp, PartitionId) == warp_id_t'(w);
-      // an EXIT that empties the top entry leaves the mask empty while the stack pops further,
-      // so the warp has ended only once the stack unit holds nothing of it
+      // the mask is also empty while a group switch runs, so the warp has ended only once the
+      // SIMT unit holds nothing of it
       ended[w] = seen_live_q[w] && simt_sched_active[w] == '0 && !simt_sched_wait[w];
     end
   end
@@ -185,7 +185,7 @@ module orw_sched
   // readiness seen by the pick, registered with the scoreboard's
   logic [W-1:0]                     head_valid_q;
   logic [W-1:0]                     next_valid_q;
-  logic [W-1:0]                     stack_wait_q;
+  logic [W-1:0]                     control_wait_q;
   logic [W-1:0]                     held_q;
   logic [W-1:0]                     head_collector_q;
   logic [W-1:0]                     next_collector_q;
@@ -204,7 +204,7 @@ module orw_sched
     if (!rst_n) begin
       head_valid_q <= '0;
       next_valid_q <= '0;
-      stack_wait_q <= '0;
+      control_wait_q <= '0;
       held_q <= '0;
       head_collector_q <= '0;
       next_collector_q <= '0;
@@ -215,7 +215,7 @@ module orw_sched
     end else begin
       head_valid_q <= decode_sched_head_valid;
       next_valid_q <= decode_sched_next_valid;
-      stack_wait_q <= simt_sched_wait;
+      control_wait_q <= simt_sched_wait;
       held_q <= warp_kill | sb_sched_stopped | launch_hit;
       for (int w = 0; w < W; w++) begin
         head_collector_q[w] <= inst_needs_collector(decode_sched_head[w]);
@@ -288,7 +288,7 @@ module orw_sched
       .barred        (barred),
       .inst_valid    (inst_valid),
       .inst_ready    (inst_ready),
-      .stack_wait_q  (stack_wait_q),
+      .control_wait_q(control_wait_q),
       .held_q        (held_q),
       .control_barred(control_barred),
       .control_flight(control_flight),

@@ -12,7 +12,7 @@ module orw_sched_pick
     // obstacles of each warp's next instruction
     input logic [WarpsPerPartition-1:0]                     inst_valid,
     input logic [WarpsPerPartition-1:0]                     inst_ready,
-    input logic [WarpsPerPartition-1:0]                     stack_wait_q,
+    input logic [WarpsPerPartition-1:0]                     control_wait_q,
     input logic [WarpsPerPartition-1:0]                     held_q,
     input logic [WarpsPerPartition-1:0]                     control_barred,
     input logic [WarpsPerPartition-1:0]                     control_flight,
@@ -63,8 +63,8 @@ module orw_sched_pick
   logic     [W-1:0]                     first_starved_above;
   logic     [W-1:0]                     starve_above_q;
 
-  assign eligible = inst_valid & inst_ready & ~stack_wait_q & ~held_q & ~control_barred & warp_run_q
-                  & ~demote_block & ~warp_flushing;
+  assign eligible = inst_valid & inst_ready & ~control_wait_q & ~held_q & ~control_barred
+                  & warp_run_q & ~demote_block & ~warp_flushing;
 
   always_comb begin
     for (int w = 0; w < W; w++) begin
@@ -131,11 +131,11 @@ module orw_sched_pick
 
   // stall reason of a pick that finds no candidate, the furthest warp's obstacle
   logic [W-1:0] stall_other;
-  logic [W-1:0] stall_stack;
+  logic [W-1:0] stall_control;
   logic [W-1:0] stall_buffer;
   logic [W-1:0] stall_scoreboard;
   logic [W-1:0] stall_credit;
-  logic [W-1:0] reach_stack;
+  logic [W-1:0] reach_control;
   logic [W-1:0] reach_buffer;
   logic [W-1:0] reach_scoreboard;
   logic [W-1:0] reach_credit;
@@ -144,14 +144,14 @@ module orw_sched_pick
   always_comb begin
     for (int w = 0; w < W; w++) begin
       stall_other[w] = held_q[w] | demote_block[w] | warp_flushing[w];
-      stall_stack[w] = stack_wait_q[w] | control_barred[w] | control_flight[w];
+      stall_control[w] = control_wait_q[w] | control_barred[w] | control_flight[w];
       stall_buffer[w] = ~inst_valid[w];
       stall_scoreboard[w] = ~inst_ready[w];
       stall_credit[w] = |(need_port[w] & ~credit_free);
     end
 
-    reach_stack = warp_run_q & ~stall_other;
-    reach_buffer = reach_stack & ~stall_stack;
+    reach_control = warp_run_q & ~stall_other;
+    reach_buffer = reach_control & ~stall_control;
     reach_scoreboard = reach_buffer & ~stall_buffer;
     reach_credit = reach_scoreboard & ~stall_scoreboard;
     reach_collector = reach_credit & ~stall_credit;
@@ -166,8 +166,8 @@ module orw_sched_pick
       pick_stall = StallScoreboard;
     end else if (|reach_buffer) begin
       pick_stall = StallBuffer;
-    end else if (|reach_stack) begin
-      pick_stall = StallStack;
+    end else if (|reach_control) begin
+      pick_stall = StallControl;
     end else begin
       pick_stall = StallOther;
     end

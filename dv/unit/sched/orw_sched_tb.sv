@@ -482,9 +482,9 @@ module orw_sched_tb;
         program_poison[warp][0] = 1'b1;
         for (int i = 1; i < length - 1; i++) begin
           case (i % 4)
-            0: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSsy);
+            0: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBssy);
             1: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBra);
-            2: program_inst[warp][i] = make_inst(program_pc(warp, i), OpSync);
+            2: program_inst[warp][i] = make_inst(program_pc(warp, i), OpBsync);
             default:
             program_inst[warp][i] =
                 with_src(with_dst(make_inst(program_pc(warp, i), OpIadd), 4), 0, 5);
@@ -968,7 +968,7 @@ module orw_sched_tb;
             buffered[w]++;
             refill_wait[w] = int'(rnd(3));
             // fetch stops behind a redirecting instruction until it completes
-            if (fetched_inst.opcode inside {OpBra, OpSync, OpBar, OpExit}) stalled[w] = 1'b1;
+            if (fetched_inst.opcode inside {OpBra, OpBsync, OpBar, OpExit}) stalled[w] = 1'b1;
           end
         end
         decode_sched_head_valid[w] <= buffered[w] > 0;
