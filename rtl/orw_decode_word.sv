@@ -12,6 +12,7 @@ module orw_decode_word
   typedef enum logic [3:0] {
     FormatNone,
     FormatImm,
+    FormatBarrier,
     FormatA,
     FormatR1,
     FormatR2,
@@ -43,6 +44,7 @@ module orw_decode_word
   logic use_d_reg;
   logic use_d_pred;
   logic use_d_src;
+  logic use_d_barrier;
   logic use_a_reg;
   logic use_a_sel;
   logic use_b_reg;
@@ -73,8 +75,9 @@ module orw_decode_word
     known  = 1'b1;
     format = FormatNone;
     unique case (opcode)
-      OpNop, OpBar, OpExit: format = FormatNone;
-      OpSsy, OpBra, OpSync: format = FormatImm;
+      OpNop, OpBar, OpExit, OpYield: format = FormatNone;
+      OpBra: format = FormatImm;
+      OpBssy, OpBsync: format = FormatBarrier;
       OpBrx: format = FormatA;
       OpIadd, OpIsub, OpAnd, OpOr, OpXor, OpShl, OpShr, OpSra, OpImin, OpImax: format = FormatR2;
       OpMov, OpIabs: format = FormatR1;
@@ -102,6 +105,7 @@ module orw_decode_word
                                 FormatSel, FormatS2r};
     use_d_pred = format inside {FormatPredReg, FormatPredImm};
     use_d_src = format == FormatStore;
+    use_d_barrier = format == FormatBarrier;
     use_a_reg  = format inside {FormatA, FormatR1, FormatR2, FormatR3, FormatRegImm, FormatPredReg,
                                 FormatPredImm, FormatSel, FormatStore};
     use_a_sel = format == FormatS2r;
@@ -118,6 +122,8 @@ module orw_decode_word
     if (use_d_pred) begin
       illegal |= field_d[7:6] != '0 || field_d[PredWidth-1:0] == PredTrue || hint_d != '0;
       if (opcode == OpFsetp) illegal |= compare_code inside {CmpLtu, CmpGeu};
+    end else if (use_d_barrier) begin
+      illegal |= field_d[RegWidth-1:ConvergenceBarrierWidth] != '0 || hint_d != '0;
     end else if (!(use_d_reg || use_d_src)) begin
       illegal |= field_d != '0 || hint_d != '0;
     end
@@ -208,6 +214,10 @@ module orw_decode_word
       if (use_c_pred) begin
         inst.pred_src_valid = 1'b1;
         inst.pred_src       = field_c[PredWidth-1:0];
+      end
+
+      if (use_d_barrier) begin
+        inst.barrier = word[FieldBarrierLsb+:ConvergenceBarrierWidth];
       end
 
       if (use_imm) begin

@@ -63,9 +63,9 @@ package orw_front_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // opcodes after which fetch waits for the next pc from the stack unit
+  // opcodes after which fetch waits for the next pc from the SIMT unit
   function automatic logic opcode_redirects(logic [OpcodeWidth-1:0] opcode);
-    return opcode inside {OpBra, OpBrx, OpSync, OpBar, OpExit};
+    return opcode inside {OpBra, OpBrx, OpBsync, OpBar, OpExit, OpYield};
   endfunction
 
 endpackage

@@ -163,6 +163,7 @@ module tb_front;
     word[11] = 1'(rand_below(2));
     case (fmt)
       "imm": word[43:28] = imm;
+      "b": word[15:12] = 4'(rand_below(16));
       "a": {word[27:20], word[49:47]} = {a, ha};
       "r1": {word[19:12], word[27:20], word[46:44], word[49:47]} = {d, a, hd, ha};
       "r2": begin
@@ -265,7 +266,7 @@ module tb_front;
   function automatic logic [63:0] random_word();
     logic [ 7:0] op;
     logic [63:0] word;
-    if (chance(80)) op = 8'(2 + rand_below(5));
+    if (chance(80)) op = 8'(2 + rand_below(6));
     else if (chance(5)) op = 8'h61;
     else op = Opcodes[rand_below(62)];
     word = make_word(op);
@@ -301,8 +302,9 @@ module tb_front;
   // reference decode, written from the instruction set tables
   function automatic string model_format(logic [7:0] op);
     case (op)
-      8'h00, 8'h05, 8'h06: return "none";
-      8'h01, 8'h02, 8'h04: return "imm";
+      8'h00, 8'h05, 8'h06, 8'h07: return "none";
+      8'h02: return "imm";
+      8'h01, 8'h04: return "b";
       8'h03: return "a";
       8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h15, 8'h16, 8'h17, 8'h18, 8'h19, 8'h30, 8'h32, 8'h33,
       8'h34, 8'h50, 8'h51, 8'h52, 8'h53, 8'h54, 8'h55, 8'h56, 8'h57, 8'h58, 8'h59, 8'h5a:
@@ -355,6 +357,8 @@ module tb_front;
       "none":
       bad |= d != 0 || a != 0 || b != 0 || c != 0 || hd != 0 || ha != 0 || hb != 0 || hc != 0;
       "imm": bad |= d != 0 || a != 0 || hd != 0 || ha != 0 || hb != 0 || hc != 0;
+      "b":
+      bad |= d[7:4] != 0 || a != 0 || b != 0 || c != 0 || hd != 0 || ha != 0 || hb != 0 || hc != 0;
       "a": begin
         bad |= d != 0 || hd != 0 || b != 0 || c != 0 || hb != 0 || hc != 0;
         range = a >= reg_count;
@@ -428,6 +432,7 @@ module tb_front;
       e.func = d[5:3];
     end
     if (fmt == "s2r") e.func = a[2:0];
+    if (fmt == "b") e.barrier = d[3:0];
     if (fmt inside {"a", "r1", "r2", "r3", "ri", "st", "p2", "p1i", "sel"}) begin
       e.src_valid[0] = 1;
       e.src[0] = a;
@@ -467,7 +472,7 @@ module tb_front;
   endfunction
 
   function automatic bit redirects(logic [7:0] op);
-    return op inside {8'h02, 8'h03, 8'h04, 8'h05, 8'h06};
+    return op inside {8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 8'h07};
   endfunction
 
   // warp model
