@@ -16,6 +16,7 @@
 #define ORW_ERRQ_MASK       0x02Cu
 #define ORW_COUNTER_CLEAR   0x030u
 #define ORW_ID              0x034u
+#define ORW_YIELD_QUANTUM   0x038u
 
 /* event counters */
 #define ORW_CNT_CYCLES         0x040u
@@ -28,8 +29,8 @@
 #define ORW_CNT_RFC_EVICTIONS  0x05Cu
 #define ORW_CNT_BANK_CONFLICTS 0x060u
 #define ORW_CNT_PORT_WAIT      0x064u
-#define ORW_CNT_SPILLS         0x068u
-#define ORW_CNT_FILLS          0x06Cu
+#define ORW_CNT_SWITCHES       0x068u
+#define ORW_CNT_YIELDS         0x06Cu
 #define ORW_CNT_ICACHE_MISSES  0x070u
 #define ORW_CNT_TRAPS          0x074u
 
@@ -58,13 +59,12 @@
 #define ORW_CAUSE_PC_WINDOW         3u
 #define ORW_CAUSE_PC_MISALIGNED     4u
 #define ORW_CAUSE_FETCH_ERROR       5u
-#define ORW_CAUSE_STACK_UNDERFLOW   6u
-#define ORW_CAUSE_RECONV_MISMATCH   7u
-#define ORW_CAUSE_SPILL_LIMIT       8u
+/* codes 6 to 8 are reserved and never raised */
 #define ORW_CAUSE_BARRIER_PARTIAL   9u
 #define ORW_CAUSE_BARRIER_TIMEOUT  10u
 #define ORW_CAUSE_POISON           11u
 #define ORW_CAUSE_WATCHDOG         12u
 #define ORW_CAUSE_LAUNCH_ERROR     13u
+#define ORW_CAUSE_DEADLOCK         14u
 
 #endif

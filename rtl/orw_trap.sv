@@ -67,7 +67,8 @@ module orw_trap
     RegErrqPc       = 12'h028,
     RegErrqMask     = 12'h02c,
     RegCounterClear = 12'h030,
-    RegId           = 12'h034
+    RegId           = 12'h034,
+    RegYieldQuantum = 12'h038
   } reg_addr_e;
 
   localparam logic [ApbAddrWidth-1:0] CounterBase = 12'h040;
@@ -83,8 +84,8 @@ module orw_trap
     CountRfcEvictions,
     CountBankConflicts,
     CountPortWait,
-    CountSpills,
-    CountFills,
+    CountSwitches,
+    CountYields,
     CountIcacheMisses,
     CountTraps
   } counter_e;
@@ -119,7 +120,8 @@ module orw_trap
     apb_writable = 1'b1;
     apb_readable = 1'b1;
     case (apb_paddr)
-      RegCtrl, RegQuantum, RegCodeBase, RegCodeLimit, RegBarTimeout, RegWatchdog, RegErrqStatus: ;
+      RegCtrl, RegQuantum, RegCodeBase, RegCodeLimit, RegBarTimeout, RegWatchdog: ;
+      RegErrqStatus, RegYieldQuantum: ;
       RegErrqLost, RegErrqInfo, RegErrqPc, RegErrqMask, RegId: apb_writable = 1'b0;
       RegErrqPop, RegCounterClear: apb_readable = 1'b0;
       default: begin
@@ -145,6 +147,7 @@ module orw_trap
   pc_t code_limit_q;
   logic [23:0] barrier_timeout_q;
   logic [23:0] watchdog_limit_q;
+  logic [YieldQuantumWidth-1:0] yield_quantum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,6 +160,7 @@ module orw_trap
       code_limit_q <= 32'hffff_fff8;
       barrier_timeout_q <= 24'hff_ffff;
       watchdog_limit_q <= 24'hff_ffff;
+      yield_quantum_q <= YieldQuantumWidth'(8'h40);
     end else begin
       icache_invalidate_q <= apb_write && apb_paddr == RegCtrl && apb_pwdata[1];
       if (apb_write) begin
@@ -171,6 +175,7 @@ module orw_trap
           RegCodeLimit: code_limit_q <= {apb_pwdata[31:3], 3'b000};
           RegBarTimeout: barrier_timeout_q <= apb_pwdata[23:0];
           RegWatchdog: watchdog_limit_q <= apb_pwdata[23:0];
+          RegYieldQuantum: yield_quantum_q <= apb_pwdata[YieldQuantumWidth-1:0];
           default: ;
         endcase
       end
@@ -184,6 +189,7 @@ module orw_trap
   assign ctrl.code_limit = code_limit_q;
   assign ctrl.barrier_timeout = barrier_timeout_q;
   assign ctrl.watchdog_limit = watchdog_limit_q;
+  assign ctrl.yield_quantum = yield_quantum_q;
 
   // trap records of this cycle
   error_record_t [Sources-1:0] record_in;
@@ -368,8 +374,8 @@ module orw_trap
       counter_add[CountRfcAllocs] += 4'(part_events[p].rfc_allocations);
       counter_add[CountRfcEvictions] += 4'(part_events[p].rfc_evictions);
       counter_add[CountBankConflicts] += 4'(part_events[p].bank_conflict);
-      counter_add[CountSpills] += 4'(part_events[p].spill);
-      counter_add[CountFills] += 4'(part_events[p].fill);
+      counter_add[CountSwitches] += 4'(part_events[p].switched);
+      counter_add[CountYields] += 4'(part_events[p].yielded);
       counter_add[CountIcacheMisses] += 4'(part_events[p].icache_miss);
       counter_add[CountTraps] += 4'(sb_trap_event_valid[p]);
     end
@@ -412,6 +418,7 @@ module orw_trap
       RegErrqPc: read_data = queue_head.pc;
       RegErrqMask: read_data = queue_head.mask;
       RegId: read_data = {16'd0, 8'(NumWarps), 7'd0, HalfRate};
+      RegYieldQuantum: read_data = ApbDataWidth'(yield_quantum_q);
       default: begin
         if (apb_counter_hit) begin
           read_data = 32'(apb_counter_index) < NumCounters ? counter_q[apb_counter_index] : '0;
