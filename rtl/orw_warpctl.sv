@@ -50,7 +50,6 @@ module orw_warpctl
   localparam int DrainConfirm = 4;
   localparam int TimerWidth = 24;
   localparam int CountWidth = CtaWarpsWidth;
-  localparam int BlockAlignWidth = 5;
 
   logic ready_q;
 
@@ -121,8 +120,6 @@ module orw_warpctl
     if (launch_c1_q.reg_count == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.reg_count > RegCountWidth'(MaxRegsPerThread)) launch_bad_c1 = 1'b1;
     if (launch_reg_end_c1 > (RowAddrWidth + 1)'(PartitionRows)) launch_bad_c1 = 1'b1;
-    if (launch_c1_q.stack_base[BlockAlignWidth-1:0] != '0) launch_bad_c1 = 1'b1;
-    if (launch_c1_q.stack_base > launch_c1_q.stack_limit) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps > CtaWarpsWidth'(NumWarps)) launch_bad_c1 = 1'b1;
     if (launch_c1_q.mask == '0) launch_bad_c1 = 1'b1;
@@ -425,8 +422,6 @@ module orw_warpctl
       info_q[launch_c1_q.warp].barrier <= launch_c1_q.barrier;
       info_q[launch_c1_q.warp].reg_base <= launch_c1_q.reg_base;
       info_q[launch_c1_q.warp].reg_count <= launch_c1_q.reg_count;
-      info_q[launch_c1_q.warp].stack_base <= launch_c1_q.stack_base;
-      info_q[launch_c1_q.warp].stack_limit <= launch_c1_q.stack_limit;
     end
   end
 

@@ -166,16 +166,14 @@ module tb_warpctl;
 
   function automatic launch_t launch_for(int warp, int cta, int barrier, int cta_warps);
     launch_t request;
-    request             = '0;
-    request.warp        = global_warp_t'(warp);
-    request.cta         = cta;
-    request.barrier     = barrier;
-    request.cta_warps   = cta_warps;
-    request.start_pc    = 32'h100;
-    request.mask        = '1;
-    request.reg_count   = 16;
-    request.stack_base  = 32'h1000;
-    request.stack_limit = 32'h2000;
+    request           = '0;
+    request.warp      = global_warp_t'(warp);
+    request.cta       = cta;
+    request.barrier   = barrier;
+    request.cta_warps = cta_warps;
+    request.start_pc  = 32'h100;
+    request.mask      = '1;
+    request.reg_count = 16;
     return request;
   endfunction
 
@@ -646,12 +644,6 @@ module tb_warpctl;
     expect_exit_valid(ended + EndExitDelay, "relaunch after exit and kill");
     wait_exit(16, 1'b0, CauseNone);
 
-    // a backing store that is not a multiple of 32 fails the launch
-    clear_counts();
-    request = launch_for(11, 8, 10, 1);
-    request.stack_base = 32'h1010;
-    refuse(request, "misaligned backing store");
-
     // launches refused by slot, barrier and CTA
     clear_counts();
     start_warp(21, 40, 4, 2);
@@ -677,9 +669,6 @@ module tb_warpctl;
     request.reg_base = 1000;
     request.reg_count = 32;
     refuse(request, "registers past row 1024");
-    request = launch_for(46, 42, 0, 1);
-    request.stack_base = 32'h2020;
-    refuse(request, "backing store above its limit");
     request = launch_for(46, 42, 0, 0);
     refuse(request, "no warps in the CTA");
     request = launch_for(46, 42, 0, 49);
