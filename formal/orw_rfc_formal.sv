@@ -50,7 +50,6 @@ module orw_rfc_formal
     input logic [Ports-1:0]                             result_valid,
     input logic [Ports-1:0][WarpBits-1:0]               result_warp,
     input logic [Ports-1:0][ TagBits-1:0]               result_entry,
-    input logic [Ports-1:0]                             result_simt,
     input logic [Ports-1:0]                             result_half,
     input logic [Ports-1:0]                             result_poison,
     input logic [Ports-1:0][   Lanes-1:0]               result_mask,
@@ -122,8 +121,6 @@ module orw_rfc_formal
   logic             [  PredPorts-1:0][     PredWidth-1:0]              wb_simt_pred_index;
   lane_mask_t       [  PredPorts-1:0]                                  wb_simt_pred_mask;
   lane_mask_t       [  PredPorts-1:0]                                  wb_simt_pred_value;
-  logic                                                                wb_simt_fill_valid;
-  result_t                                                             wb_simt_fill;
   logic             [            2:0]                                  wb_event_bank_writes;
 
   // scoreboard model: each pending tag keeps its destination until released
@@ -173,7 +170,6 @@ module orw_rfc_formal
 
     for (int port = 0; port < Ports; port++) begin
       result[port]           = '0;
-      result[port].tag.simt  = result_simt[port];
       result[port].tag.warp  = warp_id_t'(result_warp[port]);
       result[port].tag.entry = entry_id_t'(result_entry[port]);
       result_side[port]      = HalfRate && result_half[port];
@@ -319,8 +315,6 @@ module orw_rfc_formal
       .wb_simt_pred_index        (wb_simt_pred_index),
       .wb_simt_pred_mask         (wb_simt_pred_mask),
       .wb_simt_pred_value        (wb_simt_pred_value),
-      .wb_simt_fill_valid        (wb_simt_fill_valid),
-      .wb_simt_fill              (wb_simt_fill),
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
 
@@ -382,7 +376,7 @@ module orw_rfc_formal
     release_tag     = '0;
     writes_register = dst_valid_q & ~dst_predicate_q;
     for (int port = 0; port < Ports; port++) begin
-      if (result_valid[port] && result_ready[port] && !result_simt[port]) begin
+      if (result_valid[port] && result_ready[port]) begin
         accept[result_warp[port]][result_entry[port]] = 1'b1;
         accept_half[result_warp[port]][result_entry[port]][result_side[port]] = 1'b1;
       end
@@ -442,7 +436,7 @@ module orw_rfc_formal
     if (started) begin
       assume (track_warp == '0);
       assume (!bind_valid || (bind_slot == '0 && bind_warp == '0));
-      assume (result_valid[4:2] == '0 && result_poison == '0 && result_simt == '0);
+      assume (result_valid[4:2] == '0 && result_poison == '0);
       assume (lookup_valid[NumSources-1:1] == '0 && !issue_valid && squash == '0);
       for (int warp = 1; warp < Warps; warp++) begin
         for (int tag = 0; tag < Tags; tag++) begin
@@ -468,21 +462,16 @@ module orw_rfc_formal
         end
       end
 
-      // a result belongs to an issued instruction and each of its halves is produced once, and
-      // fills use the LSU port
+      // a result belongs to an issued instruction and each of its halves is produced once
       for (int port = 0; port < Ports; port++) begin
-        if (result_valid[port] && !result_simt[port]) begin
+        if (result_valid[port]) begin
           assume (!halves_q[result_warp[port]][result_entry[port]][result_side[port]]);
           for (int other = 0; other < Ports; other++) begin
             if (other != port) begin
-              assume (!(result_valid[other] && !result_simt[other] &&
-                        result_warp[other] == result_warp[port] &&
+              assume (!(result_valid[other] && result_warp[other] == result_warp[port] &&
                         result_entry[other] == result_entry[port]));
             end
           end
-        end
-        if (port != 4) begin
-          assume (!result_simt[port]);
         end
       end
 

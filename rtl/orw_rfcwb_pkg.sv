@@ -36,8 +36,7 @@ package orw_rfcwb_pkg;
     ActionPred    = 3'd1,
     ActionHit     = 3'd2,
     ActionAlloc   = 3'd3,
-    ActionBank    = 3'd4,
-    ActionFill    = 3'd5
+    ActionBank    = 3'd4
   } wb_action_e;
 
   // control state of one entry, exported to write-back

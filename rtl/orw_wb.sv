@@ -75,14 +75,12 @@ module orw_wb
     output row_data_t  [NumBanks-1:0]                 wb_rf_write_data,
     output logic       [NumBanks-1:0]                 wb_collect_bank_busy,
 
-    // predicates and stack fills
+    // predicates
     output logic       [PredPorts-1:0]                wb_simt_pred_valid,
     output warp_id_t   [PredPorts-1:0]                wb_simt_pred_warp,
     output logic       [PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index,
     output lane_mask_t [PredPorts-1:0]                wb_simt_pred_mask,
     output lane_mask_t [PredPorts-1:0]                wb_simt_pred_value,
-    output logic                                      wb_simt_fill_valid,
-    output result_t                                   wb_simt_fill,
 
     output logic [2:0] wb_event_bank_writes
 );
@@ -123,7 +121,6 @@ module orw_wb
   // read by the record of halves at half rate only
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [ResultBuses-1:0]                            valid_s2;
-  wb_action_e  [ResultBuses-1:0]                            action_s2;
   tag_t        [ResultBuses-1:0]                            tag_s2;
   logic        [ResultBuses-1:0]                            release_s2;
   logic        [ResultBuses-1:0]                            poison_s2;
@@ -228,7 +225,6 @@ module orw_wb
         .clk            (clk),
         .rst_n          (rst_n),
         .valid_s2       (valid_s2),
-        .action_s2      (action_s2),
         .tag_s2         (tag_s2),
         .release_s2     (release_s2),
         .poison_s2      (poison_s2),
@@ -267,7 +263,6 @@ module orw_wb
       .bank_bus_s1           (bank_bus_s1),
       .evict_s1              (evict_s1),
       .valid_s2              (valid_s2),
-      .action_s2             (action_s2),
       .dst_s2                (dst_s2),
       .tag_s2                (tag_s2),
       .release_s2            (release_s2),
@@ -294,8 +289,6 @@ module orw_wb
       .wb_simt_pred_index    (wb_simt_pred_index),
       .wb_simt_pred_mask     (wb_simt_pred_mask),
       .wb_simt_pred_value    (wb_simt_pred_value),
-      .wb_simt_fill_valid    (wb_simt_fill_valid),
-      .wb_simt_fill          (wb_simt_fill),
       .wb_event_bank_writes  (wb_event_bank_writes)
   );
 

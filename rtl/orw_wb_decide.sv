@@ -67,7 +67,6 @@ module orw_wb_decide
   logic             [ResultBuses-1:0]                     warp_active_s1;
 
   // result class
-  logic             [ResultBuses-1:0]                     fill_s1;
   logic             [ResultBuses-1:0]                     drop_s1;
   logic             [ResultBuses-1:0]                     predicate_s1;
   logic             [ResultBuses-1:0]                     register_s1;
@@ -145,8 +144,7 @@ module orw_wb_decide
     for (int bus = 0; bus < ResultBuses; bus++) begin
       entry_id_t entry;
       entry = control_s1[bus].tag.entry;
-      fill_s1[bus] = bus == BusLsu && control_s1[bus].tag.simt;
-      drop_s1[bus] = !fill_s1[bus] && squash_row_s1[bus][entry];
+      drop_s1[bus] = squash_row_s1[bus][entry];
       predicate_s1[bus] = control_s1[bus].writes_predicate && !drop_s1[bus];
       register_s1[bus] = control_s1[bus].writes_register && !drop_s1[bus];
       candidate_s1[bus] = head_valid_s1[bus] && register_s1[bus];
@@ -157,7 +155,7 @@ module orw_wb_decide
   // release after both halves at half rate, where the poison of the first half is kept
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      release_s1[bus] = !fill_s1[bus] && half_seen_s1[bus];
+      release_s1[bus] = half_seen_s1[bus];
       poison_s1[bus]  = !drop_s1[bus] && (control_s1[bus].poison || half_poison_s1[bus]);
     end
   end
@@ -425,10 +423,7 @@ module orw_wb_decide
       go_s1[bus] = 1'b0;
       action_s1[bus] = ActionRelease;
       if (head_valid_s1[bus]) begin
-        if (fill_s1[bus]) begin
-          go_s1[bus] = 1'b1;
-          action_s1[bus] = ActionFill;
-        end else if (predicate_s1[bus]) begin
+        if (predicate_s1[bus]) begin
           go_s1[bus] = 1'b1;
           action_s1[bus] = ActionPred;
         end else if (!register_s1[bus]) begin
@@ -504,7 +499,7 @@ module orw_wb_decide
       stall_valid_q <= '0;
     end else begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        stall_valid_q[bus] <= head_valid_s1[bus] && !go_s1[bus] && !control_s1[bus].tag.simt;
+        stall_valid_q[bus] <= head_valid_s1[bus] && !go_s1[bus];
       end
     end
   end

@@ -8,11 +8,10 @@ module orw_wb_half
     input logic rst_n,
 
     // halves leaving stage 2
-    input logic       [ResultBuses-1:0] valid_s2,
-    input wb_action_e [ResultBuses-1:0] action_s2,
-    input tag_t       [ResultBuses-1:0] tag_s2,
-    input logic       [ResultBuses-1:0] release_s2,
-    input logic       [ResultBuses-1:0] poison_s2,
+    input logic [ResultBuses-1:0] valid_s2,
+    input tag_t [ResultBuses-1:0] tag_s2,
+    input logic [ResultBuses-1:0] release_s2,
+    input logic [ResultBuses-1:0] poison_s2,
 
     // results accepted at the ports
     input  tag_t [Queues-1:0] queue_tag,
@@ -24,19 +23,12 @@ module orw_wb_half
     output logic        [ResultBuses-1:0] half_poison_s1
 );
 
-  logic [      Warps-1:0][PendingEntries-1:0] half_seen_q;
-  logic [      Warps-1:0][PendingEntries-1:0] half_poison_q;
-  logic [ResultBuses-1:0]                     record_s2;
+  logic [Warps-1:0][PendingEntries-1:0] half_seen_q;
+  logic [Warps-1:0][PendingEntries-1:0] half_poison_q;
 
   // A half that leaves stage 1 is recorded from its stage-2 registers, and a record still in
   // stage 2 is forwarded to the readers, so no register here loads from the decision of stage 1.
-  always_comb begin
-    for (int bus = 0; bus < ResultBuses; bus++) begin
-      record_s2[bus] = valid_s2[bus] && action_s2[bus] != ActionFill;
-    end
-  end
-
-  // a half completes its entry when the other half has already left stage 1
+  // A half completes its entry when the other half has already left stage 1.
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       logic [PendingEntries-1:0] seen_row;
@@ -48,7 +40,7 @@ module orw_wb_half
       end
       queue_completes[queue] = seen_row[queue_tag[queue].entry];
       for (int bus = 0; bus < ResultBuses; bus++) begin
-        if (record_s2[bus] && tag_s2[bus].warp == queue_tag[queue].warp &&
+        if (valid_s2[bus] && tag_s2[bus].warp == queue_tag[queue].warp &&
             tag_s2[bus].entry == queue_tag[queue].entry) begin
           queue_completes[queue] = !release_s2[bus];
         end
@@ -74,7 +66,7 @@ module orw_wb_half
       half_seen_s1[bus]   = seen_row[entry];
       half_poison_s1[bus] = poison_row[entry];
       for (int other = 0; other < ResultBuses; other++) begin
-        if (record_s2[other] && tag_s2[other].warp == control_s1[bus].tag.warp &&
+        if (valid_s2[other] && tag_s2[other].warp == control_s1[bus].tag.warp &&
             tag_s2[other].entry == entry) begin
           half_seen_s1[bus]   = !release_s2[other];
           half_poison_s1[bus] = !release_s2[other] && poison_s2[other];
@@ -90,7 +82,7 @@ module orw_wb_half
     end else begin
       for (int bus = 0; bus < ResultBuses; bus++) begin
         for (int warp = 0; warp < Warps; warp++) begin
-          if (record_s2[bus] && tag_s2[bus].warp == WarpIdWidth'(warp)) begin
+          if (valid_s2[bus] && tag_s2[bus].warp == WarpIdWidth'(warp)) begin
             half_seen_q[warp][tag_s2[bus].entry]   <= !release_s2[bus];
             half_poison_q[warp][tag_s2[bus].entry] <= !release_s2[bus] && poison_s2[bus];
           end

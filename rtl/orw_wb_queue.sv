@@ -141,10 +141,8 @@ module orw_wb_queue
 
     // destination class and row of the accepted result
     always_comb begin
-      logic fill;
       logic lanes;
       row_addr_t reg_base;
-      fill = queue == QueueLsu && queue_in[queue].tag.simt;
       lanes = HalfRate ? |queue_in[queue].mask[HalfLanes-1:0] : |queue_in[queue].mask;
       in_control = '0;
       in_control.tag = queue_in[queue].tag;
@@ -164,9 +162,9 @@ module orw_wb_queue
         end
       end
       in_control.row = reg_base + RowAddrWidth'(sb_wb_lookup_dst[queue]);
-      in_control.writes_register = !fill && !queue_in[queue].poison &&
+      in_control.writes_register = !queue_in[queue].poison &&
           sb_wb_lookup_dst_valid[queue] && !sb_wb_lookup_dst_predicate[queue] && lanes;
-      in_control.writes_predicate = !fill && !queue_in[queue].poison &&
+      in_control.writes_predicate = !queue_in[queue].poison &&
           sb_wb_lookup_dst_valid[queue] && sb_wb_lookup_dst_predicate[queue] &&
           (queue == QueueAlu || queue == QueueFma);
     end
@@ -305,8 +303,7 @@ module orw_wb_queue
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       queue_accept[queue] = queue_in_valid[queue] && queue_in_ready[queue];
-      queue_wake[queue] = queue_accept[queue] && !queue_out_valid[queue] &&
-          !queue_in[queue].tag.simt && queue_completes[queue];
+      queue_wake[queue] = queue_accept[queue] && !queue_out_valid[queue] && queue_completes[queue];
     end
     queue_wake[QueueMedia] = queue_wake[QueueMedia] && !queue_out_valid[QueueSfu] &&
         !queue_accept[QueueSfu];

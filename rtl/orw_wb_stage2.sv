@@ -27,12 +27,11 @@ module orw_wb_stage2
     input rfc_evict_t  [   NumBanks-1:0]                            evict_s1,
 
     // stage 2 as registered, for stage 1 and the halves seen
-    output logic       [ResultBuses-1:0] valid_s2,
-    output wb_action_e [ResultBuses-1:0] action_s2,
-    output reg_idx_t   [ResultBuses-1:0] dst_s2,
-    output tag_t       [ResultBuses-1:0] tag_s2,
-    output logic       [ResultBuses-1:0] release_s2,
-    output logic       [ResultBuses-1:0] poison_s2,
+    output logic     [ResultBuses-1:0] valid_s2,
+    output reg_idx_t [ResultBuses-1:0] dst_s2,
+    output tag_t     [ResultBuses-1:0] tag_s2,
+    output logic     [ResultBuses-1:0] release_s2,
+    output logic     [ResultBuses-1:0] poison_s2,
 
     // cache entries that stage 2 writes or installs on any bus, and the slots it installs into
     output logic [      Slots-1:0][ Ways-1:0] written_s2,
@@ -54,7 +53,7 @@ module orw_wb_stage2
     output row_data_t  [NumBanks-1:0]                 wb_rf_write_data,
     output logic       [NumBanks-1:0]                 wb_collect_bank_busy,
 
-    // scoreboard release, predicates and stack fills
+    // scoreboard release and predicates
     output logic       [ResultBuses-1:0]                wb_sb_release_valid,
     output tag_t       [ResultBuses-1:0]                wb_sb_release_tag,
     output logic       [ResultBuses-1:0]                wb_sb_release_poison,
@@ -63,8 +62,6 @@ module orw_wb_stage2
     output logic       [  PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index,
     output lane_mask_t [  PredPorts-1:0]                wb_simt_pred_mask,
     output lane_mask_t [  PredPorts-1:0]                wb_simt_pred_value,
-    output logic                                        wb_simt_fill_valid,
-    output result_t                                     wb_simt_fill,
 
     output logic [2:0] wb_event_bank_writes
 );
@@ -148,7 +145,6 @@ module orw_wb_stage2
   end
 
   assign valid_s2   = valid_s2_q;
-  assign action_s2  = action_s2_q;
   assign dst_s2     = dst_s2_q;
   assign tag_s2     = tag_s2_q;
   assign release_s2 = release_s2_q;
@@ -337,8 +333,5 @@ module orw_wb_stage2
       wb_simt_pred_value[port] = pred_s2_q[port];
     end
   end
-
-  assign wb_simt_fill_valid = valid_s2_q[BusLsu] && action_s2_q[BusLsu] == ActionFill;
-  assign wb_simt_fill = result_s2_q[BusLsu];
 
 endmodule

@@ -286,15 +286,14 @@ module orw_rfcwb_props
           squashed_before = squash_q[warp][wb_control_s1[bus].tag.entry];
         end
       end
-      squash_rose |= wb_head_valid_s1[bus] && !wb_control_s1[bus].tag.simt && squashed &&
-          !squashed_before;
+      squash_rose |= wb_head_valid_s1[bus] && squashed && !squashed_before;
 
       for (int slot = 0; slot < Slots; slot++) begin
         logic live;
         live = rfc_wb_slot_bound[slot] && !rfc_slot_flushing[slot] &&
             rfc_wb_slot_warp[slot] == wb_control_s1[bus].tag.warp;
-        warp_demoted |= wb_head_valid_s1[bus] && !wb_control_s1[bus].tag.simt &&
-            slot_live_q[slot] && slot_warp_q[slot] == wb_control_s1[bus].tag.warp && !live;
+        warp_demoted |= wb_head_valid_s1[bus] && slot_live_q[slot] &&
+            slot_warp_q[slot] == wb_control_s1[bus].tag.warp && !live;
         for (int way = 0; way < Ways; way++) begin
           installed_named |= wb_head_valid_s1[bus] && wb_match_s1[bus][slot][way] &&
               (installed_q[slot][way] || flush_end_q[slot]);

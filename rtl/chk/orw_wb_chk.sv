@@ -100,10 +100,6 @@ module orw_wb_chk
   wb_release_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) !release_twice);
 
-  wb_fill_not_released_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wb_sb_release_valid[BusLsu] |-> !wb_sb_release_tag[BusLsu].simt);
-
   // traffic seen
   wb_four_bank_writes_c :
   cover property (@(posedge clk) disable iff (!rst_n) &wb_collect_bank_busy);
@@ -121,10 +117,6 @@ module orw_wb_chk
     )) || (wb_sb_stall_valid[bus] && wb_sb_stall_tag[bus] == $past(
         wb_sb_wake_tag[bus], 2
     )));
-
-    wb_wake_simt_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     wb_sb_wake_valid[bus] |-> !wb_sb_wake_tag[bus].simt);
 
     wb_wake_c :
     cover property (@(posedge clk) disable iff (!rst_n) wb_sb_wake_valid[bus]);

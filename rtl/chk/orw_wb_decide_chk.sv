@@ -15,7 +15,6 @@ module orw_wb_decide_chk
     input logic        [ResultBuses-1:0][Slots-1:0][Ways-1:0] write_entry_s1,
     input logic        [ResultBuses-1:0][Slots-1:0][Ways-1:0] install_entry_s1,
     input logic        [ResultBuses-1:0]                      predicate_s1,
-    input logic        [ResultBuses-1:0]                      fill_s1,
     input logic        [ResultBuses-1:0]                      drop_s1,
     input logic        [      Slots-1:0][ Ways-1:0]           wb_rfc_hit_s1,
     input logic        [      Slots-1:0][ Ways-1:0]           lock_s1,
@@ -34,14 +33,11 @@ module orw_wb_decide_chk
   logic [      Slots-1:0] hit_unclaimed;
   logic [ResultBuses-1:0] entry_wrong;
 
-  // predicates come from the alu and fma buses, stack fills from the lsu bus
+  // predicates come from the alu and fma buses
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      misrouted[bus] = head_valid_s1[bus] && bus != BusLsu && control_s1[bus].tag.simt;
-      if (head_valid_s1[bus] && bus != BusAlu && bus != BusFma && !control_s1[bus].tag.simt &&
-          !drop_s1[bus] && control_s1[bus].dst_valid && control_s1[bus].dst_predicate) begin
-        misrouted[bus] = 1'b1;
-      end
+      misrouted[bus] = head_valid_s1[bus] && bus != BusAlu && bus != BusFma && !drop_s1[bus] &&
+          control_s1[bus].dst_valid && control_s1[bus].dst_predicate;
     end
   end
 
@@ -84,12 +80,6 @@ module orw_wb_decide_chk
   wb_victim_not_hit_a :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_s1 & wb_rfc_hit_s1) == '0);
 
-  // stack traffic is never dropped and never waits, whatever the squash bits say
-  wb_fill_goes_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   head_valid_s1[BusLsu] && control_s1[BusLsu].tag.simt |->
-                   go_s1[BusLsu] && action_s1[BusLsu] == ActionFill && !drop_s1[BusLsu]);
-
   // a dropped result leaves at once, with no bank, lock or cache write
   for (genvar bus = 0; bus < ResultBuses; bus++) begin : g_drop
     logic granted;
@@ -123,7 +113,7 @@ module orw_wb_decide_chk
         if (go_s1[bus] && install_entry_s1[bus][slot] != '0) begin
           allocating = 1'b1;
         end
-        if (head_valid_s1[bus] && !drop_s1[bus] && !fill_s1[bus] && rfc_wb_slot_bound[slot] &&
+        if (head_valid_s1[bus] && !drop_s1[bus] && rfc_wb_slot_bound[slot] &&
             warp_match_s1[bus][slot]) begin
           bound_live = 1'b1;
         end
@@ -145,9 +135,6 @@ module orw_wb_decide_chk
 
   wb_predicate_c :
   cover property (@(posedge clk) disable iff (!rst_n) |(go_s1 & predicate_s1));
-
-  wb_fill_c :
-  cover property (@(posedge clk) disable iff (!rst_n) |(go_s1 & fill_s1));
 
   // one bank write per bank and cycle, and a flush eviction waits for results at most the bound
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -190,7 +177,6 @@ bind orw_wb_decide orw_wb_decide_chk #(
     .write_entry_s1        (write_entry_s1),
     .install_entry_s1      (install_entry_s1),
     .predicate_s1          (predicate_s1),
-    .fill_s1               (fill_s1),
     .drop_s1               (drop_s1),
     .wb_rfc_hit_s1         (wb_rfc_hit_s1),
     .lock_s1               (lock_s1),

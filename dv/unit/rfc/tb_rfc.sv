@@ -112,8 +112,6 @@ module tb_rfc;
   logic [PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index;
   lane_mask_t [PredPorts-1:0] wb_simt_pred_mask;
   lane_mask_t [PredPorts-1:0] wb_simt_pred_value;
-  logic wb_simt_fill_valid;
-  result_t wb_simt_fill;
   logic [2:0] wb_event_bank_writes;
   logic [2:0] rfc_event_allocation;
   logic [2:0] rfc_event_evictions;
@@ -253,8 +251,6 @@ module tb_rfc;
       .wb_simt_pred_index        (wb_simt_pred_index),
       .wb_simt_pred_mask         (wb_simt_pred_mask),
       .wb_simt_pred_value        (wb_simt_pred_value),
-      .wb_simt_fill_valid        (wb_simt_fill_valid),
-      .wb_simt_fill              (wb_simt_fill),
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
 
@@ -317,7 +313,6 @@ module tb_rfc;
   logic port_accept[Ports];
   int port_gap[Ports];
   int port_hold[Ports];
-  result_t fill_expected[$];
 
   // stage-1 timing, all buses but the shared sfu and media bus
   transfer_t bus_queue[ResultBuses][$];
@@ -384,7 +379,6 @@ module tb_rfc;
   int checks;
   int releases;
   int issued;
-  int fills_checked;
   int predicates_checked;
   int four_write_cycles;
   int evictions;
@@ -462,7 +456,6 @@ module tb_rfc;
     issued = releases;
     release_clear_warp.delete();
     release_clear_reg.delete();
-    fill_expected.delete();
     port_valid = '0;
     port_payload = '0;
     collect_rfc_lookup_valid = '0;
@@ -600,16 +593,6 @@ module tb_rfc;
     issued++;
   endtask
 
-  task automatic push_fill();
-    result_t result;
-    result = '0;
-    result.tag.simt = 1'b1;
-    result.tag.warp = warp_id_t'(pick(Warps));
-    result.mask = 32'hff;
-    result.data = random_row();
-    port_queue[PortLsuIndex].push_back(result);
-  endtask
-
   // release of a finished result
   task automatic take_release(int bus);
     int warp;
@@ -619,7 +602,7 @@ module tb_rfc;
     warp  = int'(wb_sb_release_tag[bus].warp);
     entry = int'(wb_sb_release_tag[bus].entry);
     releases++;
-    if (wb_sb_release_tag[bus].simt || !stub_valid[warp][entry]) begin
+    if (!stub_valid[warp][entry]) begin
       $display("ERROR: cycle %0d: release of unknown tag warp %0d entry %0d on bus %0d", cycle,
                warp, entry, bus);
       errors++;
@@ -693,8 +676,7 @@ module tb_rfc;
   task automatic enter_stage1(int bus, transfer_t head);
     int first;
     first = cycle - 1;
-    if (head.slot >= 0 && !head.tag.simt && !bus_last[bus].tag.simt &&
-        bus_leave[bus] == first - 1 && bus_last[bus].tag.warp == head.tag.warp &&
+    if (head.slot >= 0 && bus_leave[bus] == first - 1 && bus_last[bus].tag.warp == head.tag.warp &&
         bus_last[bus].tag.entry != head.tag.entry && head.accept <= first - 2 &&
         install_any_cycle[head.slot] == first && install_any_bus[head.slot] != bus) begin
       aimed["prep_head_install"]++;
@@ -714,13 +696,6 @@ module tb_rfc;
     last = cycle - 1;
     slot = head.slot;
     released = 1'b0;
-    if (head.tag.simt) begin
-      if (!wb_simt_fill_valid) begin
-        $display("ERROR: cycle %0d: fill left stage 1 on bus %0d without a fill", cycle, bus);
-        errors++;
-      end
-      return;
-    end
     transfer_leave[warp][entry][head.tag.half] = last;
     transfer_left[warp][entry]++;
     if (stub_valid[warp][entry] && transfer_left[warp][entry] == stub_transfers[warp][entry]) begin
@@ -1111,7 +1086,7 @@ module tb_rfc;
         return 1'b0;
       end
     end
-    return release_clear_warp.size() == 0 && fill_expected.size() == 0;
+    return release_clear_warp.size() == 0;
   endfunction
 
   function automatic bit any_flushing();
@@ -1169,9 +1144,6 @@ module tb_rfc;
           issue_write(port, warp, register_index, hint, predicate, mask, chance(3), chance(4));
         end
       end
-    end
-    if (chance(3) && port_queue[PortLsuIndex].size() < 4) begin
-      push_fill();
     end
     for (int port = 0; port < NumSources; port++) begin
       if (chance(45)) begin
@@ -1313,19 +1285,6 @@ module tb_rfc;
         take_release(bus);
       end
     end
-    if (wb_simt_fill_valid) begin
-      if (fill_expected.size() == 0 || wb_simt_fill != fill_expected[0]) begin
-        $display("ERROR: cycle %0d: unexpected stack fill", cycle);
-        errors++;
-      end else begin
-        void'(fill_expected.pop_front());
-        fills_checked++;
-      end
-    end
-    if (wb_sb_release_valid[BusLsu] && wb_simt_fill_valid) begin
-      $display("ERROR: cycle %0d: fill and release on the lsu bus", cycle);
-      errors++;
-    end
     if (int'(wb_event_bank_writes) == NumBanks) begin
       four_write_cycles++;
     end
@@ -1360,15 +1319,11 @@ module tb_rfc;
         transfer.tag = sent.tag;
         transfer.accept = cycle - 1;
         transfer.slot = -1;
-        if (sent.tag.simt) begin
-          fill_expected.push_back(sent);
-        end else begin
-          stub_accepted[sent.tag.warp][sent.tag.entry]++;
-          transfer_accept[sent.tag.warp][sent.tag.entry][sent.tag.half] = cycle - 1;
-          if (warp_state[sent.tag.warp] == WarpActive ||
-              flush_rise_warp[warp_slot[sent.tag.warp]] == int'(sent.tag.warp)) begin
-            transfer.slot = warp_slot[sent.tag.warp];
-          end
+        stub_accepted[sent.tag.warp][sent.tag.entry]++;
+        transfer_accept[sent.tag.warp][sent.tag.entry][sent.tag.half] = cycle - 1;
+        if (warp_state[sent.tag.warp] == WarpActive ||
+            flush_rise_warp[warp_slot[sent.tag.warp]] == int'(sent.tag.warp)) begin
+          transfer.slot = warp_slot[sent.tag.warp];
         end
         if (port_bus(port) != BusSfuMedia) begin
           bus_queue[port_bus(port)].push_back(transfer);
@@ -1862,8 +1817,8 @@ module tb_rfc;
 
     $display("tb_rfc: half rate %0b, %0d cycles, %0d results, %0d releases, %0d lane checks",
              HalfRate, cycle, issued, releases, checks);
-    $display("tb_rfc: %0d allocations, %0d evictions, %0d predicate writes, %0d fills",
-             allocations, evictions, predicates_checked, fills_checked);
+    $display("tb_rfc: %0d allocations, %0d evictions, %0d predicate writes", allocations,
+             evictions, predicates_checked);
     $display("tb_rfc: %0d cycles with four bank writes, %0d dropping flushes", four_write_cycles,
              drops);
     if (errors != 0 || checks == 0 || releases != issued || drops == 0) begin
