@@ -62,9 +62,6 @@ module orw_partition
     output dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input  logic      [NumSharedPorts-1:0] arb_collect_grant,
     input  logic      [NumSharedPorts-1:0] arb_collect_hold,
-    output logic                           simt_arb_req_valid,
-    output dispatch_t                      simt_arb_req,
-    input  logic                           arb_simt_grant,
     input  logic                           arb_sched_sfu_credit_turn,
     output logic      [NumSharedPorts-1:0] collect_arb_credit_return,
     output logic                           sched_arb_sfu_take,
@@ -175,8 +172,8 @@ module orw_partition
   logic simt_sb_complete_fault;
   cause_e simt_sb_complete_cause;
   logic [W-1:0] simt_part_idle;
-  logic simt_event_spill;
-  logic simt_event_fill;
+  logic simt_event_switch;
+  logic simt_event_yield;
 
   // collectors
   logic [NumSources-1:0] collect_rfc_lookup_valid;
@@ -233,8 +230,6 @@ module orw_partition
   logic [PredPorts-1:0][PredWidth-1:0] wb_simt_pred_index;
   lane_mask_t [PredPorts-1:0] wb_simt_pred_mask;
   lane_mask_t [PredPorts-1:0] wb_simt_pred_value;
-  logic wb_simt_fill_valid;
-  result_t wb_simt_fill;
   logic [2:0] wb_event_bank_writes;
 
   // rfc and write-back pair
@@ -452,7 +447,7 @@ module orw_partition
       .rst_n                        (rst_n),
       .launch_valid                 (launch_valid),
       .launch                       (launch),
-      .warp_info                    (warp_info),
+      .ctrl_simt_yield_quantum      (ctrl.yield_quantum),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (sb_sched_stopped),
       .sched_issue_valid            (sched_simt_issue_valid),
@@ -467,11 +462,6 @@ module orw_partition
       .wb_simt_pred_index           (wb_simt_pred_index),
       .wb_simt_pred_mask            (wb_simt_pred_mask),
       .wb_simt_pred_value           (wb_simt_pred_value),
-      .simt_arb_req_valid           (simt_arb_req_valid),
-      .simt_arb_req                 (simt_arb_req),
-      .arb_simt_grant               (arb_simt_grant),
-      .wb_simt_fill_valid           (wb_simt_fill_valid),
-      .wb_simt_fill                 (wb_simt_fill),
       .warpctl_simt_bar_release     (warpctl_simt_bar_release),
       .warpctl_simt_bar_timeout     (warpctl_simt_bar_timeout),
       .simt_warpctl_bar_arrive_valid(simt_warpctl_bar_arrive_valid),
@@ -491,8 +481,8 @@ module orw_partition
       .simt_sb_complete_fault       (simt_sb_complete_fault),
       .simt_sb_complete_cause       (simt_sb_complete_cause),
       .simt_part_idle               (simt_part_idle),
-      .simt_event_spill             (simt_event_spill),
-      .simt_event_fill              (simt_event_fill)
+      .simt_event_switch            (simt_event_switch),
+      .simt_event_yield             (simt_event_yield)
   );
 
   orw_collect #(
@@ -669,8 +659,6 @@ module orw_partition
       .wb_simt_pred_index        (wb_simt_pred_index),
       .wb_simt_pred_mask         (wb_simt_pred_mask),
       .wb_simt_pred_value        (wb_simt_pred_value),
-      .wb_simt_fill_valid        (wb_simt_fill_valid),
-      .wb_simt_fill              (wb_simt_fill),
       .wb_event_bank_writes      (wb_event_bank_writes)
   );
 
@@ -684,9 +672,8 @@ module orw_partition
   // faults that the scoreboard sees in this cycle, for the collectors
   always_comb begin
     for (int b = 0; b < ResultBuses; b++) begin
-      part_collect_fault_valid[b] = wb_sb_release_valid[b] & wb_sb_release_poison[b] &
-          ~wb_sb_release_tag[b].simt;
-      part_collect_fault_warp[b] = wb_sb_release_tag[b].warp;
+      part_collect_fault_valid[b] = wb_sb_release_valid[b] & wb_sb_release_poison[b];
+      part_collect_fault_warp[b]  = wb_sb_release_tag[b].warp;
       part_collect_fault_entry[b] = wb_sb_release_tag[b].entry;
     end
     part_collect_fault_valid[ResultBuses] = simt_sb_complete_valid & simt_sb_complete_fault;
@@ -696,7 +683,7 @@ module orw_partition
 
   assign part_collect_stop = trap_sb_watchdog | warp_trapped;
 
-  // a warp has drained when nothing of it is pending, spilling or held in the cache
+  // a warp has drained when nothing of it is pending, in the SIMT unit or held in the cache
   logic [W-1:0] rfc_warp_held;
 
   always_comb begin
@@ -728,8 +715,8 @@ module orw_partition
     part_events.rfc_allocations = rfc_event_allocation;
     part_events.rfc_evictions = rfc_event_evictions;
     part_events.bank_conflict = collect_event_bank_conflict;
-    part_events.spill = simt_event_spill;
-    part_events.fill = simt_event_fill;
+    part_events.switched = simt_event_switch;
+    part_events.yielded = simt_event_yield;
     part_events.icache_miss = fetch_event_miss;
   end
 

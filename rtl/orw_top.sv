@@ -129,9 +129,6 @@ module orw_top
   dispatch_t [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_req;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_grant;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] arb_collect_hold;
-  logic [NumPartitions-1:0] simt_arb_req_valid;
-  dispatch_t [NumPartitions-1:0] simt_arb_req;
-  logic [NumPartitions-1:0] arb_simt_grant;
   logic [NumPartitions-1:0] arb_sched_sfu_credit_turn;
   logic [NumPartitions-1:0][NumSharedPorts-1:0] collect_arb_credit_return;
   logic [NumPartitions-1:0] sched_arb_sfu_take;
@@ -205,9 +202,6 @@ module orw_top
         .collect_arb_req(collect_arb_req[p]),
         .arb_collect_grant(arb_collect_grant[p]),
         .arb_collect_hold(arb_collect_hold[p]),
-        .simt_arb_req_valid(simt_arb_req_valid[p]),
-        .simt_arb_req(simt_arb_req[p]),
-        .arb_simt_grant(arb_simt_grant[p]),
         .arb_sched_sfu_credit_turn(arb_sched_sfu_credit_turn[p]),
         .collect_arb_credit_return(collect_arb_credit_return[p]),
         .sched_arb_sfu_take(sched_arb_sfu_take[p]),
@@ -241,8 +235,6 @@ module orw_top
       .rst_n                    (rst_n),
       .collect_arb_req_valid    (collect_arb_req_valid),
       .collect_arb_req          (collect_arb_req),
-      .simt_arb_req_valid       (simt_arb_req_valid),
-      .simt_arb_req             (simt_arb_req),
       .sfu_dispatch_valid       (sfu_dispatch_valid),
       .sfu_dispatch_ready       (sfu_dispatch_ready),
       .sfu_dispatch             (sfu_dispatch),
@@ -254,7 +246,6 @@ module orw_top
       .media_dispatch           (media_dispatch),
       .arb_collect_grant        (arb_collect_grant),
       .arb_collect_hold         (arb_collect_hold),
-      .arb_simt_grant           (arb_simt_grant),
       .collect_arb_credit_return(collect_arb_credit_return),
       .sched_arb_sfu_issue      (sched_arb_sfu_take),
       .sched_arb_sfu_cancel     (sched_arb_sfu_cancel),

@@ -16,7 +16,7 @@ module orw_partition_chk
     input result_t [ResultPorts-1:0] result,
     input tag_t    [ResultPorts-1:0] wb_sb_lookup_tag,
 
-    // dispatches on the own ports, the shared ports and the stack unit's port
+    // dispatches on the own ports and the shared ports
     input logic                           alu_dispatch_valid,
     input logic                           alu_dispatch_ready,
     input dispatch_t                      alu_dispatch,
@@ -26,9 +26,6 @@ module orw_partition_chk
     input logic      [NumSharedPorts-1:0] collect_arb_req_valid,
     input dispatch_t [NumSharedPorts-1:0] collect_arb_req,
     input logic      [NumSharedPorts-1:0] arb_collect_grant,
-    input logic                           simt_arb_req_valid,
-    input dispatch_t                      simt_arb_req,
-    input logic                           arb_simt_grant,
 
     // issue and retire records and the drain report
     input logic                                  trace_issue_valid,
@@ -46,7 +43,7 @@ module orw_partition_chk
 
   localparam int W = WarpsPerPartition;
   localparam int CountWidth = 6;
-  localparam int Dispatches = 3 + NumSharedPorts;
+  localparam int Dispatches = 2 + NumSharedPorts;
 
   // the lint tool counts the reset in disable iff as a synchronous use of the async reset
   /* verilator lint_off SYNCASYNCNET */
@@ -74,7 +71,6 @@ module orw_partition_chk
 
   always_comb begin
     sent = {
-      simt_arb_req_valid && arb_simt_grant,
       collect_arb_req_valid & arb_collect_grant,
       fma_dispatch_valid && fma_dispatch_ready,
       alu_dispatch_valid && alu_dispatch_ready
@@ -84,9 +80,8 @@ module orw_partition_chk
     for (int port = 0; port < NumSharedPorts; port++) begin
       sent_warp[2+port] = collect_arb_req[port].tag.warp;
     end
-    sent_warp[Dispatches-1] = simt_arb_req.tag.warp;
 
-    sent_add = '0;
+    sent_add   = '0;
     answer_sub = '0;
     for (int dispatch = 0; dispatch < Dispatches; dispatch++) begin
       if (sent[dispatch] && 32'(sent_warp[dispatch]) < W) begin
@@ -165,9 +160,6 @@ bind orw_partition orw_partition_chk #(
     .collect_arb_req_valid(collect_arb_req_valid),
     .collect_arb_req(collect_arb_req),
     .arb_collect_grant(arb_collect_grant),
-    .simt_arb_req_valid(simt_arb_req_valid),
-    .simt_arb_req(simt_arb_req),
-    .arb_simt_grant(arb_simt_grant),
     .trace_issue_valid(trace_issue_valid),
     .trace_issue(trace_issue),
     .trace_retire_valid(trace_retire_valid),
