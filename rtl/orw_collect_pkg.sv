@@ -6,7 +6,7 @@ package orw_collect_pkg;
   localparam int NumDestinations = 2 + NumSharedPorts;
   localparam port_e Destination[NumDestinations] = '{PortAlu, PortFma, PortSfu, PortLsu, PortMedia};
 
-  // poisoned releases of the result buses and faulting completions of the stack unit
+  // poisoned releases of the result buses and faulting completions of the SIMT unit
   localparam int FaultSources = ResultBuses + 1;
 
   // instruction held by one collector unit; port PortCtrl marks a BRX

@@ -67,7 +67,7 @@ module orw_collect_release
   logic            [  CollectorWidth:0] free_count_q;
   logic            [ NumCollectors-1:0] valid_next;
 
-  // indirect branch targets go whole to the stack unit, never split
+  // indirect branch targets go whole to the SIMT unit, never split
   always_comb begin
     for (int collector = 0; collector < NumCollectors; collector++) begin
       brx_candidate[collector] = unit_ready[collector] & ~unit_squash[collector] &
@@ -165,7 +165,7 @@ module orw_collect_release
       drop_valid_q    <= 1'b0;
       credit_return_q <= '0;
     end else begin
-      // the stack unit completes the entry of a squashed brx, so its drop reports nothing
+      // the SIMT unit completes the entry of a squashed brx, so its drop reports nothing
       drop_valid_q    <= drop_any & (drop_port != PortCtrl);
       credit_return_q <= '0;
       if (drop_any) begin

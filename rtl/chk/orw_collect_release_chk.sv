@@ -41,7 +41,7 @@ module orw_collect_release_chk
   ) && !(|(unit_drop & (unit_send | ~unit_valid))));
 
   // Every squashed instruction that leaves a collector or a dispatch register is reported to the
-  // scoreboard in the next cycle with its warp and entry, except a BRX, whose entry the stack
+  // scoreboard in the next cycle with its warp and entry, except a BRX, whose entry the SIMT
   // unit completes.
   logic      leave_any;
   logic      leave_report;
@@ -94,7 +94,7 @@ module orw_collect_release_chk
       collect_sb_drop_valid == report_q && (!report_q ||
       collect_sb_drop_warp == report_warp_q && collect_sb_drop_entry == report_entry_q));
 
-  // warp numbers to the scoreboard and the stack unit
+  // warp numbers to the scoreboard and the SIMT unit
   collect_drop_warp_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       collect_sb_drop_valid |-> 32'(collect_sb_drop_warp) < WarpsPerPartition);
