@@ -229,7 +229,8 @@ every unused field and hint, the compare codes of FSETP and the predicate
 destination, and compares every register index the format uses against the
 warp's register count. An illegal word or an out-of-range register makes a
 fault entry with its cause and PC, which takes the place of the instruction in
-program order. A fetch fault replaces the first slot.
+program order. A fetch fault replaces the first slot. BSSY and BSYNC carry
+their convergence barrier number in ``inst.barrier``.
 
 The head and the entry behind it (``decode_sched_next``), each with its valid
 bit, go to the scheduler and the scoreboard. The scheduler pops at most one
@@ -283,7 +284,7 @@ and the trap record in ``orw_scoreboard_retire``.
 
 An entry that is valid and not done is pending. It is woken when write-back
 sends a wake-up for its tag (``wb_sb_wake_*``) and done when write-back
-releases it, when the stack unit completes it or when a collector drops it. A
+releases it, when the SIMT unit completes it or when a collector drops it. A
 stall report for its tag (``wb_sb_stall_*``) clears the woken bit again. The
 hazard check of a cycle already counts the wake-ups, stall reports and releases
 of that cycle, so that the ready registered at its end reflects them. The
@@ -296,7 +297,7 @@ holds:
   destination of a pending entry that is not woken (RAW),
 * it writes the destination of a pending entry (WAW),
 * it is a store and a pending entry belongs to the ALU, FMA, SFU or media port,
-* a pending entry is a control instruction, which the stack unit has not yet
+* a pending entry is a control instruction, which the SIMT unit has not yet
   completed.
 
 In addition a register destination must not be an unread source of an older
@@ -315,7 +316,7 @@ The check of the entry behind the head assumes that the head issues first. The
 head counts as one more valid, pending entry that is not woken, its sources
 count as unread, and two free entries are needed. The entry behind the head is
 not ready when the head is a control instruction or a fault entry, so no
-instruction follows a control instruction of its warp until the stack unit
+instruction follows a control instruction of its warp until the SIMT unit
 completes it. ``sb_sched_ready`` has
 one bit for the head and one for the entry behind it. ``sb_sched_depend`` gives,
 for each of the two, the woken entries that it reads, which the scheduler checks
@@ -381,12 +382,12 @@ with the launch order and the greedy and starvation state, is made in
        popped, unless the select is cancelled.
      - ``sched_issue``, ``sched_trace_issue``, ``sched_trace_stall``
    * - Issue (I)
-     - The scoreboard, collectors, stack unit and RFC act on ``sched_issue``
+     - The scoreboard, collectors, SIMT unit and RFC act on ``sched_issue``
        or their copy of it.
      -
 
 The pick of a cycle uses registered state of the cycle before: the scoreboard
-ready bits, the buffer valid bits, the stack-unit wait, kill and stop, and the
+ready bits, the buffer valid bits, the SIMT-unit wait, kill and stop, and the
 occupancy of the pick and select stages. From that occupancy the scheduler
 counts the instructions of each warp that are taken: one for a select that
 passed in the previous cycle (the instruction now issuing, already popped), and
@@ -395,7 +396,7 @@ in select). The instruction that the warp would issue next is its head when none
 is taken, the entry behind the head when one is, and none when two are.
 
 A warp is a candidate when that instruction exists and is ready in the
-scoreboard, the warp is running, not stopped, not killed, not held by the stack
+scoreboard, the warp is running, not stopped, not killed, not held by the SIMT
 unit, not in the cycle after issuing a control instruction and not being
 demoted, its RFC slot is not flushing, a collector is free after the picks in
 flight when the instruction needs one, and the credit of its shared port is free
@@ -421,11 +422,11 @@ pick therefore starts again from its head. Once a warp's fault is seen, its pick
 and select stages are cancelled in that cycle in this way, and nothing more of
 the warp issues. An instruction that is in the issue stage in the cycle the
 fault is seen has already issued. It is younger than the fault, so its entry is
-squashed, and the stack unit does not apply it (see SIMT unit).
+squashed, and the SIMT unit does not apply it (see SIMT unit).
 
 The select takes the entry number and sequence number at the warp's tail, plus
 one when an instruction of the same warp issues in the same cycle. It reads
-predicates P0 to P6 from the stack unit. Lanes that write-back writes into the
+predicates P0 to P6 from the SIMT unit. Lanes that write-back writes into the
 same predicate in this cycle (``wb_simt_pred_*``, stage 2) are taken from
 write-back instead, so a predicate released in the select cycle is seen.
 
@@ -451,7 +452,7 @@ arbiter.
 
 The issue register is held in several copies, so that each of its bits drives
 only one group of readers. The scheduler and the scoreboard read ``sched_issue``.
-The collector units, the collectors' RFC lookup and bank request, the stack unit
+The collector units, the collectors' RFC lookup and bank request, the SIMT unit
 and the RFC each read their own copy (``sched_collect_issue``,
 ``sched_collect_read_issue``, ``sched_simt_issue``, ``sched_rfc_issue``). A copy
 holds only the fields that its readers decode and takes the other fields from
@@ -473,10 +474,11 @@ the RFC slot (``sched_rfc_bind_*``). A killed warp is never promoted, so once
 demoted it stays unbound while it drains.
 
 A warp is in a long wait when its head waits for the load-store unit
-(``sb_sched_wait_long``, see Scoreboard) or when the stack unit waits for a fill
-or at a barrier for it (``simt_sched_wait_long``). A wait for an SFU result, for
-any other result, for a free entry behind any other instruction or for a short
-control instruction in the stack unit is not long and never demotes the warp.
+(``sb_sched_wait_long``, see Scoreboard) or when it waits at a BAR in the SIMT
+unit (``simt_sched_wait_long``). A wait for an SFU result, for any other
+result, for a free entry behind any other instruction or for any other control
+instruction in the SIMT unit, a group switch included, is not long and never
+demotes the warp.
 A long wait demotes the warp even when no other warp waits for a slot.
 
 A demotion is chosen in one cycle and committed in the next, and any demotion
@@ -484,10 +486,9 @@ commits only in a cycle in which no instruction of the warp is in the select or
 issue stage, or was issued in the cycle before. A warp whose demotion is chosen
 is not picked, and the choice is held until it commits, so the warp chosen is
 never passed over for having an instruction in the stages. Killed and ended warps and warps in a long wait are demoted
-first. A warp has ended when its active mask is empty and the stack unit holds no operation,
-spill or fill of it (``simt_sched_wait`` low). An EXIT that empties a reconvergence entry leaves
-the mask empty for the cycles in which the stack pops further, and the warp's RFC entries must
-not be dropped then. When a promotable warp exists
+first. A warp has ended when its active mask is empty and the SIMT unit holds no operation
+of it (``simt_sched_wait`` low). The active mask is also empty while a group switch runs, and
+the warp's RFC entries must not be dropped then. When a promotable warp exists
 and no slot is free or flushing, a quantum counter runs, and when it reaches
 QUANTUM the warp that has been bound longest is demoted. Demotion stops issue
 and fetch at once, starts the RFC flush (``sched_rfc_flush_*``) and puts the
@@ -766,7 +767,7 @@ in BANK_READS.
 Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
 It loads when it is empty or its transfer happens in the same cycle. At half
 rate a unit sends the low 16 lanes and then the high 16 lanes, and the second
-half goes ahead of older units. A ready BRX is sent whole to the stack unit,
+half goes ahead of older units. A ready BRX is sent whole to the SIMT unit,
 one per cycle, through a register.
 
 A unit that holds a load or store is a candidate for the LSU dispatch register
@@ -799,8 +800,8 @@ Squashed instructions
 A unit whose instruction is squashed requests no bank and no port. Squashed
 units are dropped one per cycle, lowest first. The drop completes the
 scoreboard entry and returns the shared-port credit. A squashed BRX is dropped
-without a completion, because the stack unit completes its entry (see SIMT
-stack).
+without a completion, because the SIMT unit completes its entry (see SIMT
+unit).
 
 A squashed instruction that has not been presented at an execution port is
 withdrawn. An instruction is presented from the cycle its valid is high at the
@@ -819,7 +820,7 @@ not drained before that. Both rates follow the same rules.
 Because the squash bits of the scoreboard rise two cycles after a fault is
 seen, the collectors also take the faults of the current cycle from their
 sources: the poisoned releases of write-back, the faulting completions of the
-stack unit, the watchdog pulse and the kill of each warp. An instruction held
+SIMT unit, the watchdog pulse and the kill of each warp. An instruction held
 in a unit or a dispatch register is squashed in that cycle when it lies between
 the fault's entry and the warp's tail entry (``sb_sched_entry``), or when its
 warp has a watchdog pulse or a kill. A squashed instruction that was not
@@ -1001,9 +1002,7 @@ cycle give the prepared distance the value that the entry then holds. The
 prepared records are not reset, because every record is reloaded in every
 cycle and read only with a valid head. The installed-slot bits and the union
 masks are reset to none, and the one-hot victim choices to the first entry of
-each slot. Spill and fill responses (``tag.simt``) carry records that name
-no register of theirs and are never candidates, so their records are unused.
-
+each slot.
 
 The unit is built from four modules. ``orw_wb_queue`` holds the skid buffers
 and forms the bus heads and the early wake-ups, ``orw_wb_decide`` makes the
@@ -1028,13 +1027,13 @@ halves seen at half rate.
      - Drop of a squashed result, slot match of the result warp, RFC hit from
        the prepared compares with forwarding of a stage-2 allocation, victim
        check, eviction-port and bank claims, and the decision: predicate,
-       release only, hit, allocation, bank write or fill.
+       release only, hit, allocation or bank write.
      - stage-2 registers, one-hot written and installed entries and their
        unions, installed slots, bank write grant, one-hot evicted entry, row
        and enable copies, stall report
    * - Stage 2 (R+2)
-     - Bank write, RFC write or install, predicate write, fill delivery, and
-       scoreboard release in the same cycle.
+     - Bank write, RFC write or install, predicate write, and scoreboard
+       release in the same cycle.
      -
 
 The scoreboard has one lookup port per result port. An entry keeps its
@@ -1043,10 +1042,6 @@ hold when the result leaves the skid buffer. The squash bit can change in the
 meantime (a trap), so stage 1 reads it from the scoreboard. A squashed result
 leaves stage 1 in that cycle and its entry is released as usual, but it makes
 no RFC hit, lock or allocation, asks for no bank and writes nothing in stage 2.
-Stack spill and fill responses (``tag.simt`` on the LSU bus) are never dropped,
-whatever the squash bits of their warp, and release no scoreboard entry. They
-always leave stage 1 for the stack unit, and the fields looked up for them are
-not used.
 
 To keep the slot match off the start of the hit and victim checks, stage 1
 takes the prepared compares of every entry of every slot and makes the
@@ -1061,7 +1056,6 @@ takes on its bus:
 * its skid buffer is empty, and on the SFU and media bus a media result also
   needs an empty SFU buffer and no SFU result accepted in the same cycle,
   because the SFU goes first,
-* it does not carry ``tag.simt`` (stack spill and fill traffic never wakes),
 * at half rate, the other half of the instruction has already left stage 1,
   which write-back keeps as a half-done bit per entry. The bit is written from
   the stage-2 registers of the first half, and in its stage-2 cycle it is
@@ -1171,9 +1165,9 @@ checks at issue and at the operand read are listed under Invariant checkers.
 Port arbitration
 ----------------
 
-``orw_port_arb`` serves the SFU and media ports from the collectors of both
-partitions and the LSU port from the collectors and the stack units of both
-(four requesters). Each port is an ``orw_port_arb_port``. The arbiter is
+``orw_port_arb`` serves the SFU, LSU and media ports from the collectors of
+both partitions, two requesters per port. Each port is an
+``orw_port_arb_port``. The arbiter is
 combinational on the requesters' registered requests, so a request is
 arbitrated in the cycle it becomes valid.
 
@@ -1193,14 +1187,12 @@ its grant. A request that is not granted either keeps its payload or falls, and
 it stays low for at least one cycle before the next request, which the arbiter
 takes as a new arrival with a cleared wait count. The credit of a withdrawn
 instruction comes back through ``collect_arb_credit_return`` no earlier than
-the edge at which its request falls. The stack units never withdraw a request.
+the edge at which its request falls.
 
 A requester shows at most one request, and a shown request stays until its
 grant or, for a squashed instruction, its withdrawal, so the arbiter passes the requests of one requester in the order in
 which the requester makes them. The collectors of a partition are one LSU
 requester, so the loads and stores of a warp reach the port in program order.
-The stack units are requesters of their own, and their spills and fills may
-pass the loads and stores of their warp or follow them.
 
 At half rate the arbiter keeps the SFU credit that both partitions share, so
 at most one SFU instruction exists, from the pick that takes the credit until
@@ -1313,19 +1305,6 @@ Cases in which a fault meets loads and stores in flight are resolved as follows.
    * - A warp executes EXIT with older stores in flight.
      - The end of the warp squashes nothing. The stores are presented and
        performed, and the exit record waits for their results.
-   * - A spill store or a fill of the warp is presented after the warp's
-       poisoned load.
-     - It is performed and answered as usual, so the stack unit finishes it
-       and the warp drains. The backing store is undefined after a trap.
-   * - A divergent branch spills while a younger load or store of the warp is
-       presented.
-     - The push completes once its block is read, so the load or store may
-       reach the port before the spill store or after it. They never share an
-       address.
-   * - At half rate a spill of the warp is granted between the two halves of
-       one of its stores.
-     - The spill comes from another requester and may come between the
-       halves. No load or store of the warp does.
    * - A reset comes while the load-store unit discards the accesses of a warp.
      - No pulse is sent. The load-store unit ends its discards on reset.
 
@@ -1380,8 +1359,8 @@ against the reference model. The other warp of the CTA is held by three
 dependent loads of a fixed latency, so that it reaches its BAR after the exit
 record.
 
-Drained means no valid scoreboard entry, no control operation, spill or fill
-in the stack unit, not bound in the scheduler and no RFC slot bound to it or
+Drained means no valid scoreboard entry, no control operation in the SIMT
+unit, not bound in the scheduler and no RFC slot bound to it or
 dirty. The partition's report (``part_warpctl_drained``) is registered before
 the exit selection and the barrier counts, because its path starts at the
 write-back stage-2 registers and would not also pass the exit selection within
@@ -1436,12 +1415,14 @@ cause per warp, a 24-bit watchdog counter per warp and 14 event counters. Up to
 three records arrive per cycle, partition 0, partition 1 and a launch error in
 that order, and take consecutive queue slots while space remains. The others
 are counted as lost and set the overflow bit. A trap event sets the warp's kill
-bit (``warp_kill``), which stops fetch, decode, issue and the stack unit of
+bit (``warp_kill``), which stops fetch, decode, issue and the SIMT unit of
 that warp and demotes it, and which clears when the slot leaves residence. The
 watchdog counts cycles without issue while the warp is resident, not waiting at
 a barrier, not ended and not killed, and pulses ``trap_sb_watchdog`` once at the
 limit. The pulse comes in cycle c + WATCHDOG + 2, where c is the last cycle in
-which the warp issued or was not counted.
+which the warp issued or was not counted. YIELD_QUANTUM reaches the SIMT units
+as ``ctrl.yield_quantum`` in the cycle after its write, and each warp latches
+it at its launch.
 
 Ordering rules
 --------------
@@ -1471,12 +1452,9 @@ The ordering rules are kept by the RTL as follows.
 4. Result order. Results are taken in any order. Results that need the same
    bank in one cycle are serialized in stage 1, and the loser waits in its
    skid buffer.
-5. Stack fills. A fill is requested only when the warp has no spill store
-   outstanding, and the warp runs no stack operation while its fill is
-   requested, outstanding or being written.
-6. Slot free. The exit record, and with it the free slot, waits for the drain
+5. Slot free. The exit record, and with it the free slot, waits for the drain
    described under Warp control.
-7. Load-store order. The collectors load the LSU dispatch register with the
+6. Load-store order. The collectors load the LSU dispatch register with the
    loads and stores of a warp in program order, and the arbiter shows the
    requests of each requester in the order it makes them, so the load-store
    unit receives them in program order at both rates.
@@ -1626,8 +1604,8 @@ and a source taken as read once its instruction is presented at its port.
        store
    * - BAR behind older
      - any entry that has not retired, when the next instruction is a BAR
-   * - control in stack unit
-     - a control instruction that has not retired. Such a warp reports Stack,
+   * - control in SIMT unit
+     - a control instruction that has not retired. Such a warp reports Control,
        so this class is counted only when no other warp is blocked.
    * - eight entries pending
      - the oldest entry, when all eight are valid and none of the above applies
@@ -1680,7 +1658,7 @@ of the block are asserted as follows.
      - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
        ``arb_request_after_grant_a``
    * - Every issued instruction completes exactly once, by its write-back,
-       by the stack unit or by its drop when squashed.
+       by the SIMT unit or by its drop when squashed.
      - ``orw_complete_chk``, ``orw_scoreboard``
      - ``entry_issue_free_a``, ``entry_complete_issued_a``,
        ``entry_complete_once_a``, ``entry_retire_done_a``,
@@ -1701,8 +1679,8 @@ The program order of loads and stores is asserted twice. The collector checker
 fails when the LSU dispatch register loads a unit while an older unit holds a
 load or store of the same warp (``lsu_dispatch_order_a``). ``orw_lsu_order_chk``,
 bound in ``orw_top``, lists the loads and stores of each warp from their issue
-records and fails when a grant of the LSU port without ``tag.simt`` is not the
-oldest of its warp still listed, low half before high half
+records and fails when a grant of the LSU port is not the oldest of its warp
+still listed, low half before high half
 (``arb_lsu_order_a``), or when it comes between the warp's ``lsu_warp_done``
 pulse and its next launch (``arb_lsu_after_done_a``). An access leaves the list
 at its grant (its high half at half rate), at the retire record of its
@@ -1754,7 +1732,7 @@ an instruction carry different tags (``tag.half``) and are granted separately.
 
 The completion checker follows every scoreboard entry from issue to retire
 (192 per partition). An entry completes when write-back releases it
-(``wb_sb_release_*`` without ``tag.simt``), when the stack unit completes it
+(``wb_sb_release_*``), when the SIMT unit completes it
 or when a collector drops it, and a fault entry completes at its issue. The
 retire record frees the entry at the head of its warp. A completion of an
 entry that is not in use, a second completion, a retire before completion, an
