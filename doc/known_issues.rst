@@ -20,6 +20,14 @@ two such rows.
        record. Releases, operand reads and the completion of control instructions are taken from
        the ports and the retire records, which can place them a cycle or more late. A slot field
        in ``trace_stall`` would make the count exact.
+   * - Scoreboard ready cycles not compared
+     - ``test-sched`` compares the head's ready bit in every cycle with its own record of the
+       pending writes, except in cycles whose outcome the Architecture manual does not fix: the
+       two cycles after an issue for WAR (the manual now gives the window, and the check does
+       not yet follow it), the cycle in which a retire frees an entry for the free-entry and BAR
+       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 1% of
+       the head checks of the random test fall in these cycles. The entry behind the head
+       (``sb_sched_next_ready``) has no per-cycle check.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
@@ -505,13 +513,6 @@ two such rows.
        ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
        trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
        dropped, and the case of two requests in one cycle is not tested.
-   * - ``m41``
-     - The mutant makes a guarded instruction wait for an older write of any predicate of its
-       warp, not only of its guard. Results stay correct, so the tests that compare with the
-       reference model pass, and ``test-sched`` checks that nothing issues over a hazard but not
-       that an instruction with no hazard issues. The fault costs issue cycles only. A test that
-       times a guarded instruction behind a pending write of another predicate would catch it,
-       and none has been written.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
