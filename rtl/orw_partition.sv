@@ -28,6 +28,7 @@ module orw_partition
     // warps
     input logic                               launch_valid,
     input launch_t                            launch,
+    input logic       [YieldQuantumWidth-1:0] launch_yield_quantum,
     input warp_info_t [WarpsPerPartition-1:0] warp_info,
     input logic       [WarpsPerPartition-1:0] warp_kill,
     input logic       [WarpsPerPartition-1:0] warp_trapped,
@@ -447,7 +448,7 @@ module orw_partition
       .rst_n                        (rst_n),
       .launch_valid                 (launch_valid),
       .launch                       (launch),
-      .ctrl_simt_yield_quantum      (ctrl.yield_quantum),
+      .launch_yield_quantum         (launch_yield_quantum),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (sb_sched_stopped),
       .sched_issue_valid            (sched_simt_issue_valid),

@@ -97,6 +97,7 @@ module orw_top
   // warp control
   logic warpctl_launch_valid;
   launch_t warpctl_launch;
+  logic [YieldQuantumWidth-1:0] warpctl_launch_quantum;
   warp_info_t [NumWarps-1:0] warp_info;
   logic [NumWarps-1:0] warpctl_part_ended;
   logic [NumWarps-1:0] warpctl_simt_bar_release;
@@ -174,6 +175,7 @@ module orw_top
         .icache_rlast(icache_rlast[p]),
         .launch_valid(warpctl_launch_valid),
         .launch(warpctl_launch),
+        .launch_yield_quantum(warpctl_launch_quantum),
         .warp_info(warp_info[First+:WarpsPerPartition]),
         .warp_kill(warp_kill[First+:WarpsPerPartition]),
         .warp_trapped(trap_warp_kill[First+:WarpsPerPartition]),
@@ -270,6 +272,7 @@ module orw_top
       .lsu_warp_done                (lsu_warp_done),
       .warpctl_launch_valid         (warpctl_launch_valid),
       .warpctl_launch               (warpctl_launch),
+      .warpctl_launch_quantum       (warpctl_launch_quantum),
       .warp_info                    (warp_info),
       .warpctl_part_ended           (warpctl_part_ended),
       .simt_warpctl_bar_arrive_valid(simt_warpctl_bar_arrive_valid),

@@ -4,7 +4,7 @@ module orw_warpctl
     input logic  clk,
     input logic  rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the barrier timeout is read here
+    // only the barrier timeout and the yield quantum are read here
     input ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -23,10 +23,11 @@ module orw_warpctl
     output warp_id_t [NumPartitions-1:0] lsu_warp_done,
 
     // accepted launch and per-warp state
-    output logic                      warpctl_launch_valid,
-    output launch_t                   warpctl_launch,
-    output warp_info_t [NumWarps-1:0] warp_info,
-    output logic       [NumWarps-1:0] warpctl_part_ended,
+    output logic                               warpctl_launch_valid,
+    output launch_t                            warpctl_launch,
+    output logic       [YieldQuantumWidth-1:0] warpctl_launch_quantum,
+    output warp_info_t [         NumWarps-1:0] warp_info,
+    output logic       [         NumWarps-1:0] warpctl_part_ended,
 
     // partitions
     input  logic     [NumPartitions-1:0] simt_warpctl_bar_arrive_valid,
@@ -55,6 +56,7 @@ module orw_warpctl
 
   logic launch_valid_c1_q;
   launch_t launch_c1_q;
+  logic [YieldQuantumWidth-1:0] launch_quantum_c1_q;
 
   logic [NumWarps-1:0] resident_q;
   logic [NumWarps-1:0] ended_q;
@@ -94,9 +96,11 @@ module orw_warpctl
     end
   end
 
+  // the quantum is sampled at acceptance, so a later write does not reach this warp
   always_ff @(posedge clk) begin
     if (launch_valid && launch_ready) begin
       launch_c1_q <= launch;
+      launch_quantum_c1_q <= ctrl.yield_quantum;
     end
   end
 
@@ -147,6 +151,7 @@ module orw_warpctl
   always_ff @(posedge clk) begin
     if (launch_valid_c1_q) begin
       warpctl_launch <= launch_c1_q;
+      warpctl_launch_quantum <= launch_quantum_c1_q;
       warpctl_trap_error.warp <= launch_c1_q.warp;
       warpctl_trap_error.cta <= launch_c1_q.cta;
       warpctl_trap_error.pc <= launch_c1_q.start_pc;
