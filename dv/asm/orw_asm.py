@@ -17,12 +17,13 @@ HINT_MAX_DISTANCE = 6
 # opcode, format
 OPCODES = {
     "NOP": (0x00, "none"),
-    "SSY": (0x01, "off"),
+    "BSSY": (0x01, "b"),
     "BRA": (0x02, "off"),
     "BRX": (0x03, "a"),
-    "SYNC": (0x04, "off"),
+    "BSYNC": (0x04, "b"),
     "BAR": (0x05, "none"),
     "EXIT": (0x06, "none"),
+    "YIELD": (0x07, "none"),
     "IADD": (0x10, "r2"),
     "ISUB": (0x11, "r2"),
     "AND": (0x12, "r2"),
@@ -83,8 +84,10 @@ OPCODES = {
 
 COMPARE_CODES = {"EQ": 0, "NE": 1, "LT": 2, "LE": 3, "GT": 4, "GE": 5, "LTU": 6, "GEU": 7}
 SPECIAL_REGS = {"LANEID": 0, "WARPID": 1}
-CONTROL = {"SSY", "BRA", "BRX", "SYNC", "BAR", "EXIT", "NOP"}
-FLOW_BREAK = {"BRA", "BRX", "SYNC", "EXIT"}
+CONVERGENCE_BARRIERS = 16
+# a BSYNC or YIELD can hand the warp to other threads, so the next instruction the warp runs is unknown
+FLOW_BREAK = {"BRA", "BRX", "BSYNC", "EXIT", "YIELD"}
+LAUNCH_KEYS = {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join"}
 
 
 class AsmError(Exception):
@@ -110,6 +113,7 @@ class Inst:
         self.imm = None
         self.pred_src = None
         self.selector = None
+        self.barrier = None
 
 
 def parse_int(text, symbols):
@@ -168,6 +172,13 @@ def parse_address(text, symbols):
         if match.group(2) == "-":
             offset = -offset
     return reg_index(match.group(1)), offset
+
+
+def barrier_index(text):
+    match = re.fullmatch(r"[bB](\d+)", text.strip())
+    if not match or int(match.group(1)) >= CONVERGENCE_BARRIERS:
+        raise AsmError(f"expected a convergence barrier B0 to B15, got '{text}'")
+    return int(match.group(1))
 
 
 def check_imm16(value, inst):
@@ -293,7 +304,13 @@ class Assembler:
             inst = Inst(line_no, text, ".DWORD", [rest], 7, False, self.location)
             self.insts.append(inst)
             self.location += 8
-        elif name in (".launch", ".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error",
+        elif name == ".launch":
+            for item in rest.split():
+                key = item.partition("=")[0]
+                if key not in LAUNCH_KEYS:
+                    raise AsmError(f"line {line_no}: unknown launch field '{key}'")
+            self.directives.append((line_no, name[1:], rest))
+        elif name in (".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error",
                       ".poison"):
             self.directives.append((line_no, name[1:], rest))
         else:
@@ -357,6 +374,9 @@ class Assembler:
             inst.imm = check_imm16(delta // 8, inst)
             if not -0x8000 <= delta // 8 <= 0x7FFF:
                 raise AsmError("branch target out of range")
+        elif fmt == "b":
+            need(1)
+            inst.barrier = barrier_index(ops[0])
         elif fmt == "a":
             need(1)
             inst.srcs = {"a": reg_index(ops[0])}
@@ -486,6 +506,8 @@ class Assembler:
             d_field = inst.pdst | (inst.func << 3)
         elif "d" in inst.srcs:
             d_field = inst.srcs["d"]
+        elif inst.barrier is not None:
+            d_field = inst.barrier
         word |= d_field << 12
         if "a" in inst.srcs:
             word |= inst.srcs["a"] << 20
