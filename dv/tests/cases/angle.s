@@ -23,7 +23,7 @@ angle_entry:
     MOVI r4, 0
     MOVI r7, 0
 
-    SSY angle_done
+    BSSY B0
     IABS r8, r5
     ISETP.GT p2, r8, r6
     @!p2 BRA angle_exit
@@ -72,8 +72,7 @@ angle_loop:
     ISETP.GT p2, r8, r6
     @p2 BRA angle_loop
 angle_exit:
-    SYNC angle_done
-angle_done:
+    BSYNC B0
 
     # round to Q15 and store x, y, trip count and residual
     IADDI r3, r3, 0x4000

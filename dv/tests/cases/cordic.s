@@ -27,18 +27,18 @@ cordic_step:
     SRA r8, r4, r6
     SRA r9, r3, r6
     ISETPI.LT p0, r5, 0
-    SSY cordic_next
+    BSSY B0
     @p0 BRA cordic_negative
     ISUB r3, r3, r8
     IADD r4, r4, r9
     ISUB r5, r5, r10
-    SYNC cordic_next
+    BRA cordic_next
 cordic_negative:
     IADD r3, r3, r8
     ISUB r4, r4, r9
     IADD r5, r5, r10
-    SYNC cordic_next
 cordic_next:
+    BSYNC B0
     IADDI r6, r6, 1
     IADDI r7, r7, 4
     ISETPI.LT p1, r6, CORDIC_STEPS
