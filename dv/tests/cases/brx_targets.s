@@ -14,23 +14,24 @@ start:
     IADD r5, r5, r4
     ISETPI.LT p0, r1, 28
     MOVI r3, 0
-    SSY join
+    BSSY B0
     @p0 BRX r5
     MOVI r3, 99
-    SYNC join
+    BRA join
 case0:
     IADDI r3, r3, 1
-    SYNC join
+    BRA join
 case1:
     IADDI r3, r3, 2
-    SYNC join
+    BRA join
 case2:
     IADDI r3, r3, 3
-    SYNC join
+    BRA join
 case3:
     IADDI r3, r3, 4
-    SYNC join
+    BRA join
 join:
+    BSYNC B0
     ST r3, [r2 + 0x200]
     EXIT
 .launch warp=17 entry=start regs=8

@@ -16,31 +16,31 @@ start:
     ISETPI.EQ p1, r4, 2
     ISETPI.GE p2, r1, 24
 
-    SSY outer_join
+    BSSY B0
     @p0 BRA outer_odd
     IADDI r3, r3, 10
-    SSY inner_even_join
+    BSSY B1
     @p1 BRA inner_even_b
     IADDI r3, r3, 1
-    SYNC inner_even_join
+    BRA inner_even_join
 inner_even_b:
     IADDI r3, r3, 2
     @p2 EXIT
-    SYNC inner_even_join
 inner_even_join:
-    SYNC outer_join
+    BSYNC B1
+    BRA outer_join
 outer_odd:
     IADDI r3, r3, 20
-    SSY inner_odd_join
+    BSSY B2
     @!p1 BRA inner_odd_b
     IADDI r3, r3, 3
-    SYNC inner_odd_join
+    BRA inner_odd_join
 inner_odd_b:
     IADDI r3, r3, 4
-    SYNC inner_odd_join
 inner_odd_join:
-    SYNC outer_join
+    BSYNC B2
 outer_join:
+    BSYNC B0
     IADDI r3, r3, 100
     ST r3, [r2 + 0x100]
     EXIT

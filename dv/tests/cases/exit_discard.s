@@ -1,6 +1,6 @@
-# the taken lanes of a divergent branch exit inside a nested SSY, so the EXIT
-# discards the emptied RECONV entry and resumes the other lanes from the
-# DIVERGE entry below it; those lanes must still read their registers
+# the lanes that keep running wait at a convergence barrier while the others
+# set a nested barrier and exit, so the EXIT releases the outer barrier and the
+# waiting lanes resume after it; they must still read their registers
 .config check_memory=1
 .org 0x100
 start:
@@ -15,17 +15,13 @@ start:
     MOVI r12, 0
     ANDI r4, r3, 32
     ISETPI.EQ p6, r4, 0
-    SSY join
-    @p6 BRA leave
-    OR r12, r9, r9
-    SYNC join
-leave:
-    SSY inner
+    BSSY B0
+    @!p6 BRA stay
+    BSSY B1
     EXIT
-    SYNC inner
-inner:
-    SYNC join
-join:
+stay:
+    OR r12, r9, r9
+    BSYNC B0
     ST r12, [r1 + 0x100]
     EXIT
 .launch warp=3 entry=start regs=16

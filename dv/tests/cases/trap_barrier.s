@@ -3,13 +3,13 @@
 start:
     S2R r1, laneid
     ISETPI.LT p0, r1, 16
-    SSY join
+    BSSY B0
     @p0 BRA half
-    SYNC join
+    BRA join
 half:
     BAR
-    SYNC join
 join:
+    BSYNC B0
     EXIT
 .launch warp=7 entry=start regs=4
 .expect_trap warp=7 cause=9 pc=half

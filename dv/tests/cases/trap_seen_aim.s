@@ -3,21 +3,10 @@
 # same slot, one warp at a time, and the poisoned result of each launch is timed against the first
 # launch of its program, so that the fault is seen in the cycle one of those instructions issues.
 # The older load is still outstanding then, so the trap event and the kill of the warp wait for it,
-# and a squashed instruction that acted would have time to spill, fill or fetch. Spill stores
-# return sooner than loads, so that a fill is not held back by them until the kill. A branch target
-# and the line after a partial EXIT lie in lines that nothing else fetches.
-.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 stack_latency=24 aim=0x1f
-
-.macro SSY8 target
-    SSY \target
-    SSY \target
-    SSY \target
-    SSY \target
-    SSY \target
-    SSY \target
-    SSY \target
-    SSY \target
-.endm
+# and a squashed instruction that acted would have time to set a barrier, park lanes, switch groups
+# or fetch. A branch target, a switch target and the line after a partial EXIT lie in lines that
+# nothing else fetches.
+.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 aim=0xf
 
 .macro LOADS
     S2R r2, warpid
@@ -33,39 +22,36 @@
 .endm
 
 .macro ROUNDS
-ROUND ssy_spill
-ROUND bra_spill
-ROUND brx_spill
+ROUND bssy_set
+ROUND bra_split
+ROUND brx_split
 ROUND exit_part
+ROUND bsync_wait
+ROUND yield_switch
 ROUND clean
 .endm
 
-# an SSY at a full stack spills, and an EXIT of every lane drops the entries and fills
+# a BSSY, and an EXIT of every lane that ends the warp
 .org 0x1000
-ssy_spill:
+bssy_set:
     S2R r1, laneid
     LOADS
-    SSY8 ssy_out
     LD r3, [r8 + 0]
-fault_ssy:
+fault_bssy:
     LD r4, [r9 + 0]
     MOVI r5, 1
     MOVI r6, 2
     MOVI r7, 3
-    SSY ssy_out
+    BSSY B5
     NOP
     EXIT
-ssy_out:
-    EXIT
 
-# a divergent BRA at a full stack spills and jumps to a line of its own, whose EXIT pops to the
-# fall-through line
+# a divergent BRA to a line of its own, whose EXIT switches to the fall-through line
 .org 0x1200
-bra_spill:
+bra_split:
     S2R r1, laneid
     ISETPI.LT p0, r1, 16
     LOADS
-    SSY8 bra_out
     LD r3, [r8 + 0]
 fault_bra:
     LD r4, [r9 + 0]
@@ -74,20 +60,17 @@ fault_bra:
     MOVI r7, 3
     @p0 BRA bra_far
     EXIT
-bra_out:
-    EXIT
 .org 0x1300
 bra_far:
     EXIT
 
-# a BRX whose guard-false lanes are pushed at a full stack
+# a BRX whose guard-false lanes are parked
 .org 0x1400
-brx_spill:
+brx_split:
     S2R r1, laneid
     ISETPI.LT p0, r1, 16
     LI r11, brx_far
     LOADS
-    SSY8 brx_out
     LD r3, [r8 + 0]
 fault_brx:
     LD r4, [r9 + 0]
@@ -95,13 +78,11 @@ fault_brx:
     MOVI r6, 2
     @p0 BRX r11
     EXIT
-brx_out:
-    EXIT
 .org 0x1500
 brx_far:
     EXIT
 
-# an SSY below a full stack, and a partial EXIT in the last word of its line
+# a BSSY, and a partial EXIT in the last word of its line
 .org 0x1600
 exit_part:
     S2R r1, laneid
@@ -114,27 +95,64 @@ fault_exit:
     LD r4, [r9 + 0]
     MOVI r5, 1
     MOVI r6, 2
-    SSY exit_join
+    BSSY B0
     @p0 EXIT
-    SYNC exit_join
-exit_join:
+    BSYNC B0
     EXIT
 
-# a clean run in the same slot after each program, which spills and fills through a divergent branch
+# a BSYNC that waits in a line of its own and switches to the fall-through line, whose BSYNC
+# releases the barrier
 .org 0x1800
+bsync_wait:
+    S2R r1, laneid
+    ISETPI.LT p0, r1, 16
+    LOADS
+    LD r3, [r8 + 0]
+fault_bsync:
+    LD r4, [r9 + 0]
+    MOVI r5, 1
+    BSSY B2
+    @p0 BRA bsync_far
+    BSYNC B2
+    EXIT
+.org 0x1900
+bsync_far:
+    BSYNC B2
+    EXIT
+
+# a YIELD in a line of its own that switches to the fall-through line, and a YIELD there that
+# switches back
+.org 0x1a00
+yield_switch:
+    S2R r1, laneid
+    ISETPI.LT p0, r1, 16
+    LOADS
+    LD r3, [r8 + 0]
+fault_yield:
+    LD r4, [r9 + 0]
+    MOVI r5, 1
+    @p0 BRA yield_far
+    YIELD
+    EXIT
+.org 0x1b00
+yield_far:
+    YIELD
+    EXIT
+
+# a clean run in the same slot after each program. A launch clears every convergence barrier, so
+# the guarded BSYNCs on the barriers that the programs above set pass, and the divergent branch
+# reconverges at its own barrier.
+.org 0x1c00
 clean:
     S2R r1, laneid
     ISETPI.LT p0, r1, 16
-    SSY8 clean_out
-    SSY clean_join
+    @p0 BSYNC B5
+    @p0 BSYNC B2
+    BSSY B0
     @p0 BRA clean_taken
     NOP
-    SYNC clean_join
 clean_taken:
-    SYNC clean_join
-clean_join:
-    SYNC clean_out
-clean_out:
+    BSYNC B0
     EXIT
 
 ROUNDS
@@ -145,8 +163,10 @@ ROUNDS
 ROUNDS
 ROUNDS
 
-.expect_trap warp=0 cause=11 pc=fault_ssy
+.expect_trap warp=0 cause=11 pc=fault_bssy
 .expect_trap warp=24 cause=11 pc=fault_bra
 .expect_trap warp=0 cause=11 pc=fault_brx
 .expect_trap warp=24 cause=11 pc=fault_exit
+.expect_trap warp=0 cause=11 pc=fault_bsync
+.expect_trap warp=24 cause=11 pc=fault_yield
 .expect_exit warp=0

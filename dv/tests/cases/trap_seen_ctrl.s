@@ -1,7 +1,8 @@
 # a load outside the window traps each warp while the warp runs a loop of
-# control instructions (SSY, a divergent BRA, SYNC, NOP, EXIT and a uniform
-# BRX), so one of them is in pick or select when the fault is seen. In the
-# second loop the EXIT takes lanes 24 to 31 on its first pass.
+# control instructions (BSSY, a divergent BRA, a BSYNC that waits and one that
+# releases, NOP, EXIT, YIELD and a uniform BRX), so one of them is in pick or
+# select when the fault is seen. In the second loop the EXIT takes lanes 24 to
+# 31 on its first pass.
 .config lsu_min=24 lsu_max=64
 .org 0x100
 start:
@@ -12,14 +13,13 @@ start:
 fault:
     LD r4, [r9 + 0]
 spin:
-    SSY spin_join
+    BSSY B0
     @p0 BRA spin_taken
     NOP
-    SYNC spin_join
 spin_taken:
-    SYNC spin_join
-spin_join:
+    BSYNC B0
     @p2 EXIT
+    YIELD
     BRX r11
 start_exit:
     S2R r1, laneid
@@ -30,14 +30,13 @@ start_exit:
 fault_exit:
     LD r4, [r9 + 0]
 spin_exit:
-    SSY spin_exit_join
+    BSSY B0
     @p0 BRA spin_exit_taken
     NOP
-    SYNC spin_exit_join
 spin_exit_taken:
-    SYNC spin_exit_join
-spin_exit_join:
+    BSYNC B0
     @p3 EXIT
+    YIELD
     BRX r11
 .launch warp=0 count=6 cta=64 barrier=0 cta_warps=6 entry=start regs=16
 .launch warp=6 count=6 cta=65 barrier=1 cta_warps=6 entry=start_exit regs=16

@@ -1,6 +1,6 @@
-# a reconvergence push directly followed by a divergent branch on a predicate written long
+# a convergence barrier set directly before a divergent branch on a predicate written long
 # before, and two NOPs in a row, repeated in a loop: nothing behind a control instruction
-# may issue before the stack unit has completed it.
+# may issue before the SIMT unit has completed it.
 .org 0x100
 start:
     S2R r1, laneid
@@ -9,14 +9,14 @@ start:
     MOVI r3, 0
     MOVI r15, 0
 loop:
-    SSY join
+    BSSY B0
     @p0 BRA odd
     IADDI r3, r3, 1
-    SYNC join
+    BRA join
 odd:
     IADDI r3, r3, 2
-    SYNC join
 join:
+    BSYNC B0
     NOP
     NOP
     IADDI r15, r15, 1
@@ -25,3 +25,7 @@ join:
     EXIT
 .launch warp=0 count=3 entry=start regs=8
 .launch warp=24 count=3 entry=start regs=8
+.expect_exit warp=0
+.expect_exit warp=2
+.expect_exit warp=24
+.expect_exit warp=26
