@@ -210,7 +210,7 @@ dv-top-first-pick-half: $(DV_SIM_HALF) $(DV_BUILD)/first_pick.img
 TESTS += dv-top-first-pick-half
 
 # the issue-stage cases of the design review without random stalls, so results meet in the cycles the cases name
-DV_ISSUE_CASES := cancel_livelock entry_wrap ssy_bra
+DV_ISSUE_CASES := cancel_livelock entry_wrap bssy_bra
 
 dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_ISSUE_CASES)))
 	@status=0; for name in $(DV_ISSUE_CASES); do \
@@ -221,7 +221,7 @@ dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(D
 TESTS += dv-top-issue-cases
 
 # trap precision and squashed dispatches, at both rates
-DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store lsu_discard \
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_brx trap_young_switch squash_port sfu_drop trap_watchdog_store lsu_discard \
   trap_seen_aim sfu_corner
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
@@ -234,7 +234,7 @@ TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 # loads and stores that pass each other's results, their discard after a fault and their withdrawal under the
 # watchdog, at both rates
 DV_STORE_DIRECTED := store_load_order trap_load_stores trap_store_load poison_store_halves trap_kill_stores \
-  spill_store_order store_poison_meet trap_watchdog_poison watchdog_port_hold
+  switch_store_order store_poison_meet trap_watchdog_poison watchdog_port_hold
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 

@@ -1,5 +1,6 @@
-# eight reconvergence points fill the on-chip stack, and a divergent branch
-# then spills while the warp's own load is still outstanding
+# a divergent branch, a YIELD and a BSYNC that waits switch groups while the
+# warp's own load is still outstanding, and each group then reads the loaded
+# register
 .org 0x100
 start:
     LI r0, 0x10000000
@@ -12,37 +13,17 @@ start:
     MOVI r10, 0
 again:
     ST r1, [r2 + 0]
-    SSY join8
-    SSY join7
-    SSY join6
-    SSY join5
-    SSY join4
-    SSY join3
-    SSY join2
-    SSY join1
     LD r5, [r2 + 0]
     ISETPI.LT p0, r1, 16
+    BSSY B0
     @p0 BRA low
     IADDI r6, r5, 100
-    SYNC join1
+    BRA join
 low:
+    YIELD
     IADDI r6, r5, 200
-    SYNC join1
-join1:
-    SYNC join2
-join2:
-    SYNC join3
-join3:
-    SYNC join4
-join4:
-    SYNC join5
-join5:
-    SYNC join6
-join6:
-    SYNC join7
-join7:
-    SYNC join8
-join8:
+join:
+    BSYNC B0
     IADD r7, r6, r10
     ST r7, [r2 + 0x800]
     IADDI r10, r10, 1
@@ -52,8 +33,12 @@ join8:
 .launch warp=0 entry=start regs=16
 .launch warp=7 entry=start regs=16
 .launch warp=26 entry=start regs=16
-.launch warp=45 entry=start regs=16
+.launch warp=45 entry=start regs=16 mask=0xffff0001
 .expect_mem addr=0x10000800 value=203
 .expect_mem addr=0x1000087c value=134
+.expect_mem addr=0x102d0800 value=203
+.expect_mem addr=0x102d0804 value=0
+.expect_mem addr=0x102d0840 value=119
 .expect_exit warp=0
+.expect_exit warp=26
 .expect_exit warp=45
