@@ -106,8 +106,10 @@ $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
-# and a kill that follows the exit event of its warp
-DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill
+# a kill that follows the exit event of its warp, and the group switches of the control flow
+DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_q255 spin_lock_ifelse spin_lock_ifelse_q255 \
+  branch_uniform brx_unique brx_misaligned bsync_pass exit_release deadlock yield_pair bsync_pair quantum_write \
+  kill_select trap_select
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)

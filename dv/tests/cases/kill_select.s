@@ -1,0 +1,94 @@
+# two groups of each warp yield to each other twenty times, so the warp makes a
+# group selection every few cycles. Ten warps are killed 1 to 10 cycles after
+# the first YIELD issues, each at its own delay, so that the kills land at
+# different points of the selection it makes. The branch that splits the warp
+# waits for a load of the word that the first store wrote, so that store has
+# been performed before the YIELD. Two other warps run to the end.
+.config stall=0
+.config kill_warp=0 kill_label=first_yield kill_delay=1
+.config kill_warp=1 kill_label=first_yield kill_delay=2
+.config kill_warp=2 kill_label=first_yield kill_delay=3
+.config kill_warp=3 kill_label=first_yield kill_delay=4
+.config kill_warp=4 kill_label=first_yield kill_delay=5
+.config kill_warp=24 kill_label=first_yield kill_delay=6
+.config kill_warp=25 kill_label=first_yield kill_delay=7
+.config kill_warp=26 kill_label=first_yield kill_delay=8
+.config kill_warp=27 kill_label=first_yield kill_delay=9
+.config kill_warp=28 kill_label=first_yield kill_delay=10
+.org 0x100
+start:
+    LI r0, 0x10000000
+    S2R r1, warpid
+    SHLI r1, r1, 16
+    IADD r0, r0, r1
+    S2R r1, laneid
+    SHLI r2, r1, 2
+    IADD r2, r2, r0
+    ST r1, [r2 + 0x100]
+    LD r4, [r2 + 0x100]
+    MOVI r7, 0
+    ISETPI.LT p0, r4, 16
+    BSSY B0
+    @p0 BRA first_yield
+    YIELD
+high:
+    IADDI r7, r7, 1
+    ST r7, [r2 + 0x200]
+    ISETPI.LT p1, r7, 20
+    YIELD
+    @p1 BRA high
+    BRA join
+first_yield:
+    YIELD
+low:
+    IADDI r7, r7, 1
+    ST r7, [r2 + 0x200]
+    ISETPI.LT p1, r7, 20
+    YIELD
+    @p1 BRA low
+join:
+    BSYNC B0
+    ST r7, [r2 + 0x280]
+    EXIT
+.launch warp=0 entry=start regs=8
+.launch warp=1 entry=start regs=8
+.launch warp=2 entry=start regs=8
+.launch warp=3 entry=start regs=8
+.launch warp=4 entry=start regs=8
+.launch warp=24 entry=start regs=8
+.launch warp=25 entry=start regs=8
+.launch warp=26 entry=start regs=8
+.launch warp=27 entry=start regs=8
+.launch warp=28 entry=start regs=8
+.launch warp=10 entry=start regs=8
+.launch warp=34 entry=start regs=8
+.expect_mem addr=0x10000100 value=0
+.expect_mem addr=0x1000017c value=31
+.expect_mem addr=0x10010100 value=0
+.expect_mem addr=0x1001017c value=31
+.expect_mem addr=0x10020100 value=0
+.expect_mem addr=0x1002017c value=31
+.expect_mem addr=0x10030100 value=0
+.expect_mem addr=0x1003017c value=31
+.expect_mem addr=0x10040100 value=0
+.expect_mem addr=0x1004017c value=31
+.expect_mem addr=0x10180100 value=0
+.expect_mem addr=0x1018017c value=31
+.expect_mem addr=0x10190100 value=0
+.expect_mem addr=0x1019017c value=31
+.expect_mem addr=0x101a0100 value=0
+.expect_mem addr=0x101a017c value=31
+.expect_mem addr=0x101b0100 value=0
+.expect_mem addr=0x101b017c value=31
+.expect_mem addr=0x101c0100 value=0
+.expect_mem addr=0x101c017c value=31
+.expect_mem addr=0x100a017c value=31
+.expect_mem addr=0x100a0200 value=20
+.expect_mem addr=0x100a02fc value=20
+.expect_mem addr=0x100a0280 value=20
+.expect_exit warp=10
+.expect_mem addr=0x1022017c value=31
+.expect_mem addr=0x10220200 value=20
+.expect_mem addr=0x102202fc value=20
+.expect_mem addr=0x10220280 value=20
+.expect_exit warp=34
