@@ -256,12 +256,14 @@ dv-top-reset_discard-half: $(DV_SIM_HALF) $(DV_BUILD)/reset_discard.img
 .PHONY: dv-top-reset_discard dv-top-reset_discard-half
 TESTS += dv-top-reset_discard dv-top-reset_discard-half
 
-# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, and DV_RAND_POISON=1
-# answers a few loads and stores of some warps with poison
+# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, DV_RAND_POISON=1
+# answers a few loads and stores of some warps with poison, and DV_RAND_DEADLOCK=1 makes a few warps trap with a
+# convergence deadlock
 DV_RAND_SEEDS ?= 1 2 3
 DV_RAND_HALF_SEEDS ?= 4 5 6
 DV_RAND_POISON ?=
-DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py $(if $(DV_RAND_POISON),--poison)
+DV_RAND_DEADLOCK ?=
+DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py $(if $(DV_RAND_POISON),--poison) $(if $(DV_RAND_DEADLOCK),--deadlock)
 
 define dv_rand_rule
 $(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py

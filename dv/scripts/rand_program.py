@@ -22,8 +22,9 @@ OWN_SLOT = 0x0
 NEIGHBOUR_SLOTS = 0x10
 NEIGHBOURS = 4
 JUMP_TABLES = 0x100
-JUMP_ENTRIES = 4
+JUMP_ENTRIES = 32
 MAX_SWITCHES = 16
+DEADLOCK_FLAG = 0x0c
 PRIVATE = 0x2000
 PRIVATE_SLOTS = 32
 PRIVATE_FILLED = 8
@@ -37,6 +38,8 @@ ADDRESS = 4
 COUNTERS = (5, 6)
 TARGET = 7
 FIRST_DATA = 8
+CONVERGENCE_BARRIERS = 16
+QUANTUMS = [1, 1, 2, 3, 5, 8, 16, 64, 64, 255]
 
 ALU_R2 = ["IADD", "ISUB", "AND", "OR", "XOR", "SHL", "SHR", "SRA", "IMIN", "IMAX"]
 ALU_R1 = ["MOV", "IABS"]
@@ -54,24 +57,28 @@ PROFILES = {
     "register": {
         "alu": 30, "fma": 20, "sfu": 6, "media": 8, "setp": 6, "sel": 4, "guarded": 10, "private": 4,
         "shared": 2, "gather": 2, "if": 3, "loop": 2, "switch": 1, "exit": 0.5, "deep": 0.3, "barrier": 1,
+        "yield": 0.5,
     },
     "control": {
         "alu": 14, "fma": 5, "sfu": 3, "media": 3, "setp": 5, "sel": 2, "guarded": 8, "private": 4,
-        "shared": 2, "gather": 2, "if": 12, "loop": 6, "switch": 5, "exit": 1.5, "deep": 3, "barrier": 2,
+        "shared": 2, "gather": 2, "if": 12, "loop": 6, "switch": 5, "exit": 2, "deep": 3, "barrier": 2,
+        "yield": 3,
     },
     "memory": {
         "alu": 12, "fma": 5, "sfu": 2, "media": 3, "setp": 4, "sel": 2, "guarded": 5, "private": 18,
         "shared": 14, "gather": 8, "if": 4, "loop": 3, "switch": 1, "exit": 1, "deep": 0.5, "barrier": 6,
+        "yield": 1,
     },
 }
 NESTED = {"if", "loop", "switch", "deep"}
 
 
 class Generator:
-    def __init__(self, seed, poison=False):
+    def __init__(self, seed, poison=False, deadlock=False):
         self.random = random.Random(seed)
         self.seed = seed
         self.poison = poison
+        self.deadlock = deadlock
         self.prologue_loads = 1
         self.profile = list(PROFILES)[seed % len(PROFILES)]
         self.weights = {kind: weight * self.random.uniform(0.5, 1.5)
@@ -82,10 +89,16 @@ class Generator:
         self.budget = self.random.randint(50, 110)
         # handshake stalls of the harness, from none to heavy backpressure
         self.stall = self.random.choice([0, 10, 20, 20, 40])
+        self.quantum = self.random.choice(QUANTUMS)
         self.lines = []
         self.labels = 0
         self.phase = 0
         self.switches = []
+        # convergence barriers that a lane may still wait at or be counted in, the constructs that
+        # enclose the next instruction, and whether each of them was set by the whole group
+        self.busy = set()
+        self.frames = []
+        self.whole = True
 
     # helpers
     def emit(self, text):
@@ -223,53 +236,85 @@ class Generator:
         while self.budget > stop and self.budget > 0:
             self.item(depth, loops)
 
+    # A construct takes a barrier that no enclosing construct holds and that no earlier path of an
+    # enclosing construct has used, because lanes of an earlier path can still wait at its inner
+    # barriers while a later path runs. At a construct's join every barrier taken inside it is free
+    # again, unless its BSSY left lanes out. Those lanes pass the join early and can run what follows
+    # while the other paths are still inside, so its barriers stay taken until the enclosing join. Such
+    # a BSSY is never placed in a loop, where the early lanes would run it again while the others wait.
+    def open(self, guarded=False):
+        barrier = self.random.choice([index for index in range(CONVERGENCE_BARRIERS) if index not in self.busy])
+        for frame in self.frames:
+            frame["used"].add(barrier)
+        guard = self.guard(1.0) if guarded and self.whole else ""
+        self.frames.append({"barrier": barrier, "busy": set(self.busy), "used": {barrier}, "whole": self.whole,
+                            "guarded": bool(guard)})
+        self.busy.add(barrier)
+        self.whole = self.whole and not guard
+        self.emit(f"{guard}BSSY B{barrier}")
+
+    def next_path(self):
+        self.busy |= self.frames[-1]["used"]
+
+    def close(self):
+        frame = self.frames.pop()
+        self.emit(f"BSYNC B{frame['barrier']}")
+        self.whole = frame["whole"]
+        if not frame["guarded"]:
+            self.busy = frame["busy"]
+
+    def nesting_room(self):
+        return CONVERGENCE_BARRIERS - len(self.busy)
+
     def if_else(self, depth, loops):
         join, other = self.new_label("join"), self.new_label("else")
         guard = self.condition()
-        self.emit(f"SSY {join}")
+        self.open(guarded=depth > 0 and not loops and self.random.random() < 0.3)
         self.emit(f"{guard} BRA {other}")
         self.body(depth + 1, loops, self.random.randint(1, 8))
         self.exit_path(depth)
-        self.emit(f"SYNC {join}")
+        self.emit(f"BRA {join}")
         self.label(other)
+        self.next_path()
         if self.random.random() < 0.75:
             self.body(depth + 1, loops, self.random.randint(1, 8))
             self.exit_path(depth)
-        self.emit(f"SYNC {join}")
         self.label(join)
+        self.close()
 
     def exit_path(self, depth):
         # a whole path leaves now and then
-        if depth > 0 and self.random.random() < 0.02 * self.weights["exit"]:
+        if depth > 0 and self.random.random() < 0.03 * self.weights["exit"]:
             self.emit("EXIT")
 
     def deep(self, depth, loops, levels=None):
-        # nesting past the eight on-chip entries spills and fills the stack
+        # each level sends some lanes straight to its join and the others one level deeper
         forced = levels is not None
-        levels = levels or self.random.randint(4, 9)
+        levels = min(levels or self.random.randint(4, 9), self.nesting_room() - 1)
         joins = []
         # each lane bit splits a forced nest once, and each such split diverges in a full warp
         bits = self.random.sample(range(5), 5) if forced else []
-        # a load of the warp is often in flight while the pushes spill
+        # a load of the warp is often in flight while the levels diverge
         if self.random.random() < 0.6:
             self.emit(f"LD {self.reg()}, [r{LANE_BASE} + {SLOT_BYTES * self.random.randrange(PRIVATE_SLOTS)}]")
         for _ in range(levels):
             join = self.new_label("deep")
             joins.append(join)
+            self.open()
             if (bits and self.random.random() < 0.5) or (not forced and self.random.random() < 0.7):
                 guard = self.condition(lane_bit=bits.pop() if forced else None)
-                self.emit(f"SSY {join}")
-                skip = self.new_label("skip")
-                self.emit(f"{guard} BRA {skip}")
+                deeper = self.new_label("deeper")
+                self.emit(f"{guard} BRA {deeper}")
                 self.alu()
-                self.emit(f"SYNC {join}")
-                self.label(skip)
-            else:
-                self.emit(f"SSY {join}")
+                if self.random.random() < 0.15:
+                    self.emit(f"{self.guard(0.8)}EXIT")
+                self.emit(f"BRA {join}")
+                self.label(deeper)
         self.body(depth + levels, loops, self.random.randint(2, 6))
+        self.exit_path(depth + levels)
         for join in reversed(joins):
-            self.emit(f"SYNC {join}")
             self.label(join)
+            self.close()
             if self.random.random() < 0.3:
                 self.alu()
 
@@ -281,42 +326,57 @@ class Generator:
             self.emit(f"IADDI {counter}, {counter}, 1")
         else:
             self.emit(f"MOVI {counter}, {self.random.randint(1, 4)}")
-        self.emit(f"SSY {done}")
+        self.open()
         self.label(top)
         self.body(depth + 1, loops + 1, self.random.randint(2, 10))
+        # some lanes leave from the middle of the body, outside any inner construct, where no inner
+        # barrier counts them
+        if self.random.random() < 0.3:
+            self.emit(f"{self.condition()} BRA {done}")
+            self.body(depth + 1, loops + 1, self.random.randint(1, 3))
+        if self.random.random() < 0.2:
+            self.emit("YIELD")
         predicate = self.pred()
         self.emit(f"IADDI {counter}, {counter}, -1")
         self.emit(f"ISETPI.GT {predicate}, {counter}, 0")
         self.emit(f"@{predicate} BRA {top}")
-        self.emit(f"SYNC {done}")
         self.label(done)
+        self.close()
 
     def switch(self, depth, loops):
         index = len(self.switches)
-        cases = [self.new_label("case") for _ in range(self.random.randint(2, JUMP_ENTRIES))]
-        table = [self.random.choice(cases) for _ in range(JUMP_ENTRIES)]
+        # from two targets to one for each lane
+        many = self.random.random() < 0.25
+        count = self.random.randint(8, JUMP_ENTRIES) if many else self.random.randint(2, 4)
+        cases = [self.new_label("case") for _ in range(count)]
+        table = cases + [self.random.choice(cases) for _ in range(JUMP_ENTRIES - count)]
+        self.random.shuffle(table)
         self.switches.append(table)
         join = self.new_label("join")
-        self.emit(f"ANDI r{TARGET}, {self.reg()}, {JUMP_ENTRIES - 1}")
-        self.emit(f"SHLI r{TARGET}, r{TARGET}, 2")
-        self.emit(f"IADD r{TARGET}, r{TARGET}, r{WINDOW}")
+        if many and self.random.random() < 0.6:
+            self.emit(f"IADD r{TARGET}, r{LANE4}, r{WINDOW}")
+        else:
+            self.emit(f"ANDI r{TARGET}, {self.reg()}, {4 * JUMP_ENTRIES - 4}")
+            self.emit(f"IADD r{TARGET}, r{TARGET}, r{WINDOW}")
         self.emit(f"LD r{TARGET}, [r{TARGET} + {JUMP_TABLES + 4 * JUMP_ENTRIES * index}]")
         guard = self.condition() + " " if self.random.random() < 0.4 else ""
-        self.emit(f"SSY {join}")
+        self.open(guarded=depth > 0 and not loops and self.random.random() < 0.3)
         self.emit(f"{guard}BRX r{TARGET}")
         if guard:
             self.body(depth + 1, loops, self.random.randint(1, 4))
-        self.emit(f"SYNC {join}")
+        self.emit(f"BRA {join}")
         for case in cases:
             self.label(case)
-            self.body(depth + 1, loops, self.random.randint(1, 5))
+            self.next_path()
+            self.body(depth + 1, loops, self.random.randint(0 if many else 1, 5))
             self.exit_path(depth + 1)
-            self.emit(f"SYNC {join}")
+            self.emit(f"BRA {join}")
         self.label(join)
+        self.close()
 
     def item(self, depth, loops):
         kinds = dict(self.weights)
-        if depth >= self.max_depth:
+        if depth >= self.max_depth or self.nesting_room() < 2:
             for kind in NESTED:
                 kinds[kind] = 0
         if loops >= len(COUNTERS):
@@ -342,6 +402,8 @@ class Generator:
         elif kind == "barrier":
             self.emit("BAR")
             self.phase += 1
+        elif kind == "yield":
+            self.emit("YIELD")
         else:
             getattr(self, kind)()
 
@@ -371,9 +433,21 @@ class Generator:
             else:
                 self.emit(f"LI r{register}, {self.random.getrandbits(32):#x}")
 
+    def deadlock_check(self):
+        # a warp whose flag word is set deadlocks here, before any lane can have exited: its low lanes
+        # wait at B1 and then its high lanes at B0, and each barrier holds the other's lanes. These
+        # lines do not count against the budget, and in the other warps they leave r7 and p6 as the
+        # prologue does, so that the rest of the program runs as without them.
+        self.lines += [f"    LD r{TARGET}, [r{WINDOW} + {DEADLOCK_FLAG}]", f"    ISETPI.NE p6, r{TARGET}, 0",
+                       "    @!p6 BRA deadlock_skip", f"    ISETPI.LT p5, r{LANE4}, 64", "    BSSY B0",
+                       "    BSSY B1", "    @p5 BRA deadlock_low", "deadlock_wait:", "    BSYNC B0", "    EXIT",
+                       "deadlock_low:", "    BSYNC B1", "    EXIT", "deadlock_skip:"]
+
     def program(self):
         self.label("start")
         self.prologue()
+        if self.deadlock:
+            self.deadlock_check()
         if self.profile == "control" or self.random.random() < 0.3:
             self.deep(0, 0, self.random.randint(9, 12))
         while self.budget > 0:
@@ -426,6 +500,19 @@ class Generator:
                 launch["mask"] = self.random.getrandbits(32) or 1
         return order
 
+    def deadlock_warps(self, order, aims):
+        # a separate stream, as for the poison aims. Only a warp launched once, with live lanes on both
+        # sides of lane 16, and not named by a poison aim, deadlocks for certain.
+        if not self.deadlock:
+            return set()
+        choice = random.Random(self.seed * 7919 + 2)
+        launches = {}
+        for launch in order:
+            launches.setdefault(launch["warp"], []).append(launch)
+        fit = sorted(warp for warp, runs in launches.items()
+                     if len(runs) == 1 and runs[0]["mask"] & 0xFFFF and runs[0]["mask"] >> 16 and warp not in aims)
+        return set(choice.sample(fit, min(len(fit), choice.randint(1, 3))))
+
     def poison_aims(self, order):
         # a separate stream, so that the program of a seed is the same with or without aims. The first aim
         # lies in the prologue, which every warp runs, and the others may lie past the end of a warp.
@@ -443,8 +530,9 @@ class Generator:
         self.program()
         order = self.launches()
         aims = self.poison_aims(order)
+        deadlocked = self.deadlock_warps(order, aims)
         out.write(f"# random program, seed {self.seed}, {self.profile} profile, {len(self.data)} data registers\n")
-        out.write(f".config stall={self.stall}\n")
+        out.write(f".config stall={self.stall} yield_quantum={self.quantum}\n")
         for warp, (access, half) in sorted(aims.items()):
             out.write(f".poison warp={warp} access={access} half={half}\n")
         out.write(".org 0x100\n")
@@ -458,6 +546,8 @@ class Generator:
             window = WINDOW_BASE + warp * WINDOW_BYTES
             shared = SHARED_BASE + launch["cta"] * SHARED_BYTES
             out.write(f".data {window + OWN_SLOT:#x}\n    .word {shared + SLOT_BYTES * launch['member']:#x}\n")
+            if self.deadlock:
+                out.write(f".data {window + DEADLOCK_FLAG:#x}\n    .word {int(warp in deadlocked)}\n")
             neighbours = [shared + SLOT_BYTES * ((launch["member"] + 1 + index) % launch["size"])
                           for index in range(NEIGHBOURS)]
             out.write(f".data {window + NEIGHBOUR_SLOTS:#x}\n    .word {', '.join(f'{value:#x}' for value in neighbours)}\n")
@@ -481,7 +571,9 @@ class Generator:
             out.write(f".window warp={warp} base={window:#x} limit={window + WINDOW_BYTES:#x}\n")
             shared = SHARED_BASE + launch["cta"] * SHARED_BYTES
             out.write(f".window warp={warp} base={shared:#x} limit={shared + SHARED_BYTES:#x}\n")
-            if warp not in aims:
+            if warp in deadlocked:
+                out.write(f".expect_trap warp={warp} cause=14 pc=deadlock_wait\n")
+            elif warp not in aims:
                 out.write(f".expect_exit warp={warp}\n")
 
 
@@ -491,8 +583,10 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--poison", action="store_true",
                         help="answer a few loads and stores of some warps with poison")
+    parser.add_argument("--deadlock", action="store_true",
+                        help="make one to three warps trap with a convergence deadlock after the prologue")
     args = parser.parse_args()
-    generator = Generator(args.seed, args.poison)
+    generator = Generator(args.seed, args.poison, args.deadlock)
     with open(args.output, "w", encoding="utf-8") as out:
         generator.write(out)
     return 0
