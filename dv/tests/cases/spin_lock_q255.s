@@ -1,7 +1,7 @@
 # lane 5 releases a flag by a store while the other lanes of its warp spin on a
-# load of it. The spinners run first and leave the loop only after the quantum
-# of 255 taken backward branches hands the warp to lane 5, so each spinner loads
-# the flag 256 times, and then reads the word lane 5 stored before the flag.
+# load of it. The spinners run first. Their taken backward branches reach the
+# quantum (255 here) with lane 5 runnable, so the warp switches to lane 5, and each
+# spinner loads the flag 256 times and then reads the word lane 5 stored before it.
 .config yield_quantum=255
 .org 0x100
 start:
