@@ -43,9 +43,9 @@ join:
     ST r3, [r2 + 0x180]
     EXIT
 .launch warp=8 entry=start regs=8
-.launch warp=40 entry=start regs=8
+.launch warp=41 entry=start regs=8
 .expect_trap warp=8 cause=4 pc=case2+4
-.expect_trap warp=40 cause=4 pc=case2+4
+.expect_trap warp=41 cause=4 pc=case2+4
 .expect_mem addr=0x10080100 value=0x100
 .expect_mem addr=0x10080104 value=0x201
 .expect_mem addr=0x10080108 value=0
@@ -56,6 +56,6 @@ join:
 .expect_mem addr=0x10080178 value=0
 .expect_mem addr=0x1008017c value=0
 .expect_mem addr=0x10080180 value=0
-.expect_mem addr=0x10280100 value=0x100
-.expect_mem addr=0x10280174 value=0x21d
-.expect_mem addr=0x10280178 value=0
+.expect_mem addr=0x10290100 value=0x100
+.expect_mem addr=0x10290174 value=0x21d
+.expect_mem addr=0x10290178 value=0

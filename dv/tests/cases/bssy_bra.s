@@ -23,8 +23,8 @@ join:
     ISETPI.LT p1, r15, 12
     @p1 BRA loop
     EXIT
-.launch warp=0 count=3 entry=start regs=8
-.launch warp=24 count=3 entry=start regs=8
+.launch warp=0 count=3 entry=start regs=16
+.launch warp=24 count=3 entry=start regs=16
 .expect_exit warp=0
 .expect_exit warp=2
 .expect_exit warp=24

@@ -50,18 +50,18 @@ join:
     BSYNC B0
     ST r7, [r2 + 0x280]
     EXIT
-.launch warp=0 entry=start regs=8
-.launch warp=1 entry=start regs=8
-.launch warp=2 entry=start regs=8
-.launch warp=3 entry=start regs=8
-.launch warp=4 entry=start regs=8
-.launch warp=24 entry=start regs=8
-.launch warp=25 entry=start regs=8
-.launch warp=26 entry=start regs=8
-.launch warp=27 entry=start regs=8
-.launch warp=28 entry=start regs=8
-.launch warp=10 entry=start regs=8
-.launch warp=34 entry=start regs=8
+.launch warp=0 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=1 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=2 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=3 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=4 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=24 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
+.launch warp=25 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
+.launch warp=26 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
+.launch warp=27 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
+.launch warp=28 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
+.launch warp=10 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
+.launch warp=34 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
 .expect_mem addr=0x10000100 value=0
 .expect_mem addr=0x1000017c value=31
 .expect_mem addr=0x10010100 value=0

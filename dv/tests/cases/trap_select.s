@@ -61,30 +61,30 @@ join:
     BSYNC B0
     ST r7, [r2 + 0x280]
     EXIT
-.launch warp=0 entry=start regs=8
-.launch warp=1 entry=start regs=8
-.launch warp=2 entry=start regs=8
-.launch warp=3 entry=start regs=8
-.launch warp=4 entry=start regs=8
-.launch warp=5 entry=start regs=8
-.launch warp=6 entry=start regs=8
-.launch warp=7 entry=start regs=8
-.launch warp=8 entry=start regs=8
-.launch warp=9 entry=start regs=8
-.launch warp=24 entry=start regs=8
-.launch warp=25 entry=start regs=8
-.launch warp=26 entry=start regs=8
-.launch warp=27 entry=start regs=8
-.launch warp=28 entry=start regs=8
-.launch warp=29 entry=start regs=8
-.launch warp=30 entry=start regs=8
-.launch warp=31 entry=start regs=8
-.launch warp=32 entry=start regs=8
-.launch warp=33 entry=start regs=8
-.launch warp=10 entry=start regs=8
-.launch warp=11 entry=start regs=8
-.launch warp=34 entry=start regs=8
-.launch warp=35 entry=start regs=8
+.launch warp=0 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=1 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=2 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=3 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=4 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=5 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=6 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=7 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=8 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=9 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=24 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=25 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=26 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=27 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=28 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=29 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=30 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=31 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=32 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=33 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=10 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=11 cta=0x50 barrier=0 cta_warps=12 entry=start regs=8
+.launch warp=34 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
+.launch warp=35 cta=0x51 barrier=1 cta_warps=12 entry=start regs=8
 .expect_trap warp=0 cause=11 pc=fault
 .expect_trap warp=1 cause=11 pc=fault
 .expect_trap warp=2 cause=11 pc=fault
