@@ -346,8 +346,9 @@ class Generator:
     def switch(self, depth, loops):
         index = len(self.switches)
         # from two targets to one for each lane
-        many = self.random.random() < 0.25
-        count = self.random.randint(8, JUMP_ENTRIES) if many else self.random.randint(2, 4)
+        many = self.random.random() < 0.35
+        count = self.random.choice([self.random.randint(8, JUMP_ENTRIES), JUMP_ENTRIES]) if many else \
+            self.random.randint(2, 4)
         cases = [self.new_label("case") for _ in range(count)]
         table = cases + [self.random.choice(cases) for _ in range(JUMP_ENTRIES - count)]
         self.random.shuffle(table)
