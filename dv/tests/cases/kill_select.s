@@ -1,9 +1,11 @@
 # two groups of each warp yield to each other twenty times, so the warp makes a
-# group selection every few cycles. Ten warps are killed 1 to 10 cycles after
-# the first YIELD issues, each at its own delay, so that the kills land at
-# different points of the selection it makes. The branch that splits the warp
-# waits for a load of the word that the first store wrote, so that store has
-# been performed before the YIELD. Two other warps run to the end.
+# group selection every few cycles. In ten warps a load from outside the window
+# comes before the loop, and its poisoned result is held until the first YIELD
+# issues and then returned 1 to 10 cycles later, each warp at its own delay, so
+# that the trap lands at different points of the selection that the YIELD
+# starts. Each of those warps keeps the older store, and its stores in the
+# loop, all younger than the load, have no effect. Two other warps load from
+# their window and run to the end.
 .config stall=0
 .config kill_warp=0 kill_label=first_yield kill_delay=1
 .config kill_warp=1 kill_label=first_yield kill_delay=2
@@ -16,7 +18,15 @@
 .config kill_warp=27 kill_label=first_yield kill_delay=9
 .config kill_warp=28 kill_label=first_yield kill_delay=10
 .org 0x100
+clean:
+    LI r9, 0x10000000
+    S2R r1, warpid
+    SHLI r1, r1, 16
+    IADD r9, r9, r1
+    BRA common
 start:
+    MOVI r9, 0
+common:
     LI r0, 0x10000000
     S2R r1, warpid
     SHLI r1, r1, 16
@@ -25,9 +35,10 @@ start:
     SHLI r2, r1, 2
     IADD r2, r2, r0
     ST r1, [r2 + 0x100]
-    LD r4, [r2 + 0x100]
+fault:
+    LD r4, [r9 + 0]
     MOVI r7, 0
-    ISETPI.LT p0, r4, 16
+    ISETPI.LT p0, r1, 16
     BSSY B0
     @p0 BRA first_yield
     YIELD
@@ -50,38 +61,40 @@ join:
     BSYNC B0
     ST r7, [r2 + 0x280]
     EXIT
-.launch warp=0 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=1 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=2 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=3 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=4 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=24 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.launch warp=25 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.launch warp=26 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.launch warp=27 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.launch warp=28 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.launch warp=10 cta=0x60 barrier=0 cta_warps=6 entry=start regs=8
-.launch warp=34 cta=0x61 barrier=1 cta_warps=6 entry=start regs=8
-.expect_mem addr=0x10000100 value=0
+.launch warp=0 cta=0x60 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=1 cta=0x60 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=2 cta=0x60 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=3 cta=0x60 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=4 cta=0x60 barrier=0 cta_warps=6 entry=start regs=16
+.launch warp=10 cta=0x60 barrier=0 cta_warps=6 entry=clean regs=16
+.launch warp=24 cta=0x61 barrier=1 cta_warps=6 entry=start regs=16
+.launch warp=25 cta=0x61 barrier=1 cta_warps=6 entry=start regs=16
+.launch warp=26 cta=0x61 barrier=1 cta_warps=6 entry=start regs=16
+.launch warp=27 cta=0x61 barrier=1 cta_warps=6 entry=start regs=16
+.launch warp=28 cta=0x61 barrier=1 cta_warps=6 entry=start regs=16
+.launch warp=34 cta=0x61 barrier=1 cta_warps=6 entry=clean regs=16
+.expect_trap warp=0 cause=11 pc=fault
+.expect_trap warp=1 cause=11 pc=fault
+.expect_trap warp=2 cause=11 pc=fault
+.expect_trap warp=3 cause=11 pc=fault
+.expect_trap warp=4 cause=11 pc=fault
+.expect_trap warp=24 cause=11 pc=fault
+.expect_trap warp=25 cause=11 pc=fault
+.expect_trap warp=26 cause=11 pc=fault
+.expect_trap warp=27 cause=11 pc=fault
+.expect_trap warp=28 cause=11 pc=fault
 .expect_mem addr=0x1000017c value=31
-.expect_mem addr=0x10010100 value=0
-.expect_mem addr=0x1001017c value=31
-.expect_mem addr=0x10020100 value=0
-.expect_mem addr=0x1002017c value=31
-.expect_mem addr=0x10030100 value=0
+.expect_mem addr=0x10000200 value=0
+.expect_mem addr=0x100002fc value=0
 .expect_mem addr=0x1003017c value=31
-.expect_mem addr=0x10040100 value=0
-.expect_mem addr=0x1004017c value=31
-.expect_mem addr=0x10180100 value=0
-.expect_mem addr=0x1018017c value=31
-.expect_mem addr=0x10190100 value=0
+.expect_mem addr=0x10030200 value=0
+.expect_mem addr=0x100302fc value=0
 .expect_mem addr=0x1019017c value=31
-.expect_mem addr=0x101a0100 value=0
-.expect_mem addr=0x101a017c value=31
-.expect_mem addr=0x101b0100 value=0
-.expect_mem addr=0x101b017c value=31
-.expect_mem addr=0x101c0100 value=0
+.expect_mem addr=0x10190200 value=0
+.expect_mem addr=0x101902fc value=0
 .expect_mem addr=0x101c017c value=31
+.expect_mem addr=0x101c0200 value=0
+.expect_mem addr=0x101c02fc value=0
 .expect_mem addr=0x100a017c value=31
 .expect_mem addr=0x100a0200 value=20
 .expect_mem addr=0x100a02fc value=20

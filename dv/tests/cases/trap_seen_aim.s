@@ -6,7 +6,7 @@
 # and a squashed instruction that acted would have time to set a barrier, park lanes, switch groups
 # or fetch. A branch target, a switch target and the line after a partial EXIT lie in lines that
 # nothing else fetches.
-.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 aim=0xf
+.config stall=0 serial=1 fetch_min=8 fetch_max=8 lsu_min=100 lsu_max=100 aim=0x1f
 
 .macro LOADS
     S2R r2, warpid
