@@ -311,7 +311,7 @@ class Assembler:
                     raise AsmError(f"line {line_no}: unknown launch field '{key}'")
             self.directives.append((line_no, name[1:], rest))
         elif name in (".config", ".expect_trap", ".expect_mem", ".expect_exit", ".window", ".fetch_error",
-                      ".poison"):
+                      ".poison", ".watchdog_meet"):
             self.directives.append((line_no, name[1:], rest))
         else:
             raise AsmError(f"line {line_no}: unknown directive {name}")
