@@ -1,8 +1,9 @@
 # branches taken or not taken by every lane of the running group, in the whole
 # warp, in a partial launch and inside a divergent branch: BRA with a guard true
-# or false in every lane, a uniform backward loop, BRX and EXIT with an empty
-# lane mask, and a BRX whose guard is true only in exited lanes. The BRX
-# register holds a misaligned address, which must never be taken.
+# or false in every lane, a uniform backward loop, BRX, EXIT and YIELD with an
+# empty lane mask, a YIELD of the only group with a partial lane mask, and a BRX
+# whose guard is true only in exited lanes. The BRX register holds a misaligned
+# address, which must never be taken.
 .org 0x100
 start:
     LI r0, 0x10000000
@@ -34,6 +35,8 @@ plain:
     @p4 EXIT
     @p4 BRX r6
     @!p0 EXIT
+    @p1 YIELD
+    @p5 YIELD
 
     MOVI r7, 3
 back:
