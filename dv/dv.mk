@@ -106,8 +106,10 @@ $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
-# and a kill that follows the exit event of its warp
-DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill
+# a kill that follows the exit event of its warp, and the group switches of the control flow
+DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_q255 spin_lock_ifelse spin_lock_ifelse_q255 \
+  branch_uniform brx_unique brx_misaligned bsync_pass exit_release deadlock yield_pair bsync_pair quantum_write \
+  kill_select trap_select
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
@@ -210,7 +212,7 @@ dv-top-first-pick-half: $(DV_SIM_HALF) $(DV_BUILD)/first_pick.img
 TESTS += dv-top-first-pick-half
 
 # the issue-stage cases of the design review without random stalls, so results meet in the cycles the cases name
-DV_ISSUE_CASES := cancel_livelock entry_wrap ssy_bra
+DV_ISSUE_CASES := cancel_livelock entry_wrap bssy_bra
 
 dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_ISSUE_CASES)))
 	@status=0; for name in $(DV_ISSUE_CASES); do \
@@ -221,7 +223,7 @@ dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(D
 TESTS += dv-top-issue-cases
 
 # trap precision and squashed dispatches, and two warps that request a trap in one cycle, at both rates
-DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_spill trap_young_spill squash_port sfu_drop trap_watchdog_store lsu_discard \
+DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_brx trap_young_switch squash_port sfu_drop trap_watchdog_store lsu_discard \
   trap_seen_aim sfu_corner trap_pair trap_pair_cross
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
@@ -234,7 +236,7 @@ TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 # loads and stores that pass each other's results, their discard after a fault and their withdrawal under the
 # watchdog, at both rates
 DV_STORE_DIRECTED := store_load_order trap_load_stores trap_store_load poison_store_halves trap_kill_stores \
-  spill_store_order store_poison_meet trap_watchdog_poison watchdog_port_hold
+  switch_store_order store_poison_meet trap_watchdog_poison watchdog_port_hold
 
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 
@@ -254,12 +256,14 @@ dv-top-reset_discard-half: $(DV_SIM_HALF) $(DV_BUILD)/reset_discard.img
 .PHONY: dv-top-reset_discard dv-top-reset_discard-half
 TESTS += dv-top-reset_discard dv-top-reset_discard-half
 
-# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, and DV_RAND_POISON=1
-# answers a few loads and stores of some warps with poison
+# random programs from a seed, a few in CI; DV_RAND_SEEDS or DV_RAND_HALF_SEEDS runs others, DV_RAND_POISON=1
+# answers a few loads and stores of some warps with poison, and DV_RAND_DEADLOCK=1 makes a few warps trap with a
+# convergence deadlock
 DV_RAND_SEEDS ?= 1 2 3
 DV_RAND_HALF_SEEDS ?= 4 5 6
 DV_RAND_POISON ?=
-DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py $(if $(DV_RAND_POISON),--poison)
+DV_RAND_DEADLOCK ?=
+DV_RAND_GEN := $(DV_PYTHON) dv/scripts/rand_program.py $(if $(DV_RAND_POISON),--poison) $(if $(DV_RAND_DEADLOCK),--deadlock)
 
 define dv_rand_rule
 $(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py
