@@ -599,8 +599,7 @@ waits at a BAR, which the scheduler treats as a long wait.
        does not stop after them.
      -
 
-The steps follow the Instruction set specification. BSSY writes the lane mask
-into its barrier. BSYNC forms the arriving lanes (lane mask and barrier), the
+The steps follow the Instruction set specification. BSSY writes the lane mask and the lanes waiting at the barrier into it. BSYNC forms the arriving lanes (lane mask and barrier), the
 lanes waiting at that barrier (waiting lanes whose 4-bit barrier matches) and
 the release condition, which is that the barrier less the exited lanes, the
 lanes waiting at that barrier and the arriving lanes is empty. Lanes that wait

@@ -208,7 +208,8 @@ when the running group keeps its mask and fetches from there. A thread that is
 parked keeps its PC and becomes runnable.
 
 BSSY Bb
-   Sets Bb to the lane mask and continues at PC + 8.
+   Sets Bb to the lane mask and the lanes that wait at Bb, and continues at
+   PC + 8. Lanes that wait at Bb therefore stay in it.
 
 BSYNC Bb
    The lanes of the lane mask that are in Bb arrive at Bb, and the other lanes

@@ -182,11 +182,12 @@ module orw_simt_exec
         x_done        = 1'b1;
         x_complete    = 1'b1;
         unique case (x_op_q.step)
+          // lanes still waiting at the barrier stay in it, so a release frees them with the rest
           StepBssy: begin
             x_state_we = 1'b1;
             for (int b = 0; b < Barriers; b++) begin
               if (op_barrier[b]) begin
-                x_barrier_d[b] = lanes;
+                x_barrier_d[b] = lanes | waiting_at[b];
               end
             end
           end
