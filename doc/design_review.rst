@@ -725,3 +725,10 @@ in double back quotes.
      - YIELD with an empty lane mask continues at PC + 8. The watchdog record names the address
        after the pending control instruction.
      - ``test-simt``, ``dv-top-trap_watchdog_poison``
+   * - C22
+     - BSSY B0 while lanes still wait at B0 left them out of the new mask, so a later release
+       freed lanes that the barrier no longer held, and the released mask was not the BSSY mask
+       less the exited lanes.
+     - low
+     - BSSY writes the lane mask and the lanes waiting at the barrier.
+     - ``simt_release_mask_a``, ``test-simt``
