@@ -11,27 +11,28 @@ struct OpcodeInfo {
 };
 
 const OpcodeInfo kOpcodes[] = {
-    {kNop, kFmtNone, "NOP"},       {kSsy, kFmtOffset, "SSY"},     {kBra, kFmtOffset, "BRA"},
-    {kBrx, kFmtA, "BRX"},          {kSync, kFmtOffset, "SYNC"},   {kBar, kFmtNone, "BAR"},
-    {kExit, kFmtNone, "EXIT"},     {kIadd, kFmtR2, "IADD"},       {kIsub, kFmtR2, "ISUB"},
-    {kAnd, kFmtR2, "AND"},         {kOr, kFmtR2, "OR"},           {kXor, kFmtR2, "XOR"},
-    {kShl, kFmtR2, "SHL"},         {kShr, kFmtR2, "SHR"},         {kSra, kFmtR2, "SRA"},
-    {kImin, kFmtR2, "IMIN"},       {kImax, kFmtR2, "IMAX"},       {kMov, kFmtR1, "MOV"},
-    {kSel, kFmtSel, "SEL"},        {kIsetp, kFmtP2, "ISETP"},     {kIabs, kFmtR1, "IABS"},
-    {kMovhi, kFmtDI, "MOVHI"},     {kS2r, kFmtS2R, "S2R"},        {kIaddi, kFmtRI, "IADDI"},
-    {kAndi, kFmtRI, "ANDI"},       {kOri, kFmtRI, "ORI"},         {kXori, kFmtRI, "XORI"},
-    {kShli, kFmtRI, "SHLI"},       {kShri, kFmtRI, "SHRI"},       {kSrai, kFmtRI, "SRAI"},
-    {kImini, kFmtRI, "IMINI"},     {kImaxi, kFmtRI, "IMAXI"},     {kMovi, kFmtDI, "MOVI"},
-    {kIsetpi, kFmtP1I, "ISETPI"},  {kImul, kFmtR2, "IMUL"},       {kImad, kFmtR3, "IMAD"},
-    {kImulhi, kFmtR2, "IMULHI"},   {kFadd, kFmtR2, "FADD"},       {kFmul, kFmtR2, "FMUL"},
-    {kFfma, kFmtR3, "FFMA"},       {kFsetp, kFmtP2, "FSETP"},     {kF2i, kFmtR1, "F2I"},
-    {kI2f, kFmtR1, "I2F"},         {kImuli, kFmtRI, "IMULI"},     {kRcp, kFmtR1, "RCP"},
-    {kSqrt, kFmtR1, "SQRT"},       {kSin, kFmtR1, "SIN"},         {kCos, kFmtR1, "COS"},
-    {kEx2, kFmtR1, "EX2"},         {kLg2, kFmtR1, "LG2"},         {kVadd8, kFmtR2, "VADD8"},
-    {kVsub8, kFmtR2, "VSUB8"},     {kVadd16, kFmtR2, "VADD16"},   {kVsub16, kFmtR2, "VSUB16"},
-    {kVadds16, kFmtR2, "VADDS16"}, {kVsubs16, kFmtR2, "VSUBS16"}, {kVabsd8, kFmtR2, "VABSD8"},
-    {kVmin8, kFmtR2, "VMIN8"},     {kVmax8, kFmtR2, "VMAX8"},     {kVavg8, kFmtR2, "VAVG8"},
-    {kVmul16, kFmtR2, "VMUL16"},   {kLd, kFmtRI, "LD"},           {kSt, kFmtStore, "ST"},
+    {kNop, kFmtNone, "NOP"},        {kBssy, kFmtBarrier, "BSSY"},   {kBra, kFmtOffset, "BRA"},
+    {kBrx, kFmtA, "BRX"},           {kBsync, kFmtBarrier, "BSYNC"}, {kBar, kFmtNone, "BAR"},
+    {kExit, kFmtNone, "EXIT"},      {kYield, kFmtNone, "YIELD"},    {kIadd, kFmtR2, "IADD"},
+    {kIsub, kFmtR2, "ISUB"},        {kAnd, kFmtR2, "AND"},          {kOr, kFmtR2, "OR"},
+    {kXor, kFmtR2, "XOR"},          {kShl, kFmtR2, "SHL"},          {kShr, kFmtR2, "SHR"},
+    {kSra, kFmtR2, "SRA"},          {kImin, kFmtR2, "IMIN"},        {kImax, kFmtR2, "IMAX"},
+    {kMov, kFmtR1, "MOV"},          {kSel, kFmtSel, "SEL"},         {kIsetp, kFmtP2, "ISETP"},
+    {kIabs, kFmtR1, "IABS"},        {kMovhi, kFmtDI, "MOVHI"},      {kS2r, kFmtS2R, "S2R"},
+    {kIaddi, kFmtRI, "IADDI"},      {kAndi, kFmtRI, "ANDI"},        {kOri, kFmtRI, "ORI"},
+    {kXori, kFmtRI, "XORI"},        {kShli, kFmtRI, "SHLI"},        {kShri, kFmtRI, "SHRI"},
+    {kSrai, kFmtRI, "SRAI"},        {kImini, kFmtRI, "IMINI"},      {kImaxi, kFmtRI, "IMAXI"},
+    {kMovi, kFmtDI, "MOVI"},        {kIsetpi, kFmtP1I, "ISETPI"},   {kImul, kFmtR2, "IMUL"},
+    {kImad, kFmtR3, "IMAD"},        {kImulhi, kFmtR2, "IMULHI"},    {kFadd, kFmtR2, "FADD"},
+    {kFmul, kFmtR2, "FMUL"},        {kFfma, kFmtR3, "FFMA"},        {kFsetp, kFmtP2, "FSETP"},
+    {kF2i, kFmtR1, "F2I"},          {kI2f, kFmtR1, "I2F"},          {kImuli, kFmtRI, "IMULI"},
+    {kRcp, kFmtR1, "RCP"},          {kSqrt, kFmtR1, "SQRT"},        {kSin, kFmtR1, "SIN"},
+    {kCos, kFmtR1, "COS"},          {kEx2, kFmtR1, "EX2"},          {kLg2, kFmtR1, "LG2"},
+    {kVadd8, kFmtR2, "VADD8"},      {kVsub8, kFmtR2, "VSUB8"},      {kVadd16, kFmtR2, "VADD16"},
+    {kVsub16, kFmtR2, "VSUB16"},    {kVadds16, kFmtR2, "VADDS16"},  {kVsubs16, kFmtR2, "VSUBS16"},
+    {kVabsd8, kFmtR2, "VABSD8"},    {kVmin8, kFmtR2, "VMIN8"},      {kVmax8, kFmtR2, "VMAX8"},
+    {kVavg8, kFmtR2, "VAVG8"},      {kVmul16, kFmtR2, "VMUL16"},    {kLd, kFmtRI, "LD"},
+    {kSt, kFmtStore, "ST"},
 };
 
 constexpr uint64_t field(int lsb, int width) { return ((uint64_t{1} << width) - 1) << lsb; }
@@ -39,6 +40,7 @@ constexpr uint64_t field(int lsb, int width) { return ((uint64_t{1} << width) - 
 constexpr uint64_t kOpcodeBits = field(0, 8);
 constexpr uint64_t kGuardBits = field(8, 4);
 constexpr uint64_t kDstBits = field(12, 8);
+constexpr uint64_t kBarrierBits = field(12, 4);
 constexpr uint64_t kSrcABits = field(20, 8);
 constexpr uint64_t kSrcBBits = field(28, 8);
 constexpr uint64_t kSrcCBits = field(36, 8);
@@ -69,11 +71,11 @@ const char *opcode_name(uint8_t opcode) {
 }
 
 const char *cause_name(uint8_t cause) {
-  static const char *const kNames[] = {"none",           "illegal encoding",      "register range",
-                                       "pc window",      "misaligned pc",         "fetch error",
-                                       "stack underflow", "mismatched reconvergence", "spill limit",
+  static const char *const kNames[] = {"none",           "illegal encoding", "register range",
+                                       "pc window",      "misaligned pc",    "fetch error",
+                                       "reserved",       "reserved",         "reserved",
                                        "barrier partial mask", "barrier timeout", "poisoned result",
-                                       "watchdog",       "launch error"};
+                                       "watchdog",       "launch error",     "convergence deadlock"};
   return cause < sizeof(kNames) / sizeof(kNames[0]) ? kNames[cause] : "?";
 }
 
@@ -125,6 +127,10 @@ Decoded decode(uint64_t word) {
     case kFmtOffset:
       allowed |= kImmBits;
       immediate();
+      break;
+    case kFmtBarrier:
+      allowed |= kBarrierBits;
+      inst.barrier = static_cast<uint8_t>(bits(word, 12, 4));
       break;
     case kFmtA:
       allowed |= kSrcABits | kHintABits;

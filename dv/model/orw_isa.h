@@ -11,9 +11,8 @@ constexpr int kWarpsPerPartition = 24;
 constexpr int kPartitionRows = 1024;
 constexpr int kMaxRegs = 256;
 constexpr int kBarriers = 16;
-constexpr int kStackOnChip = 8;
-constexpr int kSpillEntries = 4;
-constexpr int kSpillBlockBytes = 32;
+constexpr int kConvergenceBarriers = 16;
+constexpr uint32_t kYieldQuantumReset = 0x40u;
 constexpr uint32_t kCanonicalNan = 0x7FC00000u;
 constexpr uint32_t kFullMask = 0xFFFFFFFFu;
 
@@ -24,14 +23,12 @@ enum Cause : uint8_t {
   kCausePcWindow = 3,
   kCausePcMisaligned = 4,
   kCauseFetchError = 5,
-  kCauseStackUnderflow = 6,
-  kCauseReconvMismatch = 7,
-  kCauseSpillLimit = 8,
   kCauseBarrierPartial = 9,
   kCauseBarrierTimeout = 10,
   kCausePoison = 11,
   kCauseWatchdog = 12,
   kCauseLaunchError = 13,
+  kCauseDeadlock = 14,
 };
 
 enum Port : uint8_t { kPortAlu = 0, kPortFma = 1, kPortSfu = 2, kPortLsu = 3, kPortMedia = 4, kPortCtrl = 5 };
@@ -39,6 +36,7 @@ enum Port : uint8_t { kPortAlu = 0, kPortFma = 1, kPortSfu = 2, kPortLsu = 3, kP
 enum Format : uint8_t {
   kFmtNone,
   kFmtOffset,
+  kFmtBarrier,
   kFmtA,
   kFmtR1,
   kFmtR2,
@@ -53,7 +51,7 @@ enum Format : uint8_t {
 };
 
 enum Opcode : uint8_t {
-  kNop = 0x00, kSsy = 0x01, kBra = 0x02, kBrx = 0x03, kSync = 0x04, kBar = 0x05, kExit = 0x06,
+  kNop = 0x00, kBssy = 0x01, kBra = 0x02, kBrx = 0x03, kBsync = 0x04, kBar = 0x05, kExit = 0x06, kYield = 0x07,
   kIadd = 0x10, kIsub = 0x11, kAnd = 0x12, kOr = 0x13, kXor = 0x14, kShl = 0x15, kShr = 0x16,
   kSra = 0x17, kImin = 0x18, kImax = 0x19, kMov = 0x1a, kSel = 0x1b, kIsetp = 0x1c, kIabs = 0x1d,
   kMovhi = 0x1e, kS2r = 0x1f, kIaddi = 0x20, kAndi = 0x22, kOri = 0x23, kXori = 0x24, kShli = 0x25,
@@ -86,6 +84,7 @@ struct Decoded {
   uint8_t pred_src = 0;
   bool imm_valid = false;
   uint16_t imm = 0;
+  uint8_t barrier = 0;
   uint8_t hint[4] = {0, 0, 0, 0};
 };
 

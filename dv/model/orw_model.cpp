@@ -6,7 +6,10 @@
 
 namespace orw {
 
-Model::Model(const Workload &workload) : workload(workload), memory(workload.memory) {}
+Model::Model(const Workload &workload)
+    : workload(workload),
+      yield_quantum(workload.yield_quantum >= 0 ? static_cast<uint32_t>(workload.yield_quantum) : kYieldQuantumReset),
+      memory(workload.memory) {}
 
 uint32_t Model::read_word(uint32_t addr) const {
   const auto found = memory.find(addr);
@@ -15,10 +18,8 @@ uint32_t Model::read_word(uint32_t addr) const {
 
 bool Model::launch(const Launch &launch, bool slot_busy, TrapRecord *error) {
   const bool bad = slot_busy || launch.warp >= kWarps || launch.reg_count == 0 || launch.reg_count > kMaxRegs ||
-                   launch.reg_base + launch.reg_count > kPartitionRows || launch.stack_base % kSpillBlockBytes != 0 ||
-                   launch.stack_base > launch.stack_limit ||
-                   launch.cta_warps == 0 || launch.cta_warps > kWarps || launch.mask == 0 ||
-                   launch.barrier >= kBarriers ||
+                   launch.reg_base + launch.reg_count > kPartitionRows || launch.cta_warps == 0 ||
+                   launch.cta_warps > kWarps || launch.mask == 0 || launch.barrier >= kBarriers ||
                    (barriers_[launch.barrier].active &&
                     (barriers_[launch.barrier].cta != launch.cta ||
                      barriers_[launch.barrier].launched >= barriers_[launch.barrier].cta_warps ||
@@ -38,19 +39,10 @@ bool Model::launch(const Launch &launch, bool slot_busy, TrapRecord *error) {
   warp.launch = launch;
   warp.pc = launch.start_pc;
   warp.active = launch.mask;
+  warp.exited = ~launch.mask;
+  warp.quantum = (yield_quantum & 0xFFu) ? yield_quantum & 0xFFu : 1u;
   warp.regs.assign(launch.reg_count, {});
-  warp.backing_store_reserved = true;
   return true;
-}
-
-void Model::release_backing_store(uint32_t warp) {
-  if (warp < kWarps) warps[warp].backing_store_reserved = false;
-}
-
-bool Model::in_backing_store(uint32_t addr) const {
-  for (const auto &warp : warps)
-    if (warp.backing_store_reserved && addr >= warp.launch.stack_base && addr < warp.launch.stack_limit) return true;
-  return false;
 }
 
 // lanes in reverse, so that the oldest word of an address written by two lanes comes back
@@ -64,17 +56,11 @@ void Model::undo_store(const Step &step) {
   }
 }
 
-uint32_t Model::spill_depth_limit(const WarpState &warp) const {
-  const uint32_t blocks = (warp.launch.stack_limit - warp.launch.stack_base) / kSpillBlockBytes;
-  return kStackOnChip + kSpillEntries * blocks;
-}
-
 void Model::end_warp(WarpState &warp, bool trapped, uint32_t cause) {
   warp.ended = true;
   warp.trapped = trapped;
   warp.at_barrier = false;
   exits.push_back({warp.launch.warp, warp.launch.cta, trapped, cause});
-  if (!release_on_pulse) warp.backing_store_reserved = false;
   BarrierOwner &owner = barriers_[warp.launch.barrier];
   if (owner.active && owner.cta == warp.launch.cta && ++owner.ended >= owner.cta_warps) owner.active = false;
 }
@@ -84,57 +70,82 @@ void Model::trap(WarpState &warp, Step &step, uint32_t cause, uint32_t mask) {
   step.cause = cause;
   step.ended = true;
   traps.push_back({warp.launch.warp, warp.launch.cta, step.pc, cause, mask});
-  warp.backing_store_defined = false;
   end_warp(warp, true, cause);
 }
 
-bool Model::push(WarpState &warp, Step &step, bool diverge, uint32_t pc, uint32_t mask) {
-  if (diverge && !warp.stack.empty() && warp.stack.back().diverge && warp.stack.back().pc == pc) {
-    warp.stack.back().mask |= mask;
-    return true;
-  }
-  if (warp.stack.size() >= spill_depth_limit(warp)) {
-    trap(warp, step, kCauseSpillLimit, step.mask);
-    return false;
-  }
-  // a push onto eight on-chip entries first spills the bottom four as the next block
-  if (warp.on_chip == static_cast<uint32_t>(kStackOnChip)) {
-    warp.blocks.push_back({false, warp.spilled});
-    ++warp.spilled;
-    warp.on_chip -= kSpillEntries;
-  }
-  ++warp.on_chip;
-  warp.stack.push_back({diverge, pc, mask});
-  if (warp.stack.size() > warp.max_depth) warp.max_depth = static_cast<uint32_t>(warp.stack.size());
-  return true;
+void Model::park(WarpState &warp, uint32_t lanes, uint32_t pc) {
+  warp.runnable |= lanes;
+  for (int lane = 0; lane < kLanes; ++lane)
+    if (lanes >> lane & 1u) warp.thread_pc[lane] = pc;
 }
 
-// a pop that empties the on-chip entries while blocks are spilled fills the last block
-void Model::pop(WarpState &warp) {
-  warp.stack.pop_back();
-  --warp.on_chip;
-  if (warp.on_chip == 0 && warp.spilled > 0) {
-    --warp.spilled;
-    warp.blocks.push_back({true, warp.spilled});
-    warp.on_chip = kSpillEntries;
+// every barrier with waiting lanes whose live lanes all wait at it lets them go at their resume addresses
+void Model::release_after_exit(WarpState &warp) {
+  for (uint32_t barrier = 0; barrier < kConvergenceBarriers; ++barrier) {
+    uint32_t here = 0;
+    for (int lane = 0; lane < kLanes; ++lane)
+      if ((warp.waiting >> lane & 1u) && warp.wait_barrier[lane] == barrier) here |= 1u << lane;
+    if (!here || (warp.convergence[barrier] & ~warp.exited & ~here)) continue;
+    warp.waiting &= ~here;
+    warp.runnable |= here;
+    warp.convergence[barrier] = 0;
   }
 }
 
-// discard entries whose lanes have all exited; an empty stack ends the warp
-void Model::pop_discarding(WarpState &warp) {
-  while (!warp.stack.empty()) {
-    const StackEntry entry = warp.stack.back();
-    pop(warp);
-    warp.active = entry.mask & ~warp.exited;
-    warp.pc = entry.pc;
-    if (warp.active) return;
-  }
+// the running group has moved to its target
+void Model::backward_branch(WarpState &warp, Step &step) {
+  step.backward = true;
+  if (warp.backward_count < warp.quantum) ++warp.backward_count;
+  if (warp.backward_count != warp.quantum || !warp.runnable) return;
+  const uint32_t group = warp.active;
+  park(warp, group, warp.pc);
   warp.active = 0;
-  end_warp(warp, false, kCauseNone);
+  select(warp, step, group, true);
+}
+
+// the rotating pick of a leader among the runnable lanes, and every runnable lane at the leader's PC with it
+void Model::select(WarpState &warp, Step &step, uint32_t parked, bool voluntary) {
+  uint32_t candidates = warp.runnable;
+  if (voluntary && (candidates & ~parked)) candidates &= ~parked;
+  if (!candidates) {
+    warp.active = 0;
+    if (warp.waiting)
+      trap(warp, step, kCauseDeadlock, step.mask);
+    else
+      end_warp(warp, false, kCauseNone);
+    return;
+  }
+  uint32_t leader = warp.lane_pointer % kLanes;
+  while (!(candidates >> leader & 1u)) leader = (leader + 1) % kLanes;
+  const uint32_t pc = warp.thread_pc[leader];
+  uint32_t group = 0;
+  for (int lane = 0; lane < kLanes; ++lane)
+    if ((warp.runnable >> lane & 1u) && warp.thread_pc[lane] == pc) group |= 1u << lane;
+  warp.runnable &= ~group;
+  warp.active = group;
+  warp.pc = pc;
+  warp.lane_pointer = (leader + 1) % kLanes;
+  warp.backward_count = 0;
+  step.switched = true;
+  step.yielded = voluntary;
+  ++warp.switches;
+  if (voluntary) ++warp.yields;
+}
+
+void Model::count_groups(WarpState &warp) {
+  uint32_t groups = warp.active ? 1 : 0;
+  uint32_t left = warp.runnable;
+  while (left) {
+    const uint32_t pc = warp.thread_pc[lowest_lane(left)];
+    for (int lane = 0; lane < kLanes; ++lane)
+      if ((left >> lane & 1u) && warp.thread_pc[lane] == pc) left &= ~(1u << lane);
+    ++groups;
+  }
+  if (groups > warp.most_groups) warp.most_groups = groups;
 }
 
 bool Model::address_ok(uint32_t warp, uint32_t addr) const {
-  if ((addr & 3u) || in_backing_store(addr)) return false;
+  if (addr & 3u) return false;
   for (const auto &window : workload.windows[warp])
     if (addr >= window.base && addr < window.limit) return true;
   return false;
@@ -228,55 +239,65 @@ Step Model::step(uint32_t warp_index) {
     case kPortCtrl:
       switch (inst.opcode) {
         case kNop: warp.pc = next_pc; break;
-        case kSsy:
-          if (!push(warp, step, false, target, warp.active)) return step;
+        case kBssy:
+          warp.convergence[inst.barrier] = mask;
           warp.pc = next_pc;
           break;
-        case kBra:
-          if (mask == warp.active) {
-            warp.pc = target;
-          } else if (mask == 0) {
-            warp.pc = next_pc;
-          } else {
-            if (!push(warp, step, true, next_pc, warp.active & ~mask)) return step;
-            warp.active = mask;
-            warp.pc = target;
+        case kBsync: {
+          const uint32_t barrier = inst.barrier;
+          const uint32_t arriving = mask & warp.convergence[barrier];
+          uint32_t here = 0;
+          for (int lane = 0; lane < kLanes; ++lane)
+            if ((warp.waiting >> lane & 1u) && warp.wait_barrier[lane] == barrier) here |= 1u << lane;
+          warp.pc = next_pc;
+          if (!(warp.convergence[barrier] & ~warp.exited & ~(here | arriving))) {
+            warp.waiting &= ~here;
+            warp.active |= here;
+            warp.convergence[barrier] = 0;
+            break;
           }
+          warp.waiting |= arriving;
+          for (int lane = 0; lane < kLanes; ++lane) {
+            if (!(arriving >> lane & 1u)) continue;
+            warp.thread_pc[lane] = next_pc;
+            warp.wait_barrier[lane] = static_cast<uint8_t>(barrier);
+          }
+          warp.active &= ~arriving;
+          if (!warp.active) select(warp, step, 0, false);
+          break;
+        }
+        case kBra:
+          if (mask == 0) {
+            warp.pc = next_pc;
+            break;
+          }
+          park(warp, warp.active & ~mask, next_pc);
+          warp.active = mask;
+          warp.pc = target;
+          if (target <= pc) backward_branch(warp, step);
           break;
         case kBrx: {
           if (mask == 0) {
             warp.pc = next_pc;
             break;
           }
-          if (mask != warp.active && !push(warp, step, true, next_pc, warp.active & ~mask)) return step;
           const uint32_t first = step.operand[0][lowest_lane(mask)];
           uint32_t same = 0;
-          for (int lane = 0; lane < kLanes; ++lane)
-            if ((mask >> lane & 1u) && step.operand[0][lane] == first) same |= 1u << lane;
-          if (same != mask && !push(warp, step, true, pc, mask & ~same)) return step;
+          for (int lane = 0; lane < kLanes; ++lane) {
+            if (!(mask >> lane & 1u)) continue;
+            if (step.operand[0][lane] == first)
+              same |= 1u << lane;
+            else
+              park(warp, 1u << lane, step.operand[0][lane]);
+          }
+          park(warp, warp.active & ~mask, next_pc);
           warp.active = same;
           warp.pc = first;
-          break;
-        }
-        case kSync: {
-          if (warp.stack.empty()) {
-            trap(warp, step, kCauseStackUnderflow, mask);
-            return step;
-          }
-          const StackEntry top = warp.stack.back();
-          if (!top.diverge && top.pc != target) {
-            trap(warp, step, kCauseReconvMismatch, mask);
-            return step;
-          }
-          pop(warp);
-          warp.active = top.mask & ~warp.exited;
-          warp.pc = top.pc;
-          if (!warp.active) pop_discarding(warp);
+          if (first <= pc) backward_branch(warp, step);
           break;
         }
         case kBar: {
-          const uint32_t live = warp.launch.mask & ~warp.exited;
-          if (mask != live) {
+          if (mask != ~warp.exited) {
             trap(warp, step, kCauseBarrierPartial, mask);
             return step;
           }
@@ -288,13 +309,21 @@ Step Model::step(uint32_t warp_index) {
         case kExit:
           warp.exited |= mask;
           warp.active &= ~mask;
-          if (warp.active)
-            warp.pc = next_pc;
-          else
-            pop_discarding(warp);
+          release_after_exit(warp);
+          warp.pc = next_pc;
+          if (!warp.active) select(warp, step, 0, false);
           break;
+        case kYield: {
+          // the guard does not matter, since YIELD parks the whole group
+          const uint32_t group = warp.active;
+          park(warp, group, next_pc);
+          warp.active = 0;
+          select(warp, step, group, true);
+          break;
+        }
         default: break;
       }
+      if (!warp.ended) count_groups(warp);
       break;
 
     case kPortLsu: {
@@ -367,7 +396,6 @@ Step Model::step(uint32_t warp_index) {
     }
   }
   step.ended = warp.ended;
-  step.stack_depth = static_cast<uint32_t>(warp.stack.size());
   return step;
 }
 
@@ -401,7 +429,10 @@ bool Model::run(uint64_t max_steps, std::string *error) {
         }
         continue;
       }
-      step(index);
+      const Step done = step(index);
+      if (trace)
+        std::printf("warp %u pc %08x mask %08x %s%s%s\n", index, done.pc, done.mask, opcode_name(done.inst.opcode),
+                    done.switched ? ", switch" : "", done.trap ? ", trap" : done.ended ? ", end" : "");
       progress = true;
       if (++steps > max_steps) {
         *error = "model step limit reached";

@@ -11,18 +11,6 @@
 
 namespace orw {
 
-struct StackEntry {
-  bool diverge = false;
-  uint32_t pc = 0;
-  uint32_t mask = 0;
-};
-
-// a block moved between the on-chip stack and the backing store
-struct StackBlock {
-  bool fill = false;
-  uint32_t block = 0;
-};
-
 struct TrapRecord {
   uint32_t warp = 0;
   uint32_t cta = 0;
@@ -38,6 +26,8 @@ struct ExitRecord {
   uint32_t cause = 0;
 };
 
+// Every lane is in exactly one of the running group (active), the runnable, waiting and exited masks.
+// The PC of a running lane is the group's pc, and thread_pc holds the PC of every parked or waiting lane.
 struct WarpState {
   bool resident = false;
   bool ended = false;
@@ -46,19 +36,22 @@ struct WarpState {
   Launch launch;
   uint32_t pc = 0;
   uint32_t active = 0;
+  uint32_t runnable = 0;
+  uint32_t waiting = 0;
   uint32_t exited = 0;
-  std::vector<StackEntry> stack;
+  std::array<uint32_t, kLanes> thread_pc{};
+  std::array<uint8_t, kLanes> wait_barrier{};
+  uint32_t convergence[kConvergenceBarriers] = {};
+  uint32_t lane_pointer = 0;
+  uint32_t backward_count = 0;
+  uint32_t quantum = 1;
   std::vector<std::array<uint32_t, kLanes>> regs;
   uint32_t preds[7] = {};
   uint64_t steps = 0;
-  uint32_t max_depth = 0;
-  uint32_t on_chip = 0;
-  uint32_t spilled = 0;
-  std::vector<StackBlock> blocks;
-  // a trap leaves the warp's backing store undefined, so its blocks are not compared
-  bool backing_store_defined = true;
-  // no load or store may use the backing store from the launch until it is released
-  bool backing_store_reserved = false;
+  uint64_t switches = 0;
+  uint64_t yields = 0;
+  // most groups that the warp held at once, the running group and the runnable lanes by PC
+  uint32_t most_groups = 1;
   uint32_t barriers = 0;
   // loads and stores stepped since the launch
   uint32_t accesses = 0;
@@ -82,7 +75,10 @@ struct Step {
   uint32_t pred_value = 0;
   bool ended = false;
   bool barrier_wait = false;
-  uint32_t stack_depth = 0;
+  bool backward = false;
+  // a group was selected after the switch that this instruction made, by YIELD or the quantum when yielded
+  bool switched = false;
+  bool yielded = false;
   // a load or store: its number among the warp's loads and stores, and whether a poison aim names it
   uint32_t access = 0;
   bool aimed_poison = false;
@@ -97,14 +93,12 @@ class Model {
  public:
   explicit Model(const Workload &workload);
 
-  // returns false and fills error when the launch is refused
+  // returns false and fills error when the launch is refused. A good launch latches yield_quantum.
   bool launch(const Launch &launch, bool slot_busy, TrapRecord *error);
   Step step(uint32_t warp);
   void release_barrier(uint32_t warp);
   // ends a warp that the model would run on, such as one that trapped in the design
   void drop(uint32_t warp);
-  // the backing store becomes memory again, at the end of the warp or at the design's lsu_warp_done
-  void release_backing_store(uint32_t warp);
   void undo_store(const Step &step);
 
   // runs every launch to completion with its own warp scheduler
@@ -112,14 +106,15 @@ class Model {
 
   uint32_t read_word(uint32_t addr) const;
   bool barrier_ready(uint32_t warp) const;
-  uint32_t spill_depth_limit(const WarpState &warp) const;
 
   const Workload &workload;
   // a load or store outside the warp's memory completes instead of trapping, so that a second model can
   // follow the instructions that issue behind a poisoned load
   bool ignore_poison = false;
-  // backing stores stay reserved after the end of their warp until release_backing_store
-  bool release_on_pulse = false;
+  // run prints every step
+  bool trace = false;
+  // the YIELD_QUANTUM register as the next launch sees it
+  uint32_t yield_quantum = kYieldQuantumReset;
   std::map<uint32_t, uint32_t> memory;
   WarpState warps[kWarps];
   std::vector<TrapRecord> traps;
@@ -137,11 +132,12 @@ class Model {
 
   void trap(WarpState &warp, Step &step, uint32_t cause, uint32_t mask);
   void end_warp(WarpState &warp, bool trapped, uint32_t cause);
-  bool push(WarpState &warp, Step &step, bool diverge, uint32_t pc, uint32_t mask);
-  void pop_discarding(WarpState &warp);
-  void pop(WarpState &warp);
+  void park(WarpState &warp, uint32_t lanes, uint32_t pc);
+  void release_after_exit(WarpState &warp);
+  void backward_branch(WarpState &warp, Step &step);
+  void select(WarpState &warp, Step &step, uint32_t parked, bool voluntary);
+  void count_groups(WarpState &warp);
   bool address_ok(uint32_t warp, uint32_t addr) const;
-  bool in_backing_store(uint32_t addr) const;
   uint32_t guard_mask(const WarpState &warp, const Decoded &inst) const;
 
   BarrierOwner barriers_[kBarriers];

@@ -10,7 +10,7 @@
 namespace {
 
 void usage() {
-  std::fprintf(stderr, "usage: orw_run (--mix IMAGE_DIR | --containment IMAGE_DIR | --image FILE) [--seed N] [--dump FILE] [--verbose]\n");
+  std::fprintf(stderr, "usage: orw_run (--mix IMAGE_DIR | --containment IMAGE_DIR | --image FILE) [--seed N] [--dump FILE] [--verbose] [--trace]\n");
   std::exit(2);
 }
 
@@ -20,6 +20,7 @@ int main(int argc, char **argv) {
   std::string mix_dir, image, dump;
   uint32_t seed = 1;
   bool verbose = false;
+  bool trace = false;
   bool containment = false;
   for (int index = 1; index < argc; ++index) {
     const std::string arg = argv[index];
@@ -36,6 +37,7 @@ int main(int argc, char **argv) {
     else if (arg == "--seed") seed = static_cast<uint32_t>(std::stoul(value(), nullptr, 0));
     else if (arg == "--dump") dump = value();
     else if (arg == "--verbose") verbose = true;
+    else if (arg == "--trace") trace = true;
     else usage();
   }
   if (mix_dir.empty() == image.empty()) usage();
@@ -51,16 +53,26 @@ int main(int argc, char **argv) {
     return 1;
   }
   orw::Model model(workload);
+  model.trace = trace;
   if (!model.run(50000000, &error)) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 1;
   }
 
-  uint32_t deepest = 0;
-  for (const auto &warp : model.warps)
-    if (warp.max_depth > deepest) deepest = warp.max_depth;
-  std::printf("model: %llu warp-instructions, %zu exits, %zu trap records, deepest stack %u\n",
-              static_cast<unsigned long long>(model.total_steps), model.exits.size(), model.traps.size(), deepest);
+  uint64_t switches = 0, yields = 0;
+  uint32_t most_groups = 0;
+  for (const auto &warp : model.warps) {
+    switches += warp.switches;
+    yields += warp.yields;
+    if (warp.most_groups > most_groups) most_groups = warp.most_groups;
+  }
+  std::printf("model: %llu warp-instructions, %zu exits, %zu trap records, %llu switches, %llu of them yields, at "
+              "most %u groups in a warp\n",
+              static_cast<unsigned long long>(model.total_steps), model.exits.size(), model.traps.size(),
+              static_cast<unsigned long long>(switches), static_cast<unsigned long long>(yields), most_groups);
+  if (workload.quantum_write_at >= 0)
+    std::printf("model: the model keeps no cycles, so every launch latches the YIELD_QUANTUM of the first launch "
+                "(%u) and quantum_write_at is left to the top-level run\n", model.yield_quantum & 0xFFu);
   if (verbose) {
     for (const auto &record : model.traps)
       std::printf("trap warp %u cta %u pc %08x cause %u (%s) mask %08x\n", record.warp, record.cta, record.pc,

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <fstream>
 #include <random>
+#include <set>
 #include <sstream>
 
 namespace orw {
@@ -27,6 +28,38 @@ bool parse_fields(std::istringstream &line, std::map<std::string, uint32_t> *fie
       return false;
     }
     (*fields)[item.substr(0, equals)] = static_cast<uint32_t>(std::stoul(item.substr(equals + 1), nullptr, 16));
+  }
+  return true;
+}
+
+// a key that no record of its kind reads is an error, so that a misspelt option cannot pass unnoticed
+bool check_keys(const std::string &kind, const std::map<std::string, uint32_t> &fields, std::string *error) {
+  static const std::map<std::string, std::set<std::string>> kKeys = {
+      {"launch", {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join"}},
+      {"config",
+       {"code_base", "code_limit", "rfc", "watchdog", "bar_timeout", "timing_traps", "port_bound",
+        "expect_evictions", "lsu_min", "lsu_max", "expect_sfu_corner", "expect_sfu_corner_half", "expect_timing",
+        "expect_sfu_drop", "stall", "fetch_min", "fetch_max", "serial", "aim", "aim_sfu", "discard_latency",
+        "lsu_hold", "lsu_hold_warp", "lsu_hold_access", "expect_withdraw", "tables", "check_memory",
+        "yield_quantum", "quantum_write_at", "quantum_write_value", "kill_warp", "kill_label", "kill_delay",
+        "trap_within"}},
+      {"window", {"warp", "base", "limit"}},
+      {"fetch_error", {"base", "limit"}},
+      {"expect_trap", {"warp", "cause", "pc"}},
+      {"poison", {"warp", "access", "half", "latency", "meet"}},
+      {"expect_mem", {"addr", "value"}},
+      {"expect_exit", {"warp"}},
+  };
+  const auto known = kKeys.find(kind);
+  if (known == kKeys.end()) {
+    *error = "unknown record '" + kind + "'";
+    return false;
+  }
+  for (const auto &[key, value] : fields) {
+    if (!known->second.count(key)) {
+      *error = "'" + key + "' is not a key of a " + kind + " record";
+      return false;
+    }
   }
   return true;
 }
@@ -94,7 +127,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->symbols[name] = static_cast<uint32_t>(std::stoul(value, nullptr, 16));
       continue;
     }
-    if (!parse_fields(line, &fields, error)) {
+    if (!parse_fields(line, &fields, error) || !check_keys(kind, fields, error)) {
       *error = where + *error;
       return false;
     }
@@ -120,8 +153,6 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
           launch.reg_base = base;
           base += launch.reg_count;
         }
-        launch.stack_base = get(fields, "stack_base", kStackRegion + launch.warp * kStackBytes);
-        launch.stack_limit = get(fields, "stack_limit", launch.stack_base + kStackBytes);
         launch.force = get(fields, "force", 0) != 0;
         launch.join = get(fields, "join", 0) != 0;
         workload->launches.push_back(launch);
@@ -137,7 +168,6 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
       workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
       workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
-      workload->stack_latency = get(fields, "stack_latency", workload->stack_latency);
       workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
       workload->expect_sfu_corner_half =
           get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;
@@ -154,6 +184,25 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->lsu_hold_warp = get(fields, "lsu_hold_warp", workload->lsu_hold_warp);
       workload->lsu_hold_access = get(fields, "lsu_hold_access", workload->lsu_hold_access);
       workload->expect_withdraw = get(fields, "expect_withdraw", workload->expect_withdraw) != 0;
+      if (fields.count("yield_quantum")) workload->yield_quantum = fields["yield_quantum"];
+      if (fields.count("quantum_write_at") != fields.count("quantum_write_value")) {
+        *error = where + "quantum_write_at and quantum_write_value go together";
+        return false;
+      }
+      if (fields.count("quantum_write_at")) {
+        workload->quantum_write_at = fields["quantum_write_at"];
+        workload->quantum_write_value = fields["quantum_write_value"];
+      }
+      if (fields.count("trap_within")) workload->trap_within = fields["trap_within"];
+      const size_t kill_keys = fields.count("kill_warp") + fields.count("kill_label") + fields.count("kill_delay");
+      if (kill_keys) {
+        KillAim kill{get(fields, "kill_warp", kWarps), get(fields, "kill_label", 0), get(fields, "kill_delay", 0)};
+        if (kill_keys != 3 || kill.warp >= kWarps || kill.delay < 1 || kill.delay > 10) {
+          *error = where + "a kill needs kill_warp below 48, kill_label and kill_delay from 1 to 10";
+          return false;
+        }
+        workload->kills.push_back(kill);
+      }
       if (get(fields, "tables", 0)) {
         for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }
@@ -189,9 +238,6 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       workload->expect_mem.push_back({get(fields, "addr", 0), get(fields, "value", 0)});
     } else if (kind == "expect_exit") {
       workload->expect_clean_exit.push_back(get(fields, "warp", 0));
-    } else {
-      *error = where + "unknown record '" + kind + "'";
-      return false;
     }
   }
   default_windows(workload);
@@ -252,8 +298,6 @@ bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, 
       uint32_t &base = next_base[launch.warp / kWarpsPerPartition];
       launch.reg_base = base;
       base += launch.reg_count;
-      launch.stack_base = kStackRegion + launch.warp * kStackBytes;
-      launch.stack_limit = launch.stack_base + kStackBytes;
       workload->launches.push_back(launch);
       workload->kernel[launch.warp] = member == 0 ? Kernel::kDct : member == 1 ? Kernel::kCordic : Kernel::kAngle;
     }

@@ -13,8 +13,6 @@ namespace orw {
 
 constexpr uint32_t kWindowBase = 0x10000000u;
 constexpr uint32_t kWindowBytes = 0x10000u;
-constexpr uint32_t kStackRegion = 0x20000000u;
-constexpr uint32_t kStackBytes = 0x1000u;
 
 // data layout inside a warp's window, shared with the kernels' sources
 constexpr uint32_t kAtanTable = 0x0000u;
@@ -37,8 +35,6 @@ struct Launch {
   uint32_t mask = kFullMask;
   uint32_t reg_base = 0;
   uint32_t reg_count = 32;
-  uint32_t stack_base = 0;
-  uint32_t stack_limit = 0;
   bool force = false;
   // launched beside the previous launch instead of after its exit, where launches are serial
   bool join = false;
@@ -80,13 +76,25 @@ struct PoisonAim {
 };
 
 enum AimKind : uint32_t {
-  kAimSsy = 1,
+  kAimBssy = 1,
   kAimBra = 2,
   kAimBrx = 4,
   kAimExit = 8,
-  kAimSpill = 16,
+  // any instruction that switches groups: YIELD, a BSYNC or EXIT that leaves no lane running, a quantum switch
+  kAimSwitch = 16,
   kAimSfu = 32,
   kAimSfuPick = 64,
+};
+
+// kill_warp, kill_label and kill_delay of one config line. The warp must have a poisoned load or store (a poison
+// line or a bad address). Its result is held until the warp issues the instruction at the label behind it, and is
+// accepted delay cycles (1 to 10) after that issue record, so that the trap lands in or around the group selection
+// that the instruction starts. The fault is seen two cycles after the result. Several lines for one warp are used
+// in turn by its launches.
+struct KillAim {
+  uint32_t warp = 0;
+  uint32_t pc = 0;
+  uint32_t delay = 0;
 };
 
 enum class Kernel { kNone, kDct, kCordic, kAngle };
@@ -113,8 +121,6 @@ struct Workload {
   // load-store latency range of the harness, narrowed by tests that time a result against an issue
   uint32_t lsu_min = 24;
   uint32_t lsu_max = 200;
-  // load-store latency of stack spills and fills, or 0 for the range above
-  uint32_t stack_latency = 0;
   // the run must see a fault while the other scheduler picks the SFU
   bool expect_sfu_corner = false;
   // at half rate, the run must see a fault in the cycle its warp's SFU instruction issues, with the other
@@ -139,6 +145,17 @@ struct Workload {
   // before the fault is seen
   bool aim_sfu = false;
   std::vector<PoisonAim> poison_aims;
+  // YIELD_QUANTUM written after reset ahead of the launches (all but the first under --eager), or -1 to keep the
+  // reset value
+  int64_t yield_quantum = -1;
+  // a write of YIELD_QUANTUM in this cycle after reset, or -1. No launch is accepted within four cycles of
+  // the write, so every launch latches one value or the other.
+  int64_t quantum_write_at = -1;
+  uint32_t quantum_write_value = 0;
+  std::vector<KillAim> kills;
+  // the error record of every expected trap arrives at most this many cycles after the last issue record of
+  // its PC in its warp, or -1
+  int64_t trap_within = -1;
   // cycles from the presentation of a discarded access to its result, or 0 for the harness's range
   uint32_t discard_latency = 0;
   // the LSU dispatch ready is held low for this many cycles from the first presentation of one load or
