@@ -314,7 +314,10 @@ Step Model::step(uint32_t warp_index) {
           if (!warp.active) select(warp, step, 0, false);
           break;
         case kYield: {
-          // the guard does not matter, since YIELD parks the whole group
+          if (mask == 0) {
+            warp.pc = next_pc;
+            break;
+          }
           const uint32_t group = warp.active;
           park(warp, group, next_pc);
           warp.active = 0;

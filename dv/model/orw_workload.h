@@ -148,8 +148,8 @@ struct Workload {
   // YIELD_QUANTUM written after reset ahead of the launches (all but the first under --eager), or -1 to keep the
   // reset value
   int64_t yield_quantum = -1;
-  // a write of YIELD_QUANTUM in this cycle after reset, or -1. No launch is accepted within four cycles of
-  // the write, so every launch latches one value or the other.
+  // a write of YIELD_QUANTUM queued in this cycle after reset, or -1. Launches wait for the write, and the next
+  // one is raised in its access cycle.
   int64_t quantum_write_at = -1;
   uint32_t quantum_write_value = 0;
   std::vector<KillAim> kills;
