@@ -6,7 +6,7 @@ namespace orw {
 
 const char *const kBlockerNames[kBlockers] = {
     "ALU or FMA result",     "SFU or media result",   "load result",          "store behind older result",
-    "BAR behind older",      "control in stack unit", "eight entries pending", "store operand unread",
+    "BAR behind older",      "control in SIMT unit",  "eight entries pending", "store operand unread",
     "no blocker seen"};
 
 namespace {
@@ -79,7 +79,7 @@ const std::deque<EntrySeen> &BlockBreakdown::recent(uint32_t warp, uint64_t cycl
   return list;
 }
 
-// a warp held by an uncompleted control instruction reports Stack before Scoreboard, so it names the
+// a warp held by an uncompleted control instruction reports Control before Scoreboard, so it names the
 // record only when no other warp is blocked
 void BlockBreakdown::count(int partition, const std::vector<Block> &warps) {
   if (!counting_) return;

@@ -142,7 +142,7 @@ struct LatencyCheck::State {
   }
 
   void on_result(uint64_t cycle, int partition, const TagSeen &tag) {
-    if (tag.simt || tag.warp >= kWarps) return;
+    if (tag.warp >= kWarps) return;
     Record *record = find_by_entry(tag.warp, tag.entry, false);
     if (!record) return;
     record->result = cycle;
@@ -151,7 +151,7 @@ struct LatencyCheck::State {
   }
 
   void on_dispatch(uint64_t cycle, int partition, const TagSeen &tag) {
-    if (tag.simt || tag.warp >= kWarps) return;
+    if (tag.warp >= kWarps) return;
     Record *record = find_by_entry(tag.warp, tag.entry, true);
     if (!record) return;
     record->dispatch = cycle;

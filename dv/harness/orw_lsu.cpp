@@ -6,7 +6,6 @@ uint64_t LoadStoreUnit::present(const LsuRequest &request) {
   const uint64_t id = next_id_++;
   Access &access = accesses_[id];
   access.request = request;
-  if (request.simt) return id;
 
   WarpQueue &queue = warps_[request.warp];
   if (queue.discarding) {
@@ -90,12 +89,10 @@ void LoadStoreUnit::perform(uint64_t id, std::array<uint32_t, kLanes> *words) {
 
   // older accesses of the warp first. A low store half still waiting for its high half is left, which
   // happens only when another access of the warp came between the halves.
-  if (!target.request.simt) {
-    for (const uint64_t older : warps_[target.request.warp].order) {
-      if (older == id) break;
-      const auto entry = accesses_.find(older);
-      if (entry != accesses_.end() && !entry->second.waiting_high) perform_one(entry->second);
-    }
+  for (const uint64_t older : warps_[target.request.warp].order) {
+    if (older == id) break;
+    const auto entry = accesses_.find(older);
+    if (entry != accesses_.end() && !entry->second.waiting_high) perform_one(entry->second);
   }
   perform_one(target);
   if (words) *words = target.words;
@@ -105,7 +102,7 @@ void LoadStoreUnit::answered(uint64_t id) {
   const auto found = accesses_.find(id);
   if (found == accesses_.end()) return;
   const uint32_t warp = found->second.request.warp;
-  if (!found->second.request.simt && found->second.request.bad && !found->second.discarded)
+  if (found->second.request.bad && !found->second.discarded)
     warps_[warp].poison_answered = true;
   accesses_.erase(found);
   auto &order = warps_[warp].order;
@@ -137,20 +134,13 @@ bool LoadStoreUnit::discard_held(uint32_t warp) const {
 
 bool LoadStoreUnit::holds_tag(uint32_t tag) const {
   for (const auto &[id, access] : accesses_)
-    if (!access.request.simt && access.request.tag == tag) return true;
+    if (access.request.tag == tag) return true;
   return false;
 }
 
 size_t LoadStoreUnit::outstanding(uint32_t warp) const {
   size_t count = 0;
   for (const auto &[id, access] : accesses_) count += access.request.warp == warp;
-  return count;
-}
-
-size_t LoadStoreUnit::outstanding_stack(uint32_t warp, bool spill) const {
-  size_t count = 0;
-  for (const auto &[id, access] : accesses_)
-    count += access.request.warp == warp && access.request.simt && access.request.store == spill;
   return count;
 }
 

@@ -13,7 +13,6 @@ namespace orw {
 struct LsuRequest {
   uint32_t warp = 0;
   uint32_t tag = 0;
-  bool simt = false;
   bool store = false;
   int half = 0;
   uint32_t lanes = 0;
@@ -26,7 +25,7 @@ struct LsuRequest {
 // The memory side of the load-store port. The accesses of a warp are performed in the order of their
 // presentation, each no later than its first offered result, and an access presented after a poisoned
 // one of its warp is discarded until warp_done. At half rate the two halves of a store are performed
-// together. Spills and fills are performed when their results are offered, outside that order.
+// together.
 class LoadStoreUnit {
  public:
   LoadStoreUnit(std::map<uint32_t, uint32_t> &memory, bool half_rate) : memory_(memory), half_rate_(half_rate) {}
@@ -46,12 +45,11 @@ class LoadStoreUnit {
   bool discarding(uint32_t warp) const { return warps_[warp].discarding; }
   // the warp's poisoned access was answered and a discarded access of the warp is still held
   bool discard_held(uint32_t warp) const;
-  // a program load or store with this tag is held
+  // an access with this tag is held
   bool holds_tag(uint32_t tag) const;
   // a low store half waits for its high half
   bool split_open(uint32_t warp) const { return warps_[warp].open_store != 0; }
   size_t outstanding(uint32_t warp) const;
-  size_t outstanding_stack(uint32_t warp, bool spill) const;
 
   uint64_t discards = 0;
   uint64_t split_faults = 0;

@@ -9,18 +9,18 @@ namespace orw {
 
 // bit offsets of the packed structs of orw_pkg, least significant field first
 namespace tag_bits {
-constexpr int kHalf = 0, kEntry = 1, kWarp = 4, kPartition = 9, kSimt = 10, kWidth = 11;
+constexpr int kHalf = 0, kEntry = 1, kWarp = 4, kPartition = 9, kWidth = 10;
 }
 namespace dispatch_bits {
 constexpr int kOperand = 0, kOperandWidth = 1024, kImm = 3072, kImmValid = 3088, kPredValue = 3089, kMask = 3121,
-              kFunc = 3153, kOpcode = 3156, kTag = 3164, kWidth = 3175;
+              kFunc = 3153, kOpcode = 3156, kTag = 3164, kWidth = 3174;
 }
 namespace result_bits {
-constexpr int kPoison = 0, kPredValue = 1, kData = 33, kMask = 1057, kTag = 1089, kWidth = 1100;
+constexpr int kPoison = 0, kPredValue = 1, kData = 33, kMask = 1057, kTag = 1089, kWidth = 1099;
 }
 namespace launch_bits {
-constexpr int kStackLimit = 0, kStackBase = 32, kRegCount = 64, kRegBase = 73, kMask = 83, kStartPc = 115,
-              kCtaWarps = 147, kBarrier = 153, kCta = 157, kWarp = 173, kWidth = 179;
+constexpr int kRegCount = 0, kRegBase = 9, kMask = 19, kStartPc = 51, kCtaWarps = 83, kBarrier = 89, kCta = 93,
+              kWarp = 109, kWidth = 115;
 }
 namespace exit_bits {
 constexpr int kCause = 0, kTrapped = 4, kCta = 5, kWarp = 21, kWidth = 27;

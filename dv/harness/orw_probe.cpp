@@ -10,8 +10,8 @@
 
 namespace orw {
 
-const char *const kStallNames[kStallReasons] = {"no warp",    "stack unit", "buffer empty", "scoreboard",
-                                                "port credit", "collector",  "cancelled",    "other"};
+const char *const kStallNames[kStallReasons] = {"no warp",     "control",   "buffer empty", "scoreboard",
+                                                "port credit", "collector", "cancelled",    "other"};
 
 namespace {
 
@@ -47,7 +47,6 @@ TagSeen tag_at(const T &signal, int lsb) {
   seen.warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
   seen.entry = tag >> tag_bits::kEntry & 7u;
   seen.half = tag >> tag_bits::kHalf & 1u;
-  seen.simt = tag >> tag_bits::kSimt & 1u;
   return seen;
 }
 
@@ -297,7 +296,7 @@ void HalfCheck::sample(const PortCycle &ports) {
   constexpr uint64_t kFaultSeen = 2;
   for (int unit = 0; unit < 7; ++unit) {
     const TagSeen &tag = ports.result[unit];
-    if (ports.result_transfer[unit] && ports.result_poison[unit] && !tag.simt && tag.warp < kWarps &&
+    if (ports.result_transfer[unit] && ports.result_poison[unit] && tag.warp < kWarps &&
         !poison_[tag.warp])
       poison_[tag.warp] = ports.cycle + 1;
   }
@@ -305,7 +304,7 @@ void HalfCheck::sample(const PortCycle &ports) {
   for (int unit = 0; unit < 7; ++unit) {
     if (!ports.dispatch_valid[unit]) continue;
     const TagSeen &tag = ports.dispatch[unit];
-    if (tag.simt || tag.warp >= kWarps) continue;
+    if (tag.warp >= kWarps) continue;
     Entry &entry = entries_[tag.warp][tag.entry];
     if (!tag.half && !entry.low) {
       entry.low = true;

@@ -25,7 +25,6 @@ struct TagSeen {
   uint32_t warp = 0;
   uint32_t entry = 0;
   bool half = false;
-  bool simt = false;
 };
 
 struct PortCycle {

@@ -12,9 +12,10 @@
 namespace orw {
 namespace {
 
-constexpr uint32_t kUnmapped[] = {0x038u, 0x03Cu, 0x078u, 0x100u, 0xFFCu};
-constexpr uint32_t kReadOnly[] = {ORW_ERRQ_LOST, ORW_ERRQ_INFO, ORW_ERRQ_PC, ORW_ERRQ_MASK, ORW_ID, ORW_CNT_CYCLES,
-                                  ORW_CNT_ISSUED_P0, ORW_CNT_BANK_READS, ORW_CNT_TRAPS};
+constexpr uint32_t kUnmapped[] = {0x03Cu, 0x078u, 0x100u, 0xFFCu};
+constexpr uint32_t kReadOnly[] = {ORW_ERRQ_LOST,      ORW_ERRQ_INFO,    ORW_ERRQ_PC,    ORW_ERRQ_MASK,
+                                  ORW_ID,             ORW_CNT_CYCLES,   ORW_CNT_ISSUED_P0,
+                                  ORW_CNT_BANK_READS, ORW_CNT_SWITCHES, ORW_CNT_YIELDS, ORW_CNT_TRAPS};
 constexpr uint32_t kWriteOnly[] = {ORW_ERRQ_POP, ORW_COUNTER_CLEAR};
 constexpr uint32_t kLaunchErrors = 40;
 
@@ -34,6 +35,7 @@ constexpr RwRegister kRwRegisters[] = {
     {ORW_CTRL, 0x00000001u, 0x0000000Du},      {ORW_QUANTUM, 0x00000400u, 0x0000FFFFu},
     {ORW_CODE_BASE, 0x00000000u, 0xFFFFFFF8u}, {ORW_CODE_LIMIT, 0xFFFFFFF8u, 0xFFFFFFF8u},
     {ORW_BAR_TIMEOUT, 0x00FFFFFFu, 0x00FFFFFFu}, {ORW_WATCHDOG, 0x00FFFFFFu, 0x00FFFFFFu},
+    {ORW_YIELD_QUANTUM, 0x00000040u, 0x000000FFu},
 };
 
 class RegisterTest {
@@ -189,8 +191,6 @@ void RegisterTest::set_failed_launch(uint32_t index) {
   set_bits(top_->launch, kMask, 32, 0x80000000u | index);
   set_bits(top_->launch, kRegBase, 10, 0);
   set_bits(top_->launch, kRegCount, 9, 0);
-  set_bits(top_->launch, kStackBase, 32, 0x20000000u);
-  set_bits(top_->launch, kStackLimit, 32, 0x20001000u);
 }
 
 void RegisterTest::reset_values() {

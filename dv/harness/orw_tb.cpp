@@ -21,6 +21,7 @@
 #include "orw_model.h"
 #include "orw_ports.h"
 #include "orw_probe.h"
+#include "orw_regs.h"
 #include "orw_regtest.h"
 #include "orw_workload.h"
 #include "verilated.h"
@@ -43,13 +44,18 @@ bool warp_done_valid(const Vorw_top &top, int partition, uint32_t *local) {
 }
 
 uint32_t partition_of(uint32_t warp) { return warp / kWarpsPerPartition; }
-constexpr uint32_t kApbCtrl = 0x000, kApbQuantum = 0x004, kApbCodeBase = 0x008, kApbCodeLimit = 0x00C,
-                   kApbBarTimeout = 0x010, kApbWatchdog = 0x014, kApbErrqStatus = 0x018, kApbErrqPop = 0x020,
-                   kApbErrqInfo = 0x024, kApbErrqPc = 0x028, kApbErrqMask = 0x02C, kApbId = 0x034,
-                   kApbCycles = 0x040, kApbIssuedP0 = 0x044, kApbIssuedP1 = 0x048, kApbBankReads = 0x04C,
-                   kApbRfcHits = 0x054, kApbSpills = 0x068, kApbFills = 0x06C, kApbTraps = 0x074,
-                   kApbErrqLost = 0x01C, kApbCounterClear = 0x030, kApbRfcEvictions = 0x05C,
-                   kApbBankConflicts = 0x060, kApbPortWait = 0x064;
+constexpr uint32_t kApbCtrl = ORW_CTRL, kApbQuantum = ORW_QUANTUM, kApbCodeBase = ORW_CODE_BASE,
+                   kApbCodeLimit = ORW_CODE_LIMIT, kApbBarTimeout = ORW_BAR_TIMEOUT, kApbWatchdog = ORW_WATCHDOG,
+                   kApbErrqStatus = ORW_ERRQ_STATUS, kApbErrqPop = ORW_ERRQ_POP, kApbErrqInfo = ORW_ERRQ_INFO,
+                   kApbErrqPc = ORW_ERRQ_PC, kApbErrqMask = ORW_ERRQ_MASK, kApbId = ORW_ID,
+                   kApbYieldQuantum = ORW_YIELD_QUANTUM, kApbCycles = ORW_CNT_CYCLES,
+                   kApbIssuedP0 = ORW_CNT_ISSUED_P0, kApbIssuedP1 = ORW_CNT_ISSUED_P1,
+                   kApbBankReads = ORW_CNT_BANK_READS, kApbRfcHits = ORW_CNT_RFC_READ_HITS,
+                   kApbSwitches = ORW_CNT_SWITCHES, kApbYields = ORW_CNT_YIELDS, kApbTraps = ORW_CNT_TRAPS,
+                   kApbErrqLost = ORW_ERRQ_LOST, kApbCounterClear = ORW_COUNTER_CLEAR,
+                   kApbRfcEvictions = ORW_CNT_RFC_EVICTIONS, kApbBankConflicts = ORW_CNT_BANK_CONFLICTS,
+                   kApbPortWait = ORW_CNT_PORT_WAIT;
+static_assert(kCauseDeadlock == ORW_CAUSE_DEADLOCK, "deadlock cause of the model and the register map");
 
 struct Options {
   std::string image;
@@ -100,6 +106,9 @@ constexpr uint64_t kNever = ~uint64_t{0};
 // aimed program gets its result this late, after every instruction that can issue behind the load
 constexpr uint64_t kHoldLimit = 400;
 constexpr uint64_t kAimLate = 160;
+// the redirect of a group selection comes at its Commit, seven cycles after the issue of the switching instruction
+// at the earliest, and a selection whose redirect would come after the fault cycle is dropped and not counted
+constexpr uint64_t kIssueToCommit = 7;
 
 void fail(const char *format, ...) {
   ++failures;
@@ -153,8 +162,8 @@ struct Inflight {
   bool present_checked[2] = {false, false};
   bool issue_checked = false;
   // second model around this instruction
-  size_t ghost_blocks_before = 0;
-  size_t ghost_blocks_after = 0;
+  bool ghost_switched = false;
+  bool ghost_yielded = false;
   uint32_t ghost_next_pc = 0;
   bool ghost_ended = false;
 };
@@ -203,10 +212,6 @@ struct WarpTrack {
   uint64_t seen_low = kNever;
   uint64_t seen_high = kNever;
   uint64_t fault_retired = kNever;
-  // stack blocks a trapped warp may move
-  bool blocks_bounded = false;
-  size_t blocks_min = 0;
-  size_t blocks_max = 0;
   // aimed poisoned load
   bool aim_calibrating = false;
   uint64_t aim_base = 0;
@@ -219,10 +224,17 @@ struct WarpTrack {
   uint64_t hit_cycle = 0;
   bool hit_redirect = false;
   uint32_t hit_line = 0;
+  bool hit_by_kill = false;
   uint64_t partition_launches = 0;
   uint32_t last_issue_pc = 0;
   uint32_t last_opcode = kNop;
-  size_t blocks_seen = 0;
+  bool last_switched = false;
+  // kill aim, the issue that released its held result, the result's cycle and the group the issue would select
+  int kill = -1;
+  uint64_t kill_issue = kNever;
+  uint64_t kill_result = kNever;
+  uint32_t kill_next_pc = 0;
+  bool kill_switches = false;
 };
 
 struct PendingResult {
@@ -231,8 +243,10 @@ struct PendingResult {
   uint32_t warp = 0;
   // access of the load-store unit, performed when the result is first offered
   uint64_t access = 0;
-  bool spill = false;
   bool offered = false;
+  // the poisoned result of a kill aim, or a discarded access behind it, held until the aimed issue
+  bool kill = false;
+  bool kill_follower = false;
   // aimed or held poisoned result
   bool aimed = false;
   bool sfu_hold = false;
@@ -305,7 +319,12 @@ class Harness {
   void check_barrier_release(const Inflight &record);
   void check_hazards(const WarpTrack &track, const Inflight &record);
   void check_operands(const Inflight &record, int half, const uint32_t *words);
-  void check_stack_block(uint32_t warp, bool fill, const uint32_t *words);
+  void release_kill(WarpTrack &track, const Inflight &record);
+  void drive_quantum();
+  bool quantum_write_cycle() const;
+  bool quantum_allows_launch() const;
+  void note_arrivals(uint32_t total);
+  void check_trap_arrival(size_t index, const TrapRecord &record);
   void relaunch_after_exit(uint32_t warp);
   void refill_after_exit(uint32_t warp);
   void check_cta(uint32_t group);
@@ -338,15 +357,11 @@ class Harness {
   std::map<uint32_t, uint32_t> memory_;
   LoadStoreUnit lsu_;
   WarpTrack warps_[kWarps];
-  // backing stores from the launch to the warp's lsu_warp_done
-  bool backing_reserved_[kWarps] = {};
-  Launch backing_[kWarps];
   bool exit_shown_[kWarps] = {};
   bool pulse_expected_ = false;
   uint32_t pulse_warp_ = 0;
   uint64_t pulse_cycle_ = 0;
   uint64_t pulses_ = 0;
-  uint64_t spill_answered_[kWarps] = {};
   uint64_t loads_past_stores_ = 0, stores_past_accesses_ = 0, aimed_poisons_ = 0;
   uint64_t meet_aims_ = 0, meets_ = 0, load_meets_ = 0;
   uint64_t discard_resets_ = 0;
@@ -425,10 +440,40 @@ class Harness {
     uint32_t last_tag = ~0u;
   };
   BusHistory bus_result_[kPartitions][4];
-  uint64_t spills_seen_ = 0, fills_seen_ = 0, trapped_blocks_ = 0;
   uint64_t sfu_corner_cycles_ = 0;
   uint64_t sfu_withdrawn_ = 0;
   uint64_t checked_barriers_ = 0, checked_operands_ = 0, checked_brx_ = 0, checked_reconverge_ = 0;
+  uint64_t checked_selections_ = 0;
+
+  // switches that retired, and the squashed ones whose selection may still have committed
+  uint64_t switches_retired_ = 0, yields_retired_ = 0, switches_squashed_ = 0, yields_squashed_ = 0;
+
+  // YIELD_QUANTUM: the value a launch latches, writes waiting for a gap in the launches, and the last write
+  uint32_t quantum_register_ = kYieldQuantumReset;
+  // value and whether it is the write of quantum_write_at
+  std::deque<std::pair<uint32_t, bool>> quantum_due_;
+  bool quantum_mid_run_ = false;
+  bool quantum_busy_ = false;
+  uint64_t quantum_written_ = kNever;
+  std::pair<uint32_t, bool> quantum_pending_;
+  bool quantum_mid_written_ = false;
+  std::map<uint32_t, uint64_t> quantum_latched_;
+  uint64_t launches_after_mid_write_ = 0;
+  uint64_t launches_in_write_cycle_ = 0, launches_after_write_cycle_ = 0;
+
+  // kill aims
+  uint64_t kills_released_ = 0, kills_on_time_ = 0, kill_redirect_checks_ = 0;
+  uint32_t kill_round_[kWarps] = {};
+
+  // arrival of error records, by their order in the queue, from the rise of irq and the record counts read
+  std::vector<uint64_t> arrival_;
+  uint64_t records_popped_ = 0;
+  bool irq_was_high_ = false;
+  bool irq_armed_ = false;
+  bool irq_low_armed_ = false;
+  std::map<uint64_t, std::vector<uint64_t>> issue_history_;
+  uint64_t arrivals_checked_ = 0;
+  uint64_t worst_arrival_ = 0;
   uint32_t dispatch_held_tag_[kUnits] = {};
   bool sfu_dispatched_ = false;
   uint64_t sfu_dispatch_cycle_ = 0;
@@ -500,15 +545,13 @@ class Harness {
 };
 
 constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
-              kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10, kApbWindowStart = 11, kApbWindowEnd = 12;
+              kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10, kApbWindowStart = 11, kApbWindowEnd = 12,
+              kApbQuantumWrite = 13;
 
 void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb_queue_.push_back({write, addr, data, tag}); }
 
 bool Harness::address_ok(uint32_t warp, uint32_t addr) const {
   if (addr & 3u) return false;
-  for (uint32_t other = 0; other < kWarps; ++other)
-    if (backing_reserved_[other] && addr >= backing_[other].stack_base && addr < backing_[other].stack_limit)
-      return false;
   for (const auto &window : workload_.windows[warp])
     if (addr >= window.base && addr < window.limit) return true;
   return false;
@@ -569,6 +612,10 @@ void Harness::configure(bool rfc) {
 
   // with early launches the counters keep counting from reset, so issue records and counters still agree
   if (!options.eager) apb_queue(true, kApbCounterClear, 0, kApbConfig);
+
+  // YIELD_QUANTUM goes through drive_quantum, which keeps its writes away from launches
+  if (workload_.yield_quantum >= 0) quantum_due_.push_back({static_cast<uint32_t>(workload_.yield_quantum), false});
+  quantum_mid_run_ = workload_.quantum_write_at >= 0;
 }
 
 // everything the harness and the model know is dropped, and the workload starts again
@@ -576,12 +623,18 @@ void Harness::restart() {
   model_.reset(new Model(workload_));
   ghost_.reset(new Model(workload_));
   ghost_->ignore_poison = true;
-  model_->release_on_pulse = ghost_->release_on_pulse = true;
+  quantum_register_ = model_->yield_quantum = ghost_->yield_quantum = kYieldQuantumReset;
+  quantum_due_.clear();
+  quantum_mid_run_ = quantum_busy_ = quantum_mid_written_ = false;
+  quantum_written_ = kNever;
+  switches_retired_ = yields_retired_ = switches_squashed_ = yields_squashed_ = 0;
+  arrival_.clear();
+  records_popped_ = 0;
+  irq_was_high_ = irq_armed_ = irq_low_armed_ = false;
+  issue_history_.clear();
   memory_ = workload_.memory;
   lsu_.reset();
-  std::fill(std::begin(backing_reserved_), std::end(backing_reserved_), false);
   std::fill(std::begin(exit_shown_), std::end(exit_shown_), false);
-  std::fill(std::begin(spill_answered_), std::end(spill_answered_), 0);
   pulse_expected_ = false;
   for (auto &warp : warps_) warp = WarpTrack();
   for (int partition = 0; partition < kPartitions; ++partition) {
@@ -617,7 +670,6 @@ void Harness::restart() {
   std::fill(std::begin(issued_partition_), std::end(issued_partition_), 0);
   std::fill(std::begin(dispatch_held_), std::end(dispatch_held_), false);
   sfu_dispatched_ = false;
-  spills_seen_ = fills_seen_ = trapped_blocks_ = 0;
   for (auto &lines : line_return_) lines.clear();
   for (auto &lines : line_request_) lines.clear();
   for (auto &issues : sfu_issues_) issues.clear();
@@ -739,24 +791,17 @@ ResultWords Harness::execute(const uint32_t *payload, PendingResult *pending, Ls
   request->warp = warp;
   request->tag = tag;
   if (opcode == kLd || opcode == kSt) {
-    request->simt = tag >> tag_bits::kSimt & 1u;
     request->store = opcode == kSt;
     request->half = half;
     for (int lane = 0; lane < lanes; ++lane) {
       if (!(mask >> lane & 1u)) continue;
       const int target = lane + lane_offset;
-      const uint32_t base = static_cast<uint32_t>(field(kOperand + 32 * lane, 32));
-      const uint32_t addr = request->simt ? base : base + sign_extend16(static_cast<uint16_t>(imm));
+      const uint32_t addr =
+          static_cast<uint32_t>(field(kOperand + 32 * lane, 32)) + sign_extend16(static_cast<uint16_t>(imm));
       request->lanes |= 1u << target;
       request->addr[target] = addr;
       request->data[target] = static_cast<uint32_t>(field(kOperand + kOperandWidth + 32 * lane, 32));
-      if (request->simt) {
-        const Launch &launch = warps_[warp].launch;
-        if (addr < launch.stack_base || addr + 4 > launch.stack_limit || (addr & 3u))
-          fail("warp %u: stack %s at %08x outside its backing store", warp, request->store ? "spill" : "fill", addr);
-      } else if (!address_ok(warp, addr)) {
-        request->bad = true;
-      }
+      if (!address_ok(warp, addr)) request->bad = true;
     }
     return words;
   }
@@ -811,8 +856,7 @@ void Harness::drive_units() {
     const uint32_t tag = static_cast<uint32_t>(get_bits(top_->lsu_dispatch, dispatch_bits::kTag, tag_bits::kWidth));
     const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
     const uint32_t entry = tag >> tag_bits::kEntry & 7u;
-    const bool program = !(tag >> tag_bits::kSimt & 1u) && !(tag >> tag_bits::kHalf & 1u);
-    if (program && warp == workload_.lsu_hold_warp) {
+    if (!(tag >> tag_bits::kHalf & 1u) && warp == workload_.lsu_hold_warp) {
       for (const auto &candidate : warps_[warp].inflight) {
         if (candidate.entry != entry || !candidate.port || candidate.half_dispatched[0]) continue;
         if (candidate.step.valid && candidate.step.access == workload_.lsu_hold_access) {
@@ -846,7 +890,7 @@ void Harness::drive_units() {
     bool hold_bus = false;
     if (unit == 5 && unit_offer_[unit] < 0) {
       const uint32_t tag = static_cast<uint32_t>(get_bits(top_->lsu_dispatch, dispatch_bits::kTag, tag_bits::kWidth));
-      const bool fresh = top_->lsu_dispatch_valid && !dispatch_held_[unit] && !(tag >> tag_bits::kSimt & 1u);
+      const bool fresh = top_->lsu_dispatch_valid && !dispatch_held_[unit];
       const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
       for (size_t index = 0; index < queue.size(); ++index) {
         PendingResult &held = queue[index];
@@ -954,7 +998,6 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   const uint32_t local = tag >> tag_bits::kWarp & 31u;
   const uint32_t entry = tag >> tag_bits::kEntry & 7u;
   const int half = tag >> tag_bits::kHalf & 1u;
-  const bool simt = tag >> tag_bits::kSimt & 1u;
   const uint32_t opcode = static_cast<uint32_t>(field(kOpcode, 8));
   const uint32_t mask = static_cast<uint32_t>(field(kMask, 32));
   if (unit < 4 && static_cast<int>(tag_partition) != partition)
@@ -970,33 +1013,13 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   LsuRequest request;
   pending.result = execute(words, &pending, &request);
   uint32_t latency = unit < 2 ? 4 : unit < 4 ? 6 : unit == 4 ? 12 : 4;
-  if (unit == 5)
-    latency = simt && workload_.stack_latency ? workload_.stack_latency : between(workload_.lsu_min, workload_.lsu_max);
+  if (unit == 5) latency = between(workload_.lsu_min, workload_.lsu_max);
   pending.ready_cycle = cycle + latency;
   unit_queue_[unit].push_back(pending);
   if (unit == 4) {
     sfu_free_cycle_ = cycle + (options.half_rate ? 8 : 4);
     sfu_dispatched_ = true;
     sfu_dispatch_cycle_ = cycle;
-  }
-
-  if (simt) {
-    if (unit != 5 || entry != 0 || (opcode != kLd && opcode != kSt) || mask != 0xFFu) {
-      fail("warp %u: malformed stack spill or fill dispatch (unit %d opcode %02x mask %08x)", warp, unit, opcode, mask);
-      if (unit == 5) present_access(unit_queue_[unit].back(), request, nullptr, half);
-      return;
-    }
-
-    // a fill follows the results of every spill of its warp, and no spill goes out beside a fill
-    const bool fill = opcode == kLd;
-    const size_t spills = lsu_.outstanding_stack(warp, true);
-    if (fill && (spills || valid_since_[unit] <= spill_answered_[warp]))
-      fail("warp %u: fill presented in cycle %llu, %s", warp, static_cast<unsigned long long>(valid_since_[unit]),
-           spills ? "while a spill store of the warp is unanswered" : "before the result of its last spill store");
-    if (!fill && lsu_.outstanding_stack(warp, false)) fail("warp %u: spill presented while a fill is outstanding", warp);
-    present_access(unit_queue_[unit].back(), request, nullptr, half);
-    check_stack_block(warp, fill, words);
-    return;
   }
 
   // join with the oldest issued instruction of that entry still waiting for this half
@@ -1060,8 +1083,21 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
 
   // aimed poisoned results. At half rate the low half returns at once, since the entry is released with
   // the high half.
-  if (unit == 5 && record->faulting && record->step.cause == kCausePoison &&
-      (track.aim_release != kNever || workload_.aim_sfu)) {
+  if (unit == 5 && record->faulting && record->step.cause == kCausePoison && track.kill >= 0) {
+    PendingResult &queued = unit_queue_[unit].back();
+    if (options.half_rate && half == 0) {
+      queued.ready_cycle = cycle + 1;
+    } else {
+      queued.kill = true;
+      if (track.kill_issue == kNever) {
+        queued.ready_cycle = cycle + kHoldLimit;
+      } else {
+        queued.ready_cycle = std::max(track.kill_issue + workload_.kills[track.kill].delay, cycle + 1);
+        queued.aimed = true;
+      }
+    }
+  } else if (unit == 5 && record->faulting && record->step.cause == kCausePoison &&
+             (track.aim_release != kNever || workload_.aim_sfu)) {
     PendingResult &queued = unit_queue_[unit].back();
     if (options.half_rate && half == 0) {
       queued.ready_cycle = cycle + 1;
@@ -1115,11 +1151,10 @@ void Harness::present_access(PendingResult &pending, LsuRequest &request, const 
     if (aim && options.half_rate && aim->half != static_cast<uint32_t>(half)) aim = nullptr;
   }
   if (aim) request.bad = true;
-  if (!request.simt && lsu_.holds_tag(request.tag))
+  if (lsu_.holds_tag(request.tag))
     fail("warp %u: load-store access with tag %03x presented while the unit still holds one with that tag",
          request.warp, request.tag);
   pending.access = lsu_.present(request);
-  pending.spill = request.simt && request.store;
   if (lsu_.poisoned(pending.access)) set_bits(pending.result, result_bits::kPoison, 1, 1);
   if (aim) {
     ++aimed_poisons_;
@@ -1131,6 +1166,32 @@ void Harness::present_access(PendingResult &pending, LsuRequest &request, const 
     }
   } else if (lsu_.discarded(pending.access) && workload_.discard_latency) {
     pending.ready_cycle = cycle + workload_.discard_latency;
+  }
+
+  // a discarded access must not stop the warp before the poisoned result of its kill aim
+  const WarpTrack &track = warps_[request.warp];
+  if (track.kill >= 0 && track.kill_result == kNever && lsu_.discarded(pending.access)) {
+    pending.kill_follower = true;
+    pending.ready_cycle = track.kill_issue == kNever
+                              ? cycle + kHoldLimit
+                              : std::max(pending.ready_cycle, track.kill_issue + workload_.kills[track.kill].delay + 1);
+  }
+}
+
+// the held result of a kill aim goes delay cycles after the issue record of the aimed instruction
+void Harness::release_kill(WarpTrack &track, const Inflight &record) {
+  track.kill_issue = cycle;
+  track.kill_next_pc = record.ghost_next_pc;
+  track.kill_switches = record.ghost_switched;
+  const uint64_t due = cycle + workload_.kills[track.kill].delay;
+  for (auto &pending : unit_queue_[5]) {
+    if (pending.warp != record.warp) continue;
+    if (pending.kill) {
+      pending.ready_cycle = due;
+      pending.aimed = true;
+    } else if (pending.kill_follower) {
+      pending.ready_cycle = std::max(pending.ready_cycle, due + 1);
+    }
   }
 }
 
@@ -1184,9 +1245,6 @@ void Harness::on_warp_done(uint32_t warp) {
   const size_t open = lsu_.outstanding(warp);
   if (open) fail("lsu_warp_done for warp %u with %zu of its load-store accesses unanswered", warp, open);
   lsu_.warp_done(warp);
-  backing_reserved_[warp] = false;
-  model_->release_backing_store(warp);
-  ghost_->release_backing_store(warp);
   ++pulses_;
 }
 
@@ -1218,35 +1276,6 @@ void Harness::check_operands(const Inflight &record, int half, const uint32_t *w
   }
 }
 
-// spills and fills follow the model's stack, block by block
-void Harness::check_stack_block(uint32_t warp, bool fill, const uint32_t *words) {
-  using namespace dispatch_bits;
-  fill ? ++fills_seen_ : ++spills_seen_;
-  WarpTrack &track = warps_[warp];
-  const uint32_t addr = words[kOperand / 32];
-  const uint32_t block = (addr - track.launch.stack_base) / kSpillBlockBytes;
-  if ((addr - track.launch.stack_base) % kSpillBlockBytes)
-    fail("warp %u: stack %s at %08x is not block aligned", warp, fill ? "fill" : "spill", addr);
-  for (int lane = 1; lane < 8; ++lane)
-    if (words[(kOperand + 32 * lane) / 32] != addr + 4u * static_cast<uint32_t>(lane))
-      fail("warp %u: stack %s lane %d address %08x, expected %08x", warp, fill ? "fill" : "spill", lane,
-           words[(kOperand + 32 * lane) / 32], addr + 4u * static_cast<uint32_t>(lane));
-  if (track.timing_trap || track.unexplained_squash) return;
-
-  // a push younger than a fault may spill until the fault is seen, so the blocks of a trapped warp follow
-  // the second model, which runs on past a poisoned load
-  if (!model_->warps[warp].backing_store_defined) ++trapped_blocks_;
-  const auto &expected = ghost_->warps[warp].blocks;
-  if (track.blocks_seen >= expected.size()) {
-    fail("warp %u: %s of block %u, which the model does not make (its stack moved %zu blocks%s)", warp,
-         fill ? "fill" : "spill", block, expected.size(), track.fault ? " before its trap" : "");
-  } else if (expected[track.blocks_seen].fill != fill || expected[track.blocks_seen].block != block) {
-    fail("warp %u: %s of block %u, the model's next is a %s of block %u", warp, fill ? "fill" : "spill", block,
-         expected[track.blocks_seen].fill ? "fill" : "spill", expected[track.blocks_seen].block);
-  }
-  ++track.blocks_seen;
-}
-
 void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   (void)partition;
   if (!valid || !ready || unit_offer_[unit] < 0) return;
@@ -1268,7 +1297,27 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   const uint32_t tag = static_cast<uint32_t>(field(result_bits::kTag, tag_bits::kWidth));
   if (unit == 5) {
     lsu_.answered(pending.access);
-    if (pending.spill) spill_answered_[pending.warp] = cycle;
+    if (pending.kill) {
+      WarpTrack &owner = warps_[pending.warp];
+      owner.kill_result = cycle;
+      if (owner.kill_issue == kNever) {
+        fail("warp %u: the poisoned result of its kill aim was held %llu cycles and the instruction at %08x never "
+             "issued behind it", pending.warp, static_cast<unsigned long long>(kHoldLimit),
+             workload_.kills[owner.kill].pc);
+      } else {
+        const uint64_t delay = cycle - owner.kill_issue;
+        ++kills_released_;
+        std::printf("kill: warp %u, poisoned result accepted %llu cycles after the issue of %08x (aimed at %u)\n",
+                    pending.warp, static_cast<unsigned long long>(delay), workload_.kills[owner.kill].pc,
+                    workload_.kills[owner.kill].delay);
+        if (delay == workload_.kills[owner.kill].delay)
+          ++kills_on_time_;
+        else
+          fail("warp %u: the kill aimed %u cycles after the issue of %08x landed after %llu, because the load-store "
+               "result port was not ready", pending.warp, workload_.kills[owner.kill].delay,
+               workload_.kills[owner.kill].pc, static_cast<unsigned long long>(delay));
+      }
+    }
     if (pending.met) ++meets_;
     if (pending.met_load) ++load_meets_;
   }
@@ -1280,7 +1329,6 @@ void Harness::sample_result(int unit, int partition, bool valid, bool ready) {
   if (history.last_tag != instruction_tag) history.before = history.last;
   history.last = cycle;
   history.last_tag = instruction_tag;
-  if (tag >> tag_bits::kSimt & 1u) return;
   const uint32_t warp = (tag >> tag_bits::kPartition & 1u) * kWarpsPerPartition + (tag >> tag_bits::kWarp & 31u);
   const uint32_t entry = tag >> tag_bits::kEntry & 7u;
   const int half = tag >> tag_bits::kHalf & 1u;
@@ -1373,14 +1421,16 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
                                              : "the issue of the fault",
          track.fault_seq);
 
+  if (workload_.trap_within >= 0) issue_history_[static_cast<uint64_t>(warp) << 32 | pc].push_back(cycle);
+
   // second model
   WarpState &ghost = ghost_->warps[warp];
-  record.ghost_blocks_before = ghost.blocks.size();
   if (ghost.resident && !ghost.ended) {
     if (ghost.at_barrier) ghost_->release_barrier(warp);
-    ghost_->step(warp);
+    const Step step = ghost_->step(warp);
+    record.ghost_switched = step.switched;
+    record.ghost_yielded = step.yielded;
   }
-  record.ghost_blocks_after = ghost.blocks.size();
   record.ghost_next_pc = ghost.pc;
   record.ghost_ended = ghost.ended;
 
@@ -1395,16 +1445,16 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
       if (!workload_.timing_traps)
         fail("warp %u seq %u: pc %08x issued, but the model warp has ended or waits at a barrier", warp, seq, pc);
     } else {
-      // the targets of a BRX and the mask at reconvergence show in the next issue
+      // the targets of a BRX, the group after a release and the group that a switch selects show in the next
+      // issue, before its retire is compared
+      const bool control = is_control(static_cast<uint8_t>(track.last_opcode)) && track.last_opcode != kNop;
       checked_brx_ += track.last_opcode == kBrx;
-      checked_reconverge_ += track.last_opcode == kSync || track.last_opcode == kExit;
-      if (track.last_opcode == kBrx && (step.pc != pc || step.mask != mask))
-        fail("warp %u seq %u: after the BRX at %08x the warp issues pc %08x mask %08x, the model's targets give pc "
-             "%08x mask %08x", warp, seq, track.last_issue_pc, pc, mask, step.pc, step.mask);
-      if ((track.last_opcode == kSync || track.last_opcode == kExit) && (step.pc != pc || step.mask != mask))
-        fail("warp %u seq %u: after the %s at %08x the warp issues pc %08x mask %08x, the model reconverges at pc "
-             "%08x mask %08x", warp, seq, opcode_name(static_cast<uint8_t>(track.last_opcode)), track.last_issue_pc,
-             pc, mask, step.pc, step.mask);
+      checked_reconverge_ += track.last_opcode == kBsync || track.last_opcode == kExit || track.last_opcode == kYield;
+      checked_selections_ += track.last_switched;
+      if (control && (step.pc != pc || step.mask != mask))
+        fail("warp %u seq %u: after the %s at %08x the warp issues pc %08x mask %08x, the model %s pc %08x mask %08x",
+             warp, seq, opcode_name(static_cast<uint8_t>(track.last_opcode)), track.last_issue_pc, pc, mask,
+             track.last_switched ? "selects the group at" : "continues at", step.pc, step.mask);
       record.barrier_generation = model_->warps[warp].barriers;
       if (step.trap) {
         record.faulting = true;
@@ -1412,7 +1462,7 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
         track.fault_seq = seq;
         track.fault_cause = step.cause;
         // a fault of fetch, decode or a control instruction is known when it issues, because the warp
-        // issues nothing behind a control instruction until the stack unit completes it
+        // issues nothing behind a control instruction until the SIMT unit completes it
         if (step.cause != kCausePoison) track.fault_seen = track.seen_low = track.seen_high = cycle;
         if (step.cause == kCausePoison && opcode == kLd) aim_load(track, record);
       }
@@ -1420,6 +1470,11 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   }
   track.last_issue_pc = pc;
   track.last_opcode = opcode;
+  track.last_switched = record.step.valid && record.step.switched;
+
+  if (track.kill >= 0 && track.fault && track.fault_cause == kCausePoison && track.kill_issue == kNever &&
+      pc == workload_.kills[track.kill].pc)
+    release_kill(track, record);
 
   // calibration of aimed programs
   if (record.port && opcode_port(static_cast<uint8_t>(opcode)) == kPortSfu) {
@@ -1429,7 +1484,7 @@ void Harness::on_issue_wide(uint32_t warp, uint32_t entry, uint32_t seq, uint32_
   if (record.younger && track.aim_calibrating) {
     const bool control = is_control(static_cast<uint8_t>(opcode)) && opcode != kNop;
     const bool sfu = opcode_port(static_cast<uint8_t>(opcode)) == kPortSfu;
-    if ((control && (workload_.aim & (kAimSsy | kAimBra | kAimBrx | kAimExit | kAimSpill))) ||
+    if ((control && (workload_.aim & (kAimBssy | kAimBra | kAimBrx | kAimExit | kAimSwitch))) ||
         (sfu && (workload_.aim & kAimSfu)))
       track.aim_points.push_back({cycle - track.aim_base, opcode, pc, 0});
     if (sfu && (workload_.aim & kAimSfuPick))
@@ -1614,8 +1669,7 @@ void Harness::on_sfu_issue(const Inflight &record, WarpTrack &track) {
 }
 
 // once the fault's retire record bounds the fault cycle, the younger instructions are checked against it,
-// the stack blocks the warp may still move are bounded, and a squashed instruction that issued in the
-// fault cycle is noted
+// and a squashed instruction that issued in the fault cycle or a selection that a kill aim reached is noted
 void Harness::settle_fault(WarpTrack &track, const Inflight &fault) {
   const uint32_t warp = fault.warp;
   if (fault.step.cause == kCausePoison) {
@@ -1651,12 +1705,20 @@ void Harness::settle_fault(WarpTrack &track, const Inflight &fault) {
     }
   }
 
-  if (!workload_.timing_traps) {
-    track.blocks_bounded = true;
-    track.blocks_min = model_->warps[warp].blocks.size();
-    track.blocks_max = fault.ghost_blocks_after;
+  // a selection that the fault reaches before its commit fetches nothing for the group it would select
+  if (track.kill >= 0 && track.kill_switches && track.fault_seen != kNever && track.kill_issue != kNever &&
+      track.fault_seen >= track.kill_issue && track.fault_seen + 1 <= track.kill_issue + kIssueToCommit) {
+    track.hit = track.hit_by_kill = true;
+    track.hit_opcode = kYield;
     for (const auto &younger : track.inflight)
-      if (younger.issue_cycle < bound) track.blocks_max = younger.ghost_blocks_after;
+      if (younger.issue_cycle == track.kill_issue) track.hit_opcode = younger.opcode;
+    track.hit_cycle = track.kill_issue;
+    track.hit_line = track.kill_next_pc & ~63u;
+    track.hit_redirect = true;
+    for (uint32_t other = 0; other < kWarps; ++other)
+      if (other != warp && warps_[other].resident && partition_of(other) == partition_of(warp))
+        track.hit_redirect = false;
+    track.partition_launches = partition_launches_[partition_of(warp)];
   }
 
   // at full rate a pick is aimed at only where the other scheduler issued an SFU instruction in the same
@@ -1684,22 +1746,21 @@ void Harness::settle_fault(WarpTrack &track, const Inflight &fault) {
   for (const auto &younger : track.inflight) {
     if (younger.issue_cycle != track.fault_seen) continue;
     const uint8_t opcode = static_cast<uint8_t>(younger.opcode);
-    track.hit = true;
-    track.hit_opcode = opcode;
-    track.hit_cycle = younger.issue_cycle;
-    const auto &blocks = ghost_->warps[warp].blocks;
-    const bool spill = younger.ghost_blocks_after > younger.ghost_blocks_before &&
-                       !blocks[younger.ghost_blocks_before].fill;
-    hits_[0] += opcode == kSsy;
+    hits_[0] += opcode == kBssy;
     hits_[1] += opcode == kBra;
     hits_[2] += opcode == kBrx;
     hits_[3] += opcode == kExit;
-    hits_[4] += spill;
+    hits_[4] += younger.ghost_switched;
     hits_[5] += opcode_port(opcode) == kPortSfu;
 
-    // a control instruction issues only after the previous one completed, with its blocks
-    if (is_control(opcode)) track.blocks_min = younger.ghost_blocks_before;
-    if (is_control(opcode) && opcode != kSsy && opcode != kNop && opcode != kBar && !younger.ghost_ended) {
+    // the redirect check of a kill aim, where there is one, is kept
+    if (!track.hit_by_kill) {
+      track.hit = true;
+      track.hit_opcode = opcode;
+      track.hit_cycle = younger.issue_cycle;
+    }
+    if (!track.hit_by_kill && is_control(opcode) && opcode != kBssy && opcode != kNop && opcode != kBar &&
+        !younger.ghost_ended) {
       bool alone = true;
       for (uint32_t other = 0; other < kWarps; ++other)
         if (other != warp && warps_[other].resident && partition_of(other) == partition_of(warp)) alone = false;
@@ -1715,23 +1776,19 @@ void Harness::settle_fault(WarpTrack &track, const Inflight &fault) {
   }
 }
 
-// stack blocks and fetches of a trapped warp, checked at its exit record once it has drained
+// fetches of a trapped warp, checked at its exit record once it has drained
 void Harness::check_squashed_exit(uint32_t warp, WarpTrack &track) {
-  if (track.blocks_bounded && (track.blocks_seen < track.blocks_min || track.blocks_seen > track.blocks_max))
-    fail("warp %u: %zu stack blocks moved before its exit record, the model allows %zu (older instructions%s) to "
-         "%zu (younger ones issued before the fault was seen)", warp, track.blocks_seen, track.blocks_min,
-         track.hit ? " and the control instructions before the one squashed in the fault cycle" : "",
-         track.blocks_max);
   if (!track.hit || !track.hit_redirect) return;
   const uint32_t partition = partition_of(warp);
   if (partition_launches_[partition] != track.partition_launches) return;
   const auto found = line_request_[partition].find(track.hit_line);
   if (found != line_request_[partition].end() && found->second < track.hit_cycle) return;
-  ++redirect_checks_;
+  ++(track.hit_by_kill ? kill_redirect_checks_ : redirect_checks_);
   if (found != line_request_[partition].end()) {
-    fail("warp %u: line %08x fetched at cycle %llu, after the %s at cycle %llu that was squashed in its fault cycle "
-         "and would have redirected there", warp, track.hit_line, static_cast<unsigned long long>(found->second),
-         opcode_name(static_cast<uint8_t>(track.hit_opcode)), static_cast<unsigned long long>(track.hit_cycle));
+    fail("warp %u: line %08x fetched at cycle %llu, after the %s at cycle %llu that %s and would have redirected "
+         "there", warp, track.hit_line, static_cast<unsigned long long>(found->second),
+         opcode_name(static_cast<uint8_t>(track.hit_opcode)), static_cast<unsigned long long>(track.hit_cycle),
+         track.hit_by_kill ? "started a selection the kill reached before its commit" : "was squashed in its fault cycle");
   }
 }
 
@@ -1769,6 +1826,19 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
   if (record.port && record.dispatched == 0 && opcode_port(static_cast<uint8_t>(record.opcode)) == kPortSfu) {
     --sfu_open_[partition_of(warp)];
     sfu_done_[partition_of(warp)] = cycle;
+  }
+
+  // SWITCHES counts a selection at its commit, before the retire, so a squashed switch may or may not count
+  if (!squashed && record.step.valid && !record.younger) {
+    switches_retired_ += record.step.switched;
+    yields_retired_ += record.step.yielded;
+  } else if (squashed && record.younger &&
+             (track.fault_seen == kNever || track.fault_seen + 1 > record.issue_cycle + kIssueToCommit)) {
+    switches_squashed_ += record.ghost_switched;
+    yields_squashed_ += record.ghost_yielded;
+  } else if (squashed && !record.faulting && record.step.valid) {
+    switches_squashed_ += record.step.switched;
+    yields_squashed_ += record.step.yielded;
   }
   if (track.timing_trap || track.unexplained_squash) return;
   if (!squashed) {
@@ -1813,10 +1883,34 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
 
 // launch, exit and register block
 
+// A launch accepted in the cycle in which a YIELD_QUANTUM write completes latches the old value, and one accepted
+// later the new value. Launches wait while a write is queued, and one is raised in the write's access cycle, so
+// that the cycle on each side of the rule is run.
+void Harness::drive_quantum() {
+  if (quantum_mid_run_ && cycle - run_start_ >= static_cast<uint64_t>(workload_.quantum_write_at)) {
+    quantum_due_.push_back({workload_.quantum_write_value, true});
+    quantum_mid_run_ = false;
+  }
+  if (quantum_busy_ || quantum_due_.empty()) return;
+  quantum_pending_ = quantum_due_.front();
+  quantum_due_.pop_front();
+  quantum_busy_ = true;
+  apb_queue(true, kApbYieldQuantum, quantum_pending_.first, kApbQuantumWrite);
+}
+
+bool Harness::quantum_write_cycle() const {
+  return quantum_busy_ && apb_phase_ == 2 && !apb_queue_.empty() && apb_queue_.front().tag == kApbQuantumWrite;
+}
+
+bool Harness::quantum_allows_launch() const {
+  if (options.eager && cycle == release_cycle_) return true;
+  return !quantum_busy_ || quantum_write_cycle();
+}
+
 void Harness::drive_launch() {
-  const bool first = options.eager && cycle == release_cycle_;
+  const bool prompt = (options.eager && cycle == release_cycle_) || quantum_write_cycle();
   if (!launch_valid_ && (configured_ || options.eager) && next_launch_ < workload_.launches.size() &&
-      (first || !stall()) && probes_.may_launch(cycle)) {
+      (prompt || !stall()) && probes_.may_launch(cycle) && quantum_allows_launch()) {
     const Launch &launch = workload_.launches[next_launch_];
     const bool free = (top_->warp_free >> launch.warp & 1u) && !slot_busy_[launch.warp];
     const bool wait = workload_.serial && !launch.join &&
@@ -1832,8 +1926,6 @@ void Harness::drive_launch() {
       set_bits(top_->launch, launch_bits::kMask, 32, launch.mask);
       set_bits(top_->launch, launch_bits::kRegBase, 10, launch.reg_base);
       set_bits(top_->launch, launch_bits::kRegCount, 9, launch.reg_count);
-      set_bits(top_->launch, launch_bits::kStackBase, 32, launch.stack_base);
-      set_bits(top_->launch, launch_bits::kStackLimit, 32, launch.stack_limit);
     }
   }
   top_->launch_valid = launch_valid_;
@@ -1849,6 +1941,12 @@ void Harness::sample_launch_exit() {
     const Launch &launch = workload_.launches[next_launch_];
     TrapRecord error;
     TrapRecord ghost_error;
+    // the write of this cycle completes after the launch in sample(), so quantum_register_ holds the old value
+    if (quantum_write_cycle()) ++launches_in_write_cycle_;
+    if (quantum_written_ != kNever && cycle == quantum_written_ + 1) ++launches_after_write_cycle_;
+    model_->yield_quantum = ghost_->yield_quantum = quantum_register_;
+    ++quantum_latched_[quantum_register_];
+    launches_after_mid_write_ += quantum_mid_written_;
     ghost_->launch(launch, slot_busy_[launch.warp], &ghost_error);
     ++partition_launches_[partition_of(launch.warp)];
     if (model_->launch(launch, slot_busy_[launch.warp], &error)) {
@@ -1859,8 +1957,10 @@ void Harness::sample_launch_exit() {
       track.resident = true;
       track.launch = launch;
       track.last_issue_cycle = cycle;
-      backing_reserved_[launch.warp] = true;
-      backing_[launch.warp] = launch;
+      std::vector<int> kills;
+      for (size_t index = 0; index < workload_.kills.size(); ++index)
+        if (workload_.kills[index].warp == launch.warp) kills.push_back(static_cast<int>(index));
+      if (!kills.empty()) track.kill = kills[kill_round_[launch.warp]++ % kills.size()];
       exit_shown_[launch.warp] = false;
       ++expected_exits_;
     }
@@ -1903,6 +2003,9 @@ void Harness::sample_launch_exit() {
       model_->undo_store(*store);
     track.unperformed_stores.clear();
     if (!track.inflight.empty()) fail("warp %u: exit record with %zu instructions not retired", warp, track.inflight.size());
+    if (track.kill >= 0 && track.kill_result == kNever)
+      fail("warp %u: exit record, and its kill aim at %08x never held a poisoned result of the warp", warp,
+           workload_.kills[track.kill].pc);
     const WarpState &state = model_->warps[warp];
     const bool timing = trapped && (workload_.timing_traps >> cause & 1u);
     const bool clean = std::count(workload_.expect_clean_exit.begin(), workload_.expect_clean_exit.end(), warp) != 0;
@@ -1923,10 +2026,7 @@ void Harness::sample_launch_exit() {
       if (!expected || expected->cta != cta || expected->trapped != trapped || expected->cause != cause)
         fail("warp %u: exit record cta %04x trapped %d cause %u, model cta %04x trapped %d cause %u", warp, cta, trapped,
              cause, expected ? expected->cta : 0, expected ? expected->trapped : 0, expected ? expected->cause : 0);
-      if (state.backing_store_defined && track.blocks_seen != state.blocks.size())
-        fail("warp %u: exit record after %zu stack blocks moved, the model moves %zu", warp, track.blocks_seen,
-             state.blocks.size());
-      if (!state.backing_store_defined) check_squashed_exit(warp, track);
+      if (state.trapped) check_squashed_exit(warp, track);
     }
     track.resident = false;
     if (options.run_cycles) relaunch_after_exit(warp);
@@ -1941,7 +2041,8 @@ void Harness::sample_launch_exit() {
 }
 
 void Harness::drive_apb() {
-  if (apb_phase_ == 0 && !apb_queue_.empty() && (apb_immediate_ || !stall())) apb_phase_ = 1;
+  const bool prompt = apb_immediate_ || workload_.trap_within >= 0;
+  if (apb_phase_ == 0 && !apb_queue_.empty() && (prompt || !stall())) apb_phase_ = 1;
   apb_immediate_ = false;
   if (apb_phase_ == 0) {
     top_->apb_psel = 0;
@@ -1976,8 +2077,10 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
   if (error) fail("APB %s of %03x returned PSLVERR", request.write ? "write" : "read", request.addr);
   switch (tag) {
     case kApbConfig:
+      if (request.addr == kApbCtrl) irq_armed_ = true;
       if (apb_queue_.empty() || apb_queue_.front().tag != kApbConfig) configured_ = true;
       break;
+    case kApbPop: ++records_popped_; break;
     case kApbIdCheck: {
       const uint32_t expected = 0x3000u | (options.half_rate ? 1u : 0u);
       if (data != expected) fail("ID register reads %08x, expected %08x", data, expected);
@@ -1985,6 +2088,7 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
     }
     case kApbStatus:
       if (data & 0x100u) fail("error queue overflowed (status %08x)", data);
+      note_arrivals(static_cast<uint32_t>(records_popped_) + (data & 0x3Fu));
       // two polls can be queued back to back; the second must not drain the same record again
       if (std::any_of(apb_queue_.begin(), apb_queue_.end(), [](const ApbRequest &queued) {
             return queued.tag == kApbPop || queued.tag == kApbStatus;
@@ -1992,6 +2096,7 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
         break;
       }
       if (data & 0x3Fu) {
+        draining_ = true;
         apb_queue(false, kApbErrqInfo, 0, kApbInfo);
         apb_queue(false, kApbErrqPc, 0, kApbPc);
         apb_queue(false, kApbErrqMask, 0, kApbMask);
@@ -2016,6 +2121,14 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
       break;
     }
     case kApbCounter: counters_[request.addr] = data; break;
+    case kApbQuantumWrite:
+      quantum_register_ = quantum_pending_.first;
+      quantum_written_ = cycle;
+      quantum_busy_ = false;
+      if (quantum_pending_.second) quantum_mid_written_ = true;
+      std::printf("yield quantum: %08x written at cycle %llu%s\n", quantum_pending_.first,
+                  static_cast<unsigned long long>(cycle - run_start_), quantum_pending_.second ? " (mid-run)" : "");
+      break;
     case kApbWindowStart: window_counters_[0][request.addr] = data; break;
     case kApbWindowEnd: window_counters_[1][request.addr] = data; break;
     case kApbInvalidate:
@@ -2374,7 +2487,12 @@ void Harness::drive() {
   if (options.run_cycles) drive_relaunch();
   drive_axi();
   drive_units();
+  drive_quantum();
   drive_launch();
+
+  // the record count is read whenever the bus is free, so that each record's arrival is known closely
+  if (workload_.trap_within >= 0 && configured_ && !final_requested_ && apb_queue_.empty() && apb_phase_ == 0)
+    apb_queue(false, kApbErrqStatus, 0, kApbStatus);
   drive_apb();
 }
 
@@ -2405,6 +2523,12 @@ void Harness::sample() {
   sample_result(6, 0, unit_offer_[6] >= 0, top_->media_result_ready);
   sample_launch_exit();
   sample_apb();
+
+  // with IRQ_EN_NOT_EMPTY set, irq low means an empty queue, so its rise dates the next record
+  if (top_->irq && !irq_was_high_ && irq_low_armed_ && arrival_.size() == records_popped_)
+    arrival_.push_back(cycle);
+  irq_was_high_ = top_->irq;
+  irq_low_armed_ = irq_armed_ && !top_->irq;
   if (top_->irq && !draining_ && configured_) {
     draining_ = true;
     apb_queue(false, kApbErrqStatus, 0, kApbStatus);
@@ -2459,6 +2583,7 @@ void Harness::final_checks() {
              expected.cta);
       }
       used[index] = found = true;
+      check_trap_arrival(index, expected);
       break;
     }
     if (!found)
@@ -2486,19 +2611,49 @@ void Harness::final_checks() {
   check_memory();
 }
 
-// stack blocks are compared as they move, so the backing stores are left out here
+void Harness::note_arrivals(uint32_t total) {
+  while (arrival_.size() < total) arrival_.push_back(cycle);
+}
+
+// the arrival is the rise of irq or the first read of a record count that includes the record, so the figure is
+// at most a few cycles above the true one
+void Harness::check_trap_arrival(size_t index, const TrapRecord &record) {
+  if (workload_.trap_within < 0 || record.cause == kCauseLaunchError) return;
+  if (index >= arrival_.size()) {
+    fail("warp %u %s record: its arrival in the error queue was not seen", record.warp,
+         cause_name(static_cast<uint8_t>(record.cause)));
+    return;
+  }
+  const uint64_t arrived = arrival_[index];
+  const auto issues = issue_history_.find(static_cast<uint64_t>(record.warp) << 32 | record.pc);
+  uint64_t last = kNever;
+  if (issues != issue_history_.end()) {
+    const auto after = std::upper_bound(issues->second.begin(), issues->second.end(), arrived);
+    if (after != issues->second.begin()) last = *(after - 1);
+  }
+  if (last == kNever) {
+    fail("warp %u %s record: no issue record of pc %08x came before it", record.warp,
+         cause_name(static_cast<uint8_t>(record.cause)), record.pc);
+    return;
+  }
+  const uint64_t figure = arrived - last;
+  ++arrivals_checked_;
+  worst_arrival_ = std::max(worst_arrival_, figure);
+  std::printf("trap_within: warp %u %s record at pc %08x arrived %llu cycles after the last issue of its pc (bound "
+              "%lld)\n", record.warp, cause_name(static_cast<uint8_t>(record.cause)), record.pc,
+              static_cast<unsigned long long>(figure), static_cast<long long>(workload_.trap_within));
+  if (figure > static_cast<uint64_t>(workload_.trap_within))
+    fail("warp %u %s record at pc %08x arrived %llu cycles after the last issue of its pc, over the bound of %lld",
+         record.warp, cause_name(static_cast<uint8_t>(record.cause)), record.pc,
+         static_cast<unsigned long long>(figure), static_cast<long long>(workload_.trap_within));
+}
+
 void Harness::check_memory() {
-  auto in_stack = [&](uint32_t addr) {
-    for (const auto &launch : workload_.launches)
-      if (addr >= launch.stack_base && addr < launch.stack_limit) return true;
-    return false;
-  };
   std::set<uint32_t> addresses;
   for (const auto &word : memory_) addresses.insert(word.first);
   for (const auto &word : model_->memory) addresses.insert(word.first);
   uint64_t compared = 0;
   for (const uint32_t addr : addresses) {
-    if (in_stack(addr)) continue;
     ++compared;
     const auto seen = memory_.find(addr);
     const uint32_t value = seen == memory_.end() ? 0u : seen->second;
@@ -2588,7 +2743,7 @@ int Harness::run() {
       probes_.freeze();
       draining_ = true;
       apb_queue(false, kApbErrqStatus, 0, kApbStatus);
-      for (uint32_t addr : {kApbCycles, kApbIssuedP0, kApbIssuedP1, kApbBankReads, kApbRfcHits, kApbSpills, kApbFills,
+      for (uint32_t addr : {kApbCycles, kApbIssuedP0, kApbIssuedP1, kApbBankReads, kApbRfcHits, kApbSwitches, kApbYields,
                             kApbTraps, kApbRfcEvictions, kApbBankConflicts, kApbPortWait})
         apb_queue(false, addr, 0, kApbCounter);
     }
@@ -2607,10 +2762,10 @@ int Harness::run() {
   const double issued = static_cast<double>(counters_[kApbIssuedP0]) + counters_[kApbIssuedP1];
   if (counters_.size() >= 8 && counters_[kApbCycles]) {
     std::printf("counters: %u cycles, %.0f issued, %.3f warp-instructions per cycle, %u bank reads, %.3f per instruction,"
-                " %u RFC hits, %u spills, %u fills, %u traps\n",
+                " %u RFC hits, %u switches, %u yields, %u traps\n",
                 counters_[kApbCycles], issued, issued / counters_[kApbCycles], counters_[kApbBankReads],
-                issued > 0 ? counters_[kApbBankReads] / issued : 0.0, counters_[kApbRfcHits], counters_[kApbSpills], counters_[kApbFills],
-                counters_[kApbTraps]);
+                issued > 0 ? counters_[kApbBankReads] / issued : 0.0, counters_[kApbRfcHits], counters_[kApbSwitches],
+                counters_[kApbYields], counters_[kApbTraps]);
     if (counters_[kApbIssuedP0] != static_cast<uint32_t>(issued_partition_[0]) ||
         counters_[kApbIssuedP1] != static_cast<uint32_t>(issued_partition_[1]))
       fail("ISSUED_P0 and ISSUED_P1 read %u and %u, the trace has %llu and %llu issue records",
@@ -2621,11 +2776,19 @@ int Harness::run() {
       if (record.cause != kCauseLaunchError) ++warp_traps;
     if (counters_[kApbTraps] != warp_traps)
       fail("TRAPS reads %u, the error queue gave %u warp trap records", counters_[kApbTraps], warp_traps);
-    if (counters_[kApbSpills] != static_cast<uint32_t>(spills_seen_) ||
-        counters_[kApbFills] != static_cast<uint32_t>(fills_seen_))
-      fail("SPILLS and FILLS read %u and %u, the load-store port carried %llu and %llu", counters_[kApbSpills],
-           counters_[kApbFills], static_cast<unsigned long long>(spills_seen_),
-           static_cast<unsigned long long>(fills_seen_));
+    // the counters wrap at 32 bits, which no run reaches
+    const auto within = [](uint32_t value, uint64_t low, uint64_t high) { return value >= low && value <= high; };
+    std::printf("counters: the model gives %llu switches and %llu yields that retired, and %llu and %llu more that "
+                "were squashed and may have committed\n",
+                static_cast<unsigned long long>(switches_retired_), static_cast<unsigned long long>(yields_retired_),
+                static_cast<unsigned long long>(switches_squashed_), static_cast<unsigned long long>(yields_squashed_));
+    if (!within(counters_[kApbSwitches], switches_retired_, switches_retired_ + switches_squashed_) ||
+        !within(counters_[kApbYields], yields_retired_, yields_retired_ + yields_squashed_))
+      fail("SWITCHES and YIELDS read %u and %u, the model gives %llu to %llu and %llu to %llu", counters_[kApbSwitches],
+           counters_[kApbYields], static_cast<unsigned long long>(switches_retired_),
+           static_cast<unsigned long long>(switches_retired_ + switches_squashed_),
+           static_cast<unsigned long long>(yields_retired_),
+           static_cast<unsigned long long>(yields_retired_ + yields_squashed_));
   } else {
     fail("the counters could not be read");
   }
@@ -2638,12 +2801,10 @@ int Harness::run() {
   std::printf("corner: %llu faults seen while the warp's next instruction was a ready SFU one with its credit free "
               "and the other scheduler picked the SFU\n", static_cast<unsigned long long>(sfu_corner_cycles_));
   std::printf("checks: %llu dispatches against program-order operands, %llu BAR releases, %llu issues after a BRX, "
-              "%llu after a SYNC or EXIT, %llu stack blocks (%llu of trapped warps, against a model that runs on past "
-              "the poisoned load)\n",
+              "%llu after a BSYNC, EXIT or YIELD, %llu after a group selection\n",
               static_cast<unsigned long long>(checked_operands_), static_cast<unsigned long long>(checked_barriers_),
               static_cast<unsigned long long>(checked_brx_), static_cast<unsigned long long>(checked_reconverge_),
-              static_cast<unsigned long long>(spills_seen_ + fills_seen_),
-              static_cast<unsigned long long>(trapped_blocks_));
+              static_cast<unsigned long long>(checked_selections_));
   std::printf("checks: %llu lsu_warp_done pulses, %llu load-store accesses discarded after a poisoned one, %llu "
               "half-rate stores with a bad lane in one half, %llu accesses poisoned by the test's aims\n",
               static_cast<unsigned long long>(pulses_),
@@ -2680,7 +2841,7 @@ int Harness::run() {
   if (workload_.expect_sfu_corner_half && options.half_rate && sfu_corner_half_ == 0)
     fail("the test did not reach its half-rate SFU corner case");
   std::printf("faults: %llu poisoned, %llu with the fault cycle fixed at the ports, %llu of them aimed; squashed in "
-              "the fault cycle: %llu SSY, %llu BRA, %llu BRX, %llu EXIT, %llu spilling pushes, %llu SFU; %llu "
+              "the fault cycle: %llu BSSY, %llu BRA, %llu BRX, %llu EXIT, %llu switching, %llu SFU; %llu "
               "redirects of those checked at the fetch port; %llu SFU picks cancelled in the fault cycle\n",
               static_cast<unsigned long long>(poison_faults_), static_cast<unsigned long long>(exact_faults_),
               static_cast<unsigned long long>(aimed_faults_), static_cast<unsigned long long>(hits_[0]),
@@ -2688,13 +2849,37 @@ int Harness::run() {
               static_cast<unsigned long long>(hits_[3]), static_cast<unsigned long long>(hits_[4]),
               static_cast<unsigned long long>(hits_[5]), static_cast<unsigned long long>(redirect_checks_),
               static_cast<unsigned long long>(hits_[6]));
-  static const char *const kAimNames[7] = {"SSY", "BRA", "BRX", "EXIT", "spilling push", "SFU instruction",
+  static const char *const kAimNames[7] = {"BSSY", "BRA", "BRX", "EXIT", "switching instruction", "SFU instruction",
                                            "pick of an SFU instruction"};
   for (int kind = 0; kind < 7; ++kind)
     if ((workload_.aim >> kind & 1u) && hits_[kind] == 0)
       fail("no %s issued in the cycle its warp's fault was seen, so the case was not reached", kAimNames[kind]);
-  if ((workload_.aim & (kAimBra | kAimBrx | kAimExit)) && redirect_checks_ == 0)
+  if ((workload_.aim & (kAimBra | kAimBrx | kAimExit | kAimSwitch)) && redirect_checks_ == 0)
     fail("no redirect of a control instruction squashed in its fault cycle could be checked at the fetch port");
+
+  std::printf("kills: %llu of %zu aims released, %llu on their cycle, %llu selections reached before their commit "
+              "checked at the fetch port\n", static_cast<unsigned long long>(kills_released_), workload_.kills.size(),
+              static_cast<unsigned long long>(kills_on_time_), static_cast<unsigned long long>(kill_redirect_checks_));
+  if (!workload_.kills.empty() && kills_released_ == 0) fail("no kill aim was released");
+  for (size_t index = 0; index < workload_.kills.size(); ++index) {
+    const uint32_t warp = workload_.kills[index].warp;
+    if (kill_round_[warp] == 0) fail("kill aim %zu names warp %u, which was never launched", index, warp);
+  }
+  if (workload_.trap_within >= 0) {
+    std::printf("trap_within: %llu records checked, the latest %llu cycles after the last issue of its pc\n",
+                static_cast<unsigned long long>(arrivals_checked_), static_cast<unsigned long long>(worst_arrival_));
+    if (arrivals_checked_ == 0) fail("trap_within is set and no expected trap record was checked");
+  }
+  std::string latched;
+  for (const auto &[value, count] : quantum_latched_)
+    latched += (latched.empty() ? "" : ", ") + std::to_string(count) + " at " + std::to_string(value);
+  std::printf("yield quantum: launches latched %s, %llu accepted in the cycle of a write and %llu in the cycle after\n",
+              latched.empty() ? "nothing" : latched.c_str(), static_cast<unsigned long long>(launches_in_write_cycle_),
+              static_cast<unsigned long long>(launches_after_write_cycle_));
+  if (workload_.quantum_write_at >= 0 && !quantum_mid_written_)
+    fail("the YIELD_QUANTUM write of quantum_write_at was not made before the run ended");
+  if (workload_.quantum_write_at >= 0 && launches_after_mid_write_ == 0)
+    fail("no launch came after the YIELD_QUANTUM write of quantum_write_at");
   // at half rate the partitions share one SFU credit, so the two schedulers never both pick the SFU
   if (workload_.expect_sfu_corner && !options.half_rate && sfu_corner_cycles_ == 0)
     fail("the test did not reach its SFU corner case");
