@@ -418,6 +418,9 @@ bool Model::run(uint64_t max_steps, std::string *error) {
       ++next_launch;
     }
 
+    // the write of quantum_write_at is taken to come after the launches that found their slots free
+    if (workload.quantum_write_at >= 0) yield_quantum = workload.quantum_write_value;
+
     bool progress = false;
     bool any_live = false;
     for (uint32_t index = 0; index < kWarps; ++index) {

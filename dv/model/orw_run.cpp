@@ -71,8 +71,8 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(model.total_steps), model.exits.size(), model.traps.size(),
               static_cast<unsigned long long>(switches), static_cast<unsigned long long>(yields), most_groups);
   if (workload.quantum_write_at >= 0)
-    std::printf("model: the model keeps no cycles, so every launch latches the YIELD_QUANTUM of the first launch "
-                "(%u) and quantum_write_at is left to the top-level run\n", model.yield_quantum & 0xFFu);
+    std::printf("model: the model keeps no cycles, so it takes the YIELD_QUANTUM write (%08x) to come after the "
+                "launches that found their slots free and before those that waited\n", workload.quantum_write_value);
   if (verbose) {
     for (const auto &record : model.traps)
       std::printf("trap warp %u cta %u pc %08x cause %u (%s) mask %08x\n", record.warp, record.cta, record.pc,

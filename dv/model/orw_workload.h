@@ -149,7 +149,8 @@ struct Workload {
   // reset value
   int64_t yield_quantum = -1;
   // a write of YIELD_QUANTUM queued in this cycle after reset, or -1. Launches wait for the write, and the next
-  // one is raised in its access cycle.
+  // one is raised in its access cycle. The model alone has no cycles and takes the write to come after the launches
+  // that find their slots free at the start and before every launch that waits for a slot.
   int64_t quantum_write_at = -1;
   uint32_t quantum_write_value = 0;
   std::vector<KillAim> kills;
