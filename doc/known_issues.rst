@@ -20,6 +20,14 @@ two such rows.
        record. Releases, operand reads and the completion of control instructions are taken from
        the ports and the retire records, which can place them a cycle or more late. A slot field
        in ``trace_stall`` would make the count exact.
+   * - Scoreboard ready cycles not compared
+     - ``test-sched`` compares the head's ready bit in every cycle with its own record of the
+       pending writes, except in cycles whose outcome the Architecture manual does not fix: the
+       two cycles after an issue for WAR (the manual now gives the window, and the check does
+       not yet follow it), the cycle in which a retire frees an entry for the free-entry and BAR
+       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 1% of
+       the head checks of the random test fall in these cycles. The entry behind the head
+       (``sb_sched_next_ready``) has no per-cycle check.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
@@ -403,6 +411,11 @@ two such rows.
             - ``sb_trap_event_valid <= trap_stage_valid_q;``
             - ``sb_trap_event_valid <= 1'b0;``
             - ``test-sched``
+          * - ``trap_event_owed_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``trap_grant[trap_pick] = trap_any;``
+            - ``trap_grant = trap_request;``
+            - ``test-sched``, ``dv-top-trap_pair``, ``dv-top-trap_pair-half``
           * - ``release_warp_range_a``
             - dv/unit/sched/orw_sched_tb.sv
             - ``wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];``
@@ -500,18 +513,27 @@ two such rows.
             - ``dv-top-spill_store_order``
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
-       because the warp of that test also has loads unanswered. A copy that grants every warp
-       requesting a trap in one cycle, the fault that ``trap_onehot_a`` was written for, passes
-       ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
-       trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
-       dropped, and the case of two requests in one cycle is not tested.
-   * - ``m41``
-     - The mutant makes a guarded instruction wait for an older write of any predicate of its
-       warp, not only of its guard. Results stay correct, so the tests that compare with the
-       reference model pass, and ``test-sched`` checks that nothing issues over a hazard but not
-       that an instruction with no hazard issues. The fault costs issue cycles only. A test that
-       times a guarded instruction behind a pending write of another predicate would catch it,
-       and none has been written.
+       because the warp of that test also has loads unanswered.
+
+       Two warps of one partition request a trap in one cycle in ``test-sched``, whose testbench
+       releases the poisoned first instructions of two warps together on two result buses and
+       pulses the watchdogs of two warps together, and in ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half``, where the harness returns the poisoned load of one warp so that
+       its fault is seen in the cycle of the watchdog pulse of another (a ``.watchdog_meet`` line).
+       The unit test reads the two requests from the retire checker, which covers them as
+       ``trap_request_pair_c``. The harness takes the fault cycle from a quiet write-back bus and
+       the pulse cycle from the last issue (see Hazard checks of the top-level harness), and fails
+       when the two differ or when an older instruction of the faulting warp retired less than two
+       cycles before. The copy that grants every warp requesting a trap in one cycle, the fault
+       that ``trap_onehot_a`` was written for, fails ``test-sched``, ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half`` on ``trap_event_owed_a`` (the second row of that assertion above).
+       With the assertions off, ``test-sched`` finds the trap event of the higher warp missing and
+       ``dv-top-trap_pair`` the record of the poisoned load, and both runs hang.
+       ``dv-top-trap_pair_cross`` and ``dv-top-trap_pair_cross-half``, whose two requests of one
+       cycle lie in different partitions, pass on that copy. The Interface specification leaves the
+       order of the records of two warps of one partition free, so the top-level tests check only
+       that both arrive, and ``test-sched`` checks the lower warp first, because the trap grant of
+       the Architecture manual takes the lowest requester.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from

@@ -75,6 +75,15 @@ struct PoisonAim {
   bool meet = false;
 };
 
+// the poisoned load at which the model traps a warp, answered so that its fault is seen in the cycle of
+// the watchdog pulse of another warp, whose load or store numbered as in a poison aim is held past that
+// pulse
+struct WatchdogMeet {
+  uint32_t warp = 0;
+  uint32_t other = 0;
+  uint32_t access = 0;
+};
+
 enum AimKind : uint32_t {
   kAimBssy = 1,
   kAimBra = 2,
@@ -145,6 +154,7 @@ struct Workload {
   // before the fault is seen
   bool aim_sfu = false;
   std::vector<PoisonAim> poison_aims;
+  std::vector<WatchdogMeet> watchdog_meets;
   // YIELD_QUANTUM written after reset ahead of the launches (all but the first under --eager), or -1 to keep the
   // reset value
   int64_t yield_quantum = -1;
