@@ -1923,8 +1923,9 @@ void Harness::on_retire(uint32_t warp, uint32_t seq, bool squashed) {
 // launch, exit and register block
 
 // A launch accepted in the cycle in which a YIELD_QUANTUM write completes latches the old value, and one accepted
-// later the new value. Launches wait while a write is queued, and one is raised in the write's access cycle, so
-// that the cycle on each side of the rule is run.
+// later the new value. Launches wait while a write is queued. For the write of quantum_write_at one is raised in
+// its access cycle, so that the cycle on each side of the rule is run, and the write of yield_quantum reaches
+// every launch after it.
 void Harness::drive_quantum() {
   if (quantum_mid_run_ && cycle - run_start_ >= static_cast<uint64_t>(workload_.quantum_write_at)) {
     quantum_due_.push_back({workload_.quantum_write_value, true});
@@ -1943,11 +1944,11 @@ bool Harness::quantum_write_cycle() const {
 
 bool Harness::quantum_allows_launch() const {
   if (options.eager && cycle == release_cycle_) return true;
-  return !quantum_busy_ || quantum_write_cycle();
+  return !quantum_busy_ || (quantum_pending_.second && quantum_write_cycle());
 }
 
 void Harness::drive_launch() {
-  const bool prompt = (options.eager && cycle == release_cycle_) || quantum_write_cycle();
+  const bool prompt = (options.eager && cycle == release_cycle_) || (quantum_pending_.second && quantum_write_cycle());
   if (!launch_valid_ && (configured_ || options.eager) && next_launch_ < workload_.launches.size() &&
       (prompt || !stall()) && probes_.may_launch(cycle) && quantum_allows_launch()) {
     const Launch &launch = workload_.launches[next_launch_];
