@@ -458,7 +458,7 @@ class Harness {
   // switches that retired, and the squashed ones whose selection may still have committed
   uint64_t switches_retired_ = 0, yields_retired_ = 0, switches_squashed_ = 0, yields_squashed_ = 0;
 
-  // YIELD_QUANTUM: the value a launch latches, writes waiting for a gap in the launches, and the last write
+  // YIELD_QUANTUM: the value a launch latches, the writes still to make, the one in flight and the last one made
   uint32_t quantum_register_ = kYieldQuantumReset;
   // value and whether it is the write of quantum_write_at
   std::deque<std::pair<uint32_t, bool>> quantum_due_;
@@ -623,7 +623,7 @@ void Harness::configure(bool rfc) {
   // with early launches the counters keep counting from reset, so issue records and counters still agree
   if (!options.eager) apb_queue(true, kApbCounterClear, 0, kApbConfig);
 
-  // YIELD_QUANTUM goes through drive_quantum, which keeps its writes away from launches
+  // YIELD_QUANTUM goes through drive_quantum, which holds the launches while a write is in flight
   if (workload_.yield_quantum >= 0) quantum_due_.push_back({static_cast<uint32_t>(workload_.yield_quantum), false});
   quantum_mid_run_ = workload_.quantum_write_at >= 0;
 }
