@@ -239,10 +239,15 @@ Step Model::step(uint32_t warp_index) {
     case kPortCtrl:
       switch (inst.opcode) {
         case kNop: warp.pc = next_pc; break;
-        case kBssy:
-          warp.convergence[inst.barrier] = mask;
+        case kBssy: {
+          // lanes still waiting at the barrier stay in it
+          uint32_t waiting_here = 0;
+          for (int lane = 0; lane < kLanes; ++lane)
+            if ((warp.waiting >> lane & 1u) && warp.wait_barrier[lane] == inst.barrier) waiting_here |= 1u << lane;
+          warp.convergence[inst.barrier] = mask | waiting_here;
           warp.pc = next_pc;
           break;
+        }
         case kBsync: {
           const uint32_t barrier = inst.barrier;
           const uint32_t arriving = mask & warp.convergence[barrier];
