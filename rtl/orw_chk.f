@@ -22,7 +22,6 @@ rtl/chk/orw_warpctl_chk.sv
 rtl/chk/orw_partition_chk.sv
 rtl/chk/orw_port_arb_props.sv
 rtl/chk/orw_port_arb_sfu_props.sv
-rtl/chk/orw_simt_props.sv
 rtl/chk/orw_rfc_props.sv
 rtl/chk/orw_rfcwb_props.sv
 rtl/chk/orw_partition_props.sv

@@ -4,7 +4,7 @@
 # second lanes 0 to 15 wait at B1 and 16 to 23 at B0, and the EXIT of lanes 24 to
 # 31 releases neither. Each record names the instruction that made the switch,
 # and the store older than the deadlock is performed.
-.config trap_within=64
+.config trap_within=64 lsu_min=24 lsu_max=48
 .org 0x100
 dead_sync:
     LI r0, 0x10000000
