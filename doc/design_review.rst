@@ -23,6 +23,11 @@ from the changed manuals, and their cases are marked as follows.
   in the changed Instruction set specification, Interface specification and
   SIMT section of the Architecture manual, before their RTL was written.
 
+Rows 3, 4, P4, S1 and S3 and the parts of other rows that concern spills, fills
+and the stack are findings on the reconvergence stack of release 1.0. The stack
+left the design with the change marked C, and the stack tests named in those rows
+left with it, so these rows now record release 1.0 only.
+
 The store path and the prepared compares were reviewed before their RTL was
 written. Rows W2 to W7 are the cases that the review was asked to work through,
 which held, and each names the check that now covers it. The RTL of the timing
@@ -97,7 +102,7 @@ in double back quotes.
        poisoned one, and BAR waits for every older instruction. EXIT does not
        wait, and a trap during the drain is reported in the exit record.
      - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``,
-       ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_spill``, ``dv-top-squash_port``
+       ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_switch``, ``dv-top-squash_port``
    * - 8
      - A launch with base 992 and count 64 maps onto another warp's rows, and a
        launch into a busy slot overwrites a running warp.
@@ -198,7 +203,7 @@ in double back quotes.
      - A pending control entry, including the issuing one, blocks every
        instruction of its warp until the stack unit completes it.
      - ``test-sched`` (control instructions in random and fault programs),
-       ``dv-top-issue-cases`` (``ssy_bra``)
+       ``dv-top-issue-cases`` (``bssy_bra``)
    * - P4
      - At half rate an instruction is squashed between its presented low half
        and its high half, the collector drops it, and the low-half result
@@ -307,7 +312,7 @@ in double back quotes.
      - high
      - The Pick stage registers only the warp, and the Read stage takes the operation from its
        slot after the late write.
-     - ``dv-top-ssy_bra``, ``dv-top-brx_targets``
+     - ``dv-top-issue-cases`` (``bssy_bra``), ``dv-top-brx_targets``
    * - T7
      - An EXIT leaves the active mask empty while the stack pops further or waits for a fill,
        and the warp is taken as ended, so its RFC entries are dropped.
@@ -353,7 +358,7 @@ in double back quotes.
      - low
      - The order rules name loads and stores (``tag.simt`` = 0) only, a discard ends with
        ``lsu_warp_done``, and every statement of the store wait lists the same classes.
-     - ``arb_lsu_order_a`` in ``orw_lsu_order_chk``, ``dv-top-spill_store_order-half``
+     - ``arb_lsu_order_a`` in ``orw_lsu_order_chk``, ``dv-top-switch_store_order-half``
    * - S5
      - A watchdog-killed warp counts as ended at its barrier while its presented store is in
        flight, so a warp released from the barrier writes the same word and is overwritten
