@@ -55,18 +55,6 @@ two such rows.
        on a busy machine of eight cores), while the RFC unit test has more cases and every
        simulation more checkers. The two simulator builds of the top level take about 20 minutes
        of the two cores, and the proofs run beside the tests for about 40 minutes.
-   * - Spill and fill throughput
-     - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
-       and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
-       block stores in flight.
-   * - Poisoned spill store
-     - A poisoned spill store faults the next control operation of its warp to reach the Execute
-       stage, not the push that spilled, so the record depends on the latency of the spill and
-       loads and stores issued after the push take effect before the trap. The Instruction set
-       specification leaves this record free. Only an error of the memory system poisons a spill,
-       because the block checks the backing-store limit and the launch check keeps the backing
-       store aligned. The testbenches never poison one, so the case is checked only by the stack
-       proof (see Stack proof environment), not in simulation.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
@@ -115,9 +103,8 @@ two such rows.
        and with fixed fetch and load latencies issues in the same cycles each time. A launch
        that does not misses its aim, and each test fails when an aimed case is never reached. A
        squashed redirect is seen only as a fetch of a line that nothing else fetches, and a
-       squashed push or pop only as a spill or fill, so ``dv-top-trap_seen_aim`` keeps an older
-       load outstanding to delay the kill of the warp, and returns spill stores sooner than
-       loads, because a fill waits for the warp's spill stores. WAR is
+       squashed switch only as a fetch from the PC of another group, so ``dv-top-trap_seen_aim``
+       keeps an older load outstanding to delay the kill of the warp. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
        the pc and lane mask of the next issue record after each BRX. A store and a BAR are checked
@@ -132,8 +119,7 @@ two such rows.
      - The harness performs each load and store at the first offer of its result, after the older
        accesses of its warp. That is the latest point that the Interface specification allows, and
        earlier points are not exercised. Poison
-       aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
-       never poisoned (see Poisoned spill store). A test can also hold a poisoned result until
+       aims of a test (``.poison``) reach program loads and stores. A test can also hold a poisoned result until
        the next access of its warp is presented (``meet=1`` of a ``.poison`` line), hold the
        load-store port not ready for a number of cycles from a chosen access of a warp
        (``lsu_hold``), and reset the block while a discard is open (``--reset-in-discard``).
@@ -510,7 +496,8 @@ two such rows.
             - rtl/orw_partition.sv
             - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``assign part_warpctl_drained = sb_part_drained & ~sched_warp_active & ~rfc_warp_held;``
-            - ``dv-top-spill_store_order``
+            - ``dv-top-spill_store_order`` (on the release 1.0 tree, whose stack test left with the
+              stack)
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
        because the warp of that test also has loads unanswered.
