@@ -11,7 +11,7 @@ KNOWN_ISSUES := doc/known_issues.rst
 # true when the first column of a known-issues row is exactly the name in double back quotes
 known_issue = grep -Eq "^ *\* - \`\`$(1)\`\` *$$" $(KNOWN_ISSUES)
 
-MACROS := fakeram7_256x32 fakeram_256x128 fakeram_256x64
+MACROS := fakeram7_256x32 fakeram_256x128
 MACRO_MODELS := $(foreach macro,$(MACROS),rtl/models/$(macro).sv)
 
 VERILATOR ?= verilator

@@ -13,8 +13,8 @@ export VERILOG_TOP_PARAMS = $(if $(filter $(ORW_UNIT),$(ORW_HALF_RATE_UNITS)),Ha
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(ORW_ROOT)/syn/$(if $(filter orw_top,$(ORW_UNIT)),orw_top,orw_unit).sdc
 
-# register-file, stack and I-cache macros
-ORW_MACROS = fakeram7_256x32 fakeram_256x128 fakeram_256x64
+# register-file and I-cache macros
+ORW_MACROS = fakeram7_256x32 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach macro,$(ORW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ORW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -31,15 +31,6 @@ module orw_ram_sp #(
         .wd_in  (ram_wdata),
         .rd_out (ram_rdata)
     );
-  end else if (Width == 64 && Depth == 256) begin : g_256x64
-    fakeram_256x64 u_macro (
-        .clk    (clk),
-        .ce_in  (ram_ce),
-        .we_in  (ram_we),
-        .addr_in(ram_addr),
-        .wd_in  (ram_wdata),
-        .rd_out (ram_rdata)
-    );
   end else if (Width * Depth <= FlopBitsMax) begin : g_flops
     logic [Width-1:0] mem_q    [Depth];
     logic             write_en;
