@@ -8,6 +8,7 @@ module orw_collect_issue
     // issue
     input logic                                                   sched_issue_valid,
     input issue_t                                                 sched_issue,
+    input issue_t                                                 sched_collect_lookup_issue,
     input issue_t                                                 sched_collect_read_issue,
     input warp_info_t [WarpsPerPartition-1:0]                     warp_info,
     input logic       [WarpsPerPartition-1:0][PendingEntries-1:0] sb_squash,
@@ -104,10 +105,10 @@ module orw_collect_issue
   // within the cycle, and a shared block looks like a loop to the simulator.
   always_comb begin
     for (int source = 0; source < NumSources; source++) begin
-      collect_rfc_lookup_valid[source] = issue_lookup & sched_collect_read_issue.slot_valid &
-          sched_collect_read_issue.inst.src_valid[source];
-      collect_rfc_lookup_slot[source] = sched_collect_read_issue.slot;
-      collect_rfc_lookup_reg[source] = sched_collect_read_issue.inst.src[source];
+      collect_rfc_lookup_valid[source] = issue_lookup & sched_collect_lookup_issue.slot_valid &
+          sched_collect_lookup_issue.inst.src_valid[source];
+      collect_rfc_lookup_slot[source] = sched_collect_lookup_issue.slot;
+      collect_rfc_lookup_reg[source] = sched_collect_lookup_issue.inst.src[source];
     end
   end
 
@@ -171,8 +172,34 @@ module orw_collect_issue
                           sched_issue.inst.pred_src, sched_issue.inst.is_load,
                           sched_issue.inst.is_store, sched_issue.inst.is_control};
 
+  logic unused_lookup_issue;
+  assign unused_lookup_issue = ^{sched_collect_lookup_issue.warp, sched_collect_lookup_issue.entry,
+                                 sched_collect_lookup_issue.seq, sched_collect_lookup_issue.mask,
+                                 sched_collect_lookup_issue.pred_value,
+                                 sched_collect_lookup_issue.inst.fault,
+                                 sched_collect_lookup_issue.inst.cause,
+                                 sched_collect_lookup_issue.inst.pc,
+                                 sched_collect_lookup_issue.inst.opcode,
+                                 sched_collect_lookup_issue.inst.port,
+                                 sched_collect_lookup_issue.inst.func,
+                                 sched_collect_lookup_issue.inst.guard,
+                                 sched_collect_lookup_issue.inst.guard_negate,
+                                 sched_collect_lookup_issue.inst.dst_valid,
+                                 sched_collect_lookup_issue.inst.dst_predicate,
+                                 sched_collect_lookup_issue.inst.dst,
+                                 sched_collect_lookup_issue.inst.dst_hint,
+                                 sched_collect_lookup_issue.inst.src_hint,
+                                 sched_collect_lookup_issue.inst.pred_src_valid,
+                                 sched_collect_lookup_issue.inst.pred_src,
+                                 sched_collect_lookup_issue.inst.imm_valid,
+                                 sched_collect_lookup_issue.inst.imm,
+                                 sched_collect_lookup_issue.inst.is_load,
+                                 sched_collect_lookup_issue.inst.is_store,
+                                 sched_collect_lookup_issue.inst.is_control};
+
   logic unused_read_issue;
   assign unused_read_issue = ^{sched_collect_read_issue.entry, sched_collect_read_issue.seq,
+                               sched_collect_read_issue.slot, sched_collect_read_issue.slot_valid,
                                sched_collect_read_issue.pred_value,
                                sched_collect_read_issue.inst.fault,
                                sched_collect_read_issue.inst.cause,

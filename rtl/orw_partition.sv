@@ -138,6 +138,7 @@ module orw_partition
   issue_t sched_issue;
   logic sched_collect_issue_valid;
   issue_t sched_collect_issue;
+  issue_t sched_collect_lookup_issue;
   issue_t sched_collect_read_issue;
   logic sched_simt_issue_valid;
   issue_t sched_simt_issue;
@@ -429,6 +430,7 @@ module orw_partition
       .sched_issue                (sched_issue),
       .sched_collect_issue_valid  (sched_collect_issue_valid),
       .sched_collect_issue        (sched_collect_issue),
+      .sched_collect_lookup_issue (sched_collect_lookup_issue),
       .sched_collect_read_issue   (sched_collect_read_issue),
       .sched_simt_issue_valid     (sched_simt_issue_valid),
       .sched_simt_issue           (sched_simt_issue),
@@ -494,6 +496,7 @@ module orw_partition
       .rst_n                      (rst_n),
       .sched_issue_valid          (sched_collect_issue_valid),
       .sched_issue                (sched_collect_issue),
+      .sched_collect_lookup_issue (sched_collect_lookup_issue),
       .sched_collect_read_issue   (sched_collect_read_issue),
       .warp_info                  (warp_info),
       .sb_squash                  (sb_squash),

@@ -25,6 +25,7 @@ module orw_sched_issue
     // copies for the readers
     output logic          sched_collect_issue_valid,
     output issue_t        sched_collect_issue,
+    output issue_t        sched_collect_lookup_issue,
     output issue_t        sched_collect_read_issue,
     output logic          sched_simt_issue_valid,
     output issue_t        sched_simt_issue,
@@ -47,9 +48,14 @@ module orw_sched_issue
   } collect_copy_t;
 
   typedef struct packed {
-    warp_id_t                  warp;
     slot_id_t                  slot;
     logic                      slot_valid;
+    logic [NumSources-1:0]     src_valid;
+    reg_idx_t [NumSources-1:0] src;
+  } collect_lookup_copy_t;
+
+  typedef struct packed {
+    warp_id_t                  warp;
     lane_mask_t                mask;
     logic [NumSources-1:0]     src_valid;
     reg_idx_t [NumSources-1:0] src;
@@ -70,13 +76,14 @@ module orw_sched_issue
     reg_idx_t [NumSources-1:0] src;
   } rfc_copy_t;
 
-  logic               issue_copy_collect_valid_q;
-  collect_copy_t      issue_copy_collect_q;
-  collect_read_copy_t issue_copy_collect_read_q;
-  logic               issue_copy_simt_valid_q;
-  simt_copy_t         issue_copy_simt_q;
-  logic               issue_copy_rfc_valid_q;
-  rfc_copy_t          issue_copy_rfc_q;
+  logic                 issue_copy_collect_valid_q;
+  collect_copy_t        issue_copy_collect_q;
+  collect_lookup_copy_t issue_copy_collect_lookup_q;
+  collect_read_copy_t   issue_copy_collect_read_q;
+  logic                 issue_copy_simt_valid_q;
+  simt_copy_t           issue_copy_simt_q;
+  logic                 issue_copy_rfc_valid_q;
+  rfc_copy_t            issue_copy_rfc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,6 +100,7 @@ module orw_sched_issue
       post_control_q <= 1'b0;
       issue_copy_collect_valid_q <= 1'b0;
       issue_copy_collect_q <= '0;
+      issue_copy_collect_lookup_q <= '0;
       issue_copy_collect_read_q <= '0;
       issue_copy_simt_valid_q <= 1'b0;
       issue_copy_simt_q <= '0;
@@ -117,9 +125,12 @@ module orw_sched_issue
         issue_copy_collect_q.opcode <= select_issue.inst.opcode;
         issue_copy_collect_q.port <= select_issue.inst.port;
 
+        issue_copy_collect_lookup_q.slot <= select_issue.slot;
+        issue_copy_collect_lookup_q.slot_valid <= select_issue.slot_valid;
+        issue_copy_collect_lookup_q.src_valid <= select_issue.inst.src_valid;
+        issue_copy_collect_lookup_q.src <= select_issue.inst.src;
+
         issue_copy_collect_read_q.warp <= select_issue.warp;
-        issue_copy_collect_read_q.slot <= select_issue.slot;
-        issue_copy_collect_read_q.slot_valid <= select_issue.slot_valid;
         issue_copy_collect_read_q.mask <= select_issue.mask;
         issue_copy_collect_read_q.src_valid <= select_issue.inst.src_valid;
         issue_copy_collect_read_q.src <= select_issue.inst.src;
@@ -159,10 +170,14 @@ module orw_sched_issue
     sched_collect_issue.inst.opcode = issue_copy_collect_q.opcode;
     sched_collect_issue.inst.port = issue_copy_collect_q.port;
 
+    sched_collect_lookup_issue = sched_issue;
+    sched_collect_lookup_issue.slot = issue_copy_collect_lookup_q.slot;
+    sched_collect_lookup_issue.slot_valid = issue_copy_collect_lookup_q.slot_valid;
+    sched_collect_lookup_issue.inst.src_valid = issue_copy_collect_lookup_q.src_valid;
+    sched_collect_lookup_issue.inst.src = issue_copy_collect_lookup_q.src;
+
     sched_collect_read_issue = sched_issue;
     sched_collect_read_issue.warp = issue_copy_collect_read_q.warp;
-    sched_collect_read_issue.slot = issue_copy_collect_read_q.slot;
-    sched_collect_read_issue.slot_valid = issue_copy_collect_read_q.slot_valid;
     sched_collect_read_issue.mask = issue_copy_collect_read_q.mask;
     sched_collect_read_issue.inst.src_valid = issue_copy_collect_read_q.src_valid;
     sched_collect_read_issue.inst.src = issue_copy_collect_read_q.src;

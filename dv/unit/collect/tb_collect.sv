@@ -116,6 +116,7 @@ module tb_collect;
       .rst_n                      (rst_n),
       .sched_issue_valid          (sched_issue_valid),
       .sched_issue                (sched_issue),
+      .sched_collect_lookup_issue (sched_issue),
       .sched_collect_read_issue   (sched_issue),
       .warp_info                  (warp_info),
       .sb_squash                  (sb_squash),

@@ -87,6 +87,7 @@ module orw_sched_tb;
   issue_t                                                sched_issue;
   logic                                                  sched_collect_issue_valid;
   issue_t                                                sched_collect_issue;
+  issue_t                                                sched_collect_lookup_issue;
   issue_t                                                sched_collect_read_issue;
   logic                                                  sched_simt_issue_valid;
   issue_t                                                sched_simt_issue;
@@ -231,6 +232,7 @@ module orw_sched_tb;
       .sched_issue                (sched_issue),
       .sched_collect_issue_valid  (sched_collect_issue_valid),
       .sched_collect_issue        (sched_collect_issue),
+      .sched_collect_lookup_issue (sched_collect_lookup_issue),
       .sched_collect_read_issue   (sched_collect_read_issue),
       .sched_simt_issue_valid     (sched_simt_issue_valid),
       .sched_simt_issue           (sched_simt_issue),
