@@ -454,12 +454,41 @@ is shared by both partitions and offered to them alternately by the port
 arbiter.
 
 The issue register is held in several copies, so that each of its bits drives
-only one group of readers. The scheduler and the scoreboard read ``sched_issue``.
-The collector units, the collectors' RFC lookup and bank request, the SIMT unit
-and the RFC each read their own copy (``sched_collect_issue``,
-``sched_collect_read_issue``, ``sched_simt_issue``, ``sched_rfc_issue``). A copy
-holds only the fields that its readers decode and takes the other fields from
-``sched_issue``, so every copy equals ``sched_issue`` in every cycle.
+only one group of readers. A copy holds only the fields that its readers decode
+and takes the other fields from ``sched_issue``, so every copy equals
+``sched_issue`` in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Readers
+     - Fields held
+   * - ``sched_issue``
+     - scheduler, scoreboard
+     - every field
+   * - ``sched_collect_issue``
+     - collector units
+     - warp, entry, fault, opcode, port
+   * - ``sched_collect_lookup_issue``
+     - RFC lookup of the issuing instruction in the collectors
+     - slot, slot valid, source valids, sources
+   * - ``sched_collect_read_issue``
+     - bank request of the issuing instruction in the collectors
+     - warp, lane mask, source valids, sources
+   * - ``sched_simt_issue``
+     - SIMT unit
+     - warp, fault, opcode, port
+   * - ``sched_rfc_issue``
+     - RFC
+     - warp, slot, slot valid, source valids, sources
+
+The lookup and the bank request have a copy each. Synthesis repeats parts of the
+tag compares in the bank arbiter and in the row selects of the bank-read flops,
+which puts about 2,300 loads on every source bit of the lookup. While the row
+adders of the request read the same bits, the compares were buffered at the end
+of a chain of 14 inverters, and the path through the hit masks and the arbiter
+missed 2.6 ns at half rate.
 
 Every cycle in which nothing issues has a stall record (``trace_stall``), whose
 reasons and selection rule are given in the Trace section of the Interface
@@ -781,8 +810,8 @@ cannot drive the 32 macros of a bank within the clock. The arbitration moves
 into the issue cycle to pay for that register, so the issuing instruction's
 request comes from the RFC lookup of the same cycle and its grant only
 requires that no older unit requests the same bank. The lookup and the request
-start from the copy of the issue register that is kept for them, which has no
-other reader in the collectors. A void read is not counted
+start from two copies of the issue register, one for the lookup and one for the
+request, which have no other reader. A void read is not counted
 in BANK_READS.
 
 Each of the five ports (ALU, FMA, SFU, LSU, media) has one dispatch register.
