@@ -575,8 +575,12 @@ two such rows.
             - +58.2 ps
             - +110.8 ps
    * - Issue register fan-out in the RFC and the scoreboard
-     - The issue register is split into copies for the collectors, the stack unit and the RFC,
-       but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
+     - The issue register is split into copies for the collectors, the SIMT unit and the RFC,
+       and the collectors' RFC lookup has a copy of its own, because a source bit shared by the
+       lookup and the bank request had about 2,540 loads behind 14 inverters and failed
+       ``synth-1`` by 78.4 ps once the SIMT unit grew. With the lookup copy each source bit of it
+       still has 2,258 to 2,380 loads, behind a tree 5 to 6 deep. The RFC and the scoreboard
+       decode some of the issue register's bits into every entry they hold. In the
        partition 0 netlist of ``synth-0``, counted at the ends of its buffer trees, about 2,490 loads lie on
        each source-register bit of the copy that the collectors pass to the RFC lookup, about 200
        on its slot bits and up to 146 on the source bits of the RFC's own copy. On
