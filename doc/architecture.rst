@@ -1706,8 +1706,8 @@ of the block are asserted as follows.
        ``operand_capture_lanes_a``, ``operand_read_lanes_a``
    * - The mask released at a BSYNC equals the mask of its BSSY less the
        exited lanes, and every live lane of a released barrier runs again.
-     - ``orw_simt_props`` and ``orw_simt_chk``, ``orw_simt``
-     - ``simt_release_mask_a``, ``barrier_release_lanes_a``
+     - ``orw_simt_chk``, ``orw_simt``
+     - ``barrier_release_lanes_a``
    * - No shared port is granted twice.
      - ``orw_port_arb_chk``, ``orw_top``
      - ``arb_grant_onehot_a``, ``arb_grant_valid_a``, ``arb_grant_once_a``,
@@ -1780,9 +1780,10 @@ checks the launch state, the restore of the switching group at a dropped or
 deadlocking Commit, and that a kill or stop seen in the Commit cycle leaves
 only the completion, without a fault.
 
-The SIMT properties record the lane mask of each BSSY per warp and barrier,
-and the lanes that exit, and check at every release that the released lanes
-are the recorded mask less the exited lanes.
+The SIMT checker checks at every release that the released lanes are the live
+lanes of the barrier as the unit holds it. A check against a record of each
+BSSY's lane mask kept from the ports belongs to the SIMT properties, which are
+not in place yet (see the Known issues).
 
 The arbiter checker allows one grant per shared port and cycle, only to a
 request that the port shows, and checks that a collector does not request the

@@ -593,14 +593,14 @@ in double back quotes.
        group that has just parked itself is left out while another lane is runnable, and the
        pointer moves past the leader.
      - ``dv-top-spin_lock``, ``dv-top-spin_lock_ifelse`` and their quantum variants at both
-       rates, ``simt_select_bound_a`` in ``formal-orw_simt-prove``
+       rates, ``test-simt`` (quantum and rotation cases). The proof of selection within 32 switches is not in place (see the Known issues)
    * - C2
      - ``@P1 BRA loop`` false in every lane parks all 32 lanes and leaves an empty running group
        that runs the loop body with mask 0.
      - high
      - All taken goes to T, none taken to PC + 8 with nothing parked, and a BRX with an empty
        lane mask goes to PC + 8.
-     - ``dv-top-branch_uniform`` at both rates, ``simt_running_a`` in ``formal-orw_simt-prove``
+     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` in every simulation of the unit
    * - C3
      - A BRX sends lane 0 to 0x1000 and lane 5 to 0x1004. A PC kept as a word address parks lane
        5 at 0x1000, which then runs instead of trapping.
@@ -642,7 +642,7 @@ in double back quotes.
      - medium
      - No pick in a cycle in which the Lead stage holds a selection, and a dropped selection
        completes only at Commit.
-     - ``test-simt`` (back-to-back operations of several warps), ``simt_complete_once_a``
+     - ``test-simt`` (back-to-back operations of several warps), ``output_apart_from_commit_a``, ``complete_one_source_a``
    * - C9
      - A launch waits in the SIMT pick behind other operations while YIELD_QUANTUM is written, so
        the quantum it latches depends on the wait.
@@ -658,13 +658,13 @@ in double back quotes.
      - The invariant is stated on the released lanes (waiting and arriving), which are the live
        lanes of the barrier, and the passing lanes join them. A property records each BSSY mask
        and checks every release.
-     - ``simt_release_mask_a`` in ``formal-orw_simt-prove`` and every simulation
+     - ``barrier_release_lanes_a`` in every simulation of the unit, ``test-simt``
    * - C11
      - A launch into the slot of a warp that trapped with runnable lanes leaves them runnable
        beside the new exited mask, and the new warp's first YIELD selects a stale PC.
      - medium
      - A launch also clears the runnable and waiting masks and the waiting lanes' barriers.
-     - ``test-simt`` (launch after a trapped warp), ``simt_state_onehot_a``
+     - ``test-simt`` (launch after a trapped warp), ``launch_state_a``, ``states_exclusive_a``
    * - C12
      - Requirement 2 lists stack underflow and mismatched reconvergence, which no longer exist. A
        BSYNC on a barrier that no BSSY set, or two BSYNCs of one barrier at different addresses,
@@ -704,7 +704,7 @@ in double back quotes.
        so lanes waiting at another barrier could release this one.
      - medium
      - Only the lanes waiting at the same barrier count.
-     - ``test-simt`` (lanes of B0 waiting at B1), ``simt_release_mask_a``
+     - ``test-simt`` (lanes of B0 waiting at B1), ``bsync_release_condition_a``
    * - C18
      - A lane outside the BRX lane mask whose register equals T joined the shared mask, so an
        exited or guard-false lane could run.
@@ -736,4 +736,4 @@ in double back quotes.
        less the exited lanes.
      - low
      - BSSY writes the lane mask and the lanes waiting at the barrier.
-     - ``simt_release_mask_a``, ``test-simt``
+     - ``barrier_release_lanes_a``, ``test-simt``

@@ -247,34 +247,16 @@ two such rows.
        the current RTL it passed in 421 seconds of processor time. Together the two would add about
        18 minutes of processor time to ``make formal``, which runs its checks one at a time, so F2 at
        full rate is checked only by ``make formal-slow``.
-   * - Stack proof environment
-     - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 126 seconds
-       of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2 entries,
-       with room for two blocks a warp. The proof follows one warp and one of its pushes, both free
-       constants. Its environment holds a kill until the warp's next launch, launches only into a
-       drained slot, issues only to a live warp that is not stopped and only within the active
-       mask, and answers only requests the port has taken, from a backing store that keeps what was
-       stored. Any answer may carry poison. A poisoned answer, and every answer to a warp after
-       one, carries free data, because the memory system may have lost the block. The scoreboard's
-       stop rises in the cycle after a faulting completion of the warp, or in any cycle for a live
-       warp, and holds until the warp's next launch. Once the warp is poisoned, the module
-       properties no longer compare the followed entry on chip or in the fill queue, and the
-       invariants of the proof stop comparing it on chip only after a fill has brought other data
-       than was stored. The pop properties still hold for that warp, because a poisoned warp takes
-       no further stack step. ``simt_active_a`` and ``simt_active_live_a`` allow an empty active
-       mask in the cycle of a faulting completion, because a poisoned pop of a warp with no active
-       lane leaves the mask empty until the stop. The harness never poisons a spill or a fill (see
-       Poisoned spill store), so the proof is their only check. Some invariants are asserted in the
-       proof only, because they read the stack RAM, which is a macro at full size, or the wrapper's
-       own records: the followed entry in the RAM and in the backing store, and the wrapper's count
-       of requests the port holds, branch targets owed, live warps and poisoned answers against the
-       unit's state. The other invariants are properties of the module and run in simulation too.
-       The cover task (``formal-orw_simt-cover``, 308 seconds) reaches a spill request at step 21,
-       a poisoned answer to a spill at step 29, the fault it raises at step 35, a fill request and
-       a pop after a spill at step 38, a poisoned answer to a fill at step 42 and a pop after a
-       fill at step 49, because the warp issues its next control instruction only after the
-       previous one has left the stack pipeline. The poison covers raised its time from 129
-       seconds.
+   * - SIMT unit not proved
+     - The SIMT unit has no proof and no property module yet. The proof that the issue work asks
+       for (at 4 warps, 4 lanes and 3 barriers, by k-induction, of exclusive thread states, a
+       running group outside a switch, selected groups of one PC, released masks equal to the
+       BSSY mask less the exited lanes, and selection within 32 switches, each property also a
+       bound assertion) is written but has not closed, and its property module disagreed with the
+       manual on the restore of a dropped selection in its first run, so neither is in the tree.
+       ``make formal`` runs no check of the unit, and ``formal-sim-simt-0`` runs the unit
+       testbench with the unit's own checker (``orw_simt_chk``) in the simulator. The stack proof
+       of release 1.0 left with the stack.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other

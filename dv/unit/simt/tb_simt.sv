@@ -390,7 +390,7 @@ module tb_simt;
       .rst_n                        (rst_n),
       .launch_valid                 (launch_valid),
       .launch                       (launch),
-      .ctrl_simt_yield_quantum      (ctrl_simt_yield_quantum),
+      .launch_yield_quantum         (ctrl_simt_yield_quantum),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (sb_simt_stopped),
       .sched_issue_valid            (sched_issue_valid),
@@ -675,7 +675,7 @@ module tb_simt;
       void'(after_step[w].step(opcode, lanes, barrier, target, lane_target));
       after_step[w].hold = 1'b0;
       for (int l = 0; l < Lanes; l++) begin
-        if (expected[w].group[l]) begin
+        if (before_op[w].state[l] == LaneRunning) begin
           after_step[w].state[l] = LaneRunning;
         end
       end

@@ -3,7 +3,7 @@ SIMT_SEEDS ?= 1 2 3
 SIMT_RTL := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/orw_pick_lowest.sv rtl/orw_pick_rotate.sv \
   rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv rtl/orw_simt_slot.sv \
   rtl/orw_simt_exec.sv rtl/orw_simt_pcs.sv rtl/orw_simt_select.sv rtl/orw_simt_state.sv \
-  rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_props.sv
+  rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv
 SIMT_TB := dv/unit/simt/tb_simt.sv
 
 .PHONY: test-simt
