@@ -503,6 +503,16 @@ two such rows.
        order of the records of two warps of one partition free, so the top-level tests check only
        that both arrive, and ``test-sched`` checks the lower warp first, because the trap grant of
        the Architecture manual takes the lowest requester.
+   * - ``m46``
+     - The mutant drops a selection at the Compare stage only when an earlier stage had already
+       dropped it and the warp is halted, instead of when either holds. A kill or a stop stays
+       high until the warp is launched again, so a selection first halted at Compare is still
+       halted at Commit, whose gate drops it there with the same restore, and ``test-simt`` sees
+       no difference. The row is believed equivalent but no equivalence proof was run.
+   * - ``m47``
+     - The mutant changes the value that the Read stage of the SIMT unit gives for a warp number
+       past the last warp, which the round-robin pick never produces, so no test can see it. The
+       row is believed equivalent but no equivalence proof was run.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
