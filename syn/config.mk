@@ -35,9 +35,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # A unit with more ports than a die at 40% utilization has pin positions for gets a square die
 # sized by its pins (side in um). Such a die takes no fill cells, which would outnumber the logic
 # many times over. The arbiter has 34,974 ports for about 13,000 cells, the scheduler 14,562.
+# At 220 um two pins of write-back's eviction data touched the metal of other nets at full rate.
 ORW_DIE_orw_port_arb = 320
 ORW_DIE_orw_sched = 240
-ORW_DIE_orw_wb = 220
+ORW_DIE_orw_wb = 230
 ORW_DIE = $(ORW_DIE_$(ORW_UNIT))
 ifneq ($(ORW_DIE),)
 export DIE_AREA = 0 0 $(ORW_DIE) $(ORW_DIE)
