@@ -47,14 +47,15 @@ two such rows.
        until the release. For the one cycle between them the warp is promotable, so a demoted
        warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
-     - ``.ci/run`` was not timed on two cores on the current tree. On the tree before the prepared
-       compares of write-back it passed in 77.3 minutes held to two cores by ``taskset`` on a
-       machine with no other work, against the target of 80 minutes, and in 84.3 minutes when the
-       other cores of the machine were busy. Since then the mutants no longer build the top-level
-       simulator, which took about 12 of those minutes (a full ``make mutants`` took 10.7 minutes
-       on a busy machine of eight cores), while the RFC unit test has more cases and every
-       simulation more checkers. The two simulator builds of the top level take about 20 minutes
-       of the two cores, and the proofs run beside the tests for about 40 minutes.
+     - ``.ci/run`` has not been timed on two cores on the current tree. A run held to two cores by
+       ``taskset`` was started on the tree with the per-thread program counters, with the other
+       six cores busy with layout and the mutants, and had passed lint, elaboration, the proof
+       simulations and 115 of the tests after 35 minutes when the disk of the machine filled and
+       the run died, so no figure came of it. On the tree before the prepared compares of
+       write-back it passed in 77.3 minutes on a machine with no other work, against the target
+       of 80 minutes. Since then the mutants no longer build the top-level simulator, the SIMT
+       proof is not in ``make formal`` (see SIMT unit not proved), and ``make test`` has about
+       30 more tests, among them 17 top-level runs at half rate.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
