@@ -267,7 +267,8 @@ module orw_sched_tb;
     KindStoreBehind,
     KindPredicateBehind,
     KindRegisterBehind,
-    KindHeadPoison
+    KindHeadPoison,
+    KindWarWindow
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -514,6 +515,14 @@ module orw_sched_tb;
             with_src(with_src(with_dst(make_inst(program_pc(warp, 3), OpIadd), 6), 0, 9), 1, 3);
         program_latency[warp][3] = 4;
       end
+      KindWarWindow: begin
+        // a movi that overwrites a source of the older iadd
+        length = 3;
+        program_inst[warp][0] =
+            with_src(with_src(with_dst(make_inst(program_pc(warp, 0), OpIadd), 4), 0, 2), 1, 3);
+        program_inst[warp][1] = with_dst(make_inst(program_pc(warp, 1), OpMovi), 2);
+        program_inst[warp][1].imm_valid = 1'b1;
+      end
       KindFaultControl: begin
         // a poisoned load whose release meets control instructions in the pick and select stages
         length = 40;
@@ -600,6 +609,9 @@ module orw_sched_tb;
   int          last_issue_cycle;
   int          behind_issue       [          5];
   int          store_issue        [          7];
+  int          war_issue          [          3];
+  int          war_read_delay;
+  int          war_ready_cycle;
   bit          launched           [          W];
   bit          exited             [          W];
   bit          stalled            [          W];
@@ -874,6 +886,11 @@ module orw_sched_tb;
       if (sched_trace_stall_valid) stall_count[int'(sched_trace_stall)]++;
       run_cycles++;
 
+      // first ready of the overwriting head after the reader's issue
+      if (program_kind[0] == KindWarWindow && issued[0] == 1 && war_ready_cycle < 0
+          && cycle > war_issue[0] && sb_sched_ready[0])
+        war_ready_cycle = cycle;
+
       // launches, one per cycle
       if (launch_valid) begin
         int w;
@@ -948,6 +965,7 @@ module orw_sched_tb;
           fail($sformatf("warp %0d issued after its fault was seen", w));
         if (program_kind[w] == KindLoadBehind) behind_issue[issued[w]%program_length[w]] = cycle;
         if (program_kind[w] == KindStoreBehind) store_issue[issued[w]%program_length[w]] = cycle;
+        if (program_kind[w] == KindWarWindow) war_issue[issued[w]%program_length[w]] = cycle;
         if (w == last_issue_warp && cycle == last_issue_cycle + 1) back_to_back++;
         last_issue_warp  = w;
         last_issue_cycle = cycle;
@@ -1117,7 +1135,12 @@ module orw_sched_tb;
             bit all_read;
             all_read = 1'b1;
             for (int i = 0; i < NumSources; i++) begin
-              if (coll_pending[c][i] && rnd(2) == 0) coll_pending[c][i] = 1'b0;
+              if (program_kind[coll_warp[c]] == KindWarWindow) begin
+                // the report of cycle I + war_read_delay is the first to show the sources read
+                if (cycle >= war_issue[0] + war_read_delay - 1) coll_pending[c][i] = 1'b0;
+              end else if (coll_pending[c][i] && rnd(2) == 0) begin
+                coll_pending[c][i] = 1'b0;
+              end
               all_read &= !coll_pending[c][i];
             end
             if (all_read && !coll_request[c]) begin
@@ -1296,30 +1319,34 @@ module orw_sched_tb;
   localparam int RegisterCount = 2 ** RegWidth;
   localparam int IssueReadWindow = 2;
 
-  bit                        shadow_used           [W] [                E];
-  inst_t                     shadow_inst           [W] [                E];
-  int                        shadow_seq            [W] [                E];
-  bit                        shadow_done           [W] [                E];
-  bit                        shadow_woken          [W] [                E];
-  int                        shadow_complete_cycle [W] [                E];
-  int                        shadow_issued         [W];
-  int                        shadow_retired        [W];
-  bit                        shadow_launched       [W];
-  int                        shadow_launch_cycle   [W];
-  bit                        shadow_open           [W];
-  logic  [RegisterCount-1:0] shadow_unread         [W];
-  logic  [RegisterCount-1:0] shadow_issue_sources  [W] [IssueReadWindow+1];
+  bit                        shadow_used            [W] [                E];
+  inst_t                     shadow_inst            [W] [                E];
+  int                        shadow_seq             [W] [                E];
+  bit                        shadow_done            [W] [                E];
+  bit                        shadow_woken           [W] [                E];
+  int                        shadow_complete_cycle  [W] [                E];
+  int                        shadow_issued          [W];
+  int                        shadow_retired         [W];
+  bit                        shadow_launched        [W];
+  int                        shadow_launch_cycle    [W];
+  bit                        shadow_open            [W];
+  logic  [RegisterCount-1:0] shadow_unread          [W];
+  logic  [RegisterCount-1:0] shadow_issue_sources   [W] [IssueReadWindow+1];
   int                        shadow_cycle;
-  bit                        expect_live           [W];
-  bit                        expect_known          [W];
-  bit                        expect_keep           [W];
-  bit                        expect_drop           [W];
-  int                        event_issue           [W] [       MaxProgram];
-  int                        event_wake            [W] [       MaxProgram];
-  int                        event_release         [W] [       MaxProgram];
+  bit                        expect_live            [W];
+  bit                        expect_known           [W];
+  bit                        expect_keep            [W];
+  bit                        expect_drop            [W];
+  int                        event_issue            [W] [       MaxProgram];
+  int                        event_wake             [W] [       MaxProgram];
+  int                        event_release          [W] [       MaxProgram];
   int                        head_ready_checks;
   int                        head_blocked_checks;
   int                        head_open_checks;
+  int                        open_retire_checks;
+  int                        open_completion_checks;
+  int                        seed_compared;
+  int                        seed_open;
   int                        guard_other_free;
   int                        source_neighbour_free;
 
@@ -1345,11 +1372,11 @@ module orw_sched_tb;
     return blocks;
   endfunction
 
-  // Ready of the head under the scoreboard rules. The variants retire the oldest entry or not,
-  // count a completion by the stack unit or a drop in this cycle or not, and take the sources of
-  // the instructions issued in the last IssueReadWindow cycles as unread or not.
-  function automatic bit head_ready(int warp, bit drop_oldest, bit count_completions,
-                                    bit late_reads);
+  // Ready of the head under the scoreboard rules. The variants retire the oldest entry or not, and
+  // count a completion by the stack unit or a drop in this cycle or not. The sources of the
+  // instructions issued in the last IssueReadWindow cycles are unread whatever the collectors
+  // report.
+  function automatic bit head_ready(int warp, bit drop_oldest, bit count_completions);
     inst_t                     head;
     int                        valid_count;
     bit                        blocked;
@@ -1371,10 +1398,8 @@ module orw_sched_tb;
       valid_count++;
       if (entry_blocks(head, sched_issue.inst, 1'b0)) blocked = 1'b1;
     end
-    unread = shadow_unread[warp] | shadow_issue_sources[warp][0];
-    if (late_reads) begin
-      for (int d = 1; d <= IssueReadWindow; d++) unread |= shadow_issue_sources[warp][d];
-    end
+    unread = shadow_unread[warp];
+    for (int d = 0; d <= IssueReadWindow; d++) unread |= shadow_issue_sources[warp][d];
     if (head.dst_valid && !head.dst_predicate && unread[head.dst]) blocked = 1'b1;
     if (head.fault) return valid_count < E;
     if (head.opcode == OpBar) return valid_count == 0;
@@ -1423,8 +1448,7 @@ module orw_sched_tb;
   // The ready registered at the end of a cycle reflects that cycle's check, which already counts
   // its releases, wake-ups and stall reports. A check whose outcome depends on a timing that the
   // scoreboard rules leave open is not compared: a retire counted in the cycle before its record,
-  // a stack-unit completion or drop counted in its own cycle, and the read of a source in the two
-  // cycles after its instruction's issue.
+  // and a stack-unit completion or drop counted in its own cycle.
   always @(posedge clk) begin
     shadow_cycle++;
     if (!rst_n) begin
@@ -1450,6 +1474,8 @@ module orw_sched_tb;
           continue;
         end else if (!settled) begin
           head_open_checks++;
+          if (!expect_known[w]) open_completion_checks++;
+          else open_retire_checks++;
         end else if (sb_sched_ready[w] != expected) begin
           fail($sformatf(
                "warp %0d head pc %h reported %s",
@@ -1541,16 +1567,10 @@ module orw_sched_tb;
       // check of this cycle
       for (int w = 0; w < W; w++) begin
         bit settled;
-        expect_keep[w] = head_ready(w, 1'b0, 1'b1, 1'b0);
-        expect_drop[w] = head_ready(w, 1'b1, 1'b1, 1'b0);
-        settled = 1'b1;
-        for (int variant = 1; variant < 4; variant++) begin
-          bit keep;
-          bit drop;
-          keep = head_ready(w, 1'b0, variant[0], variant[1]);
-          drop = head_ready(w, 1'b1, variant[0], variant[1]);
-          if (keep != expect_keep[w] || drop != expect_drop[w]) settled = 1'b0;
-        end
+        expect_keep[w] = head_ready(w, 1'b0, 1'b1);
+        expect_drop[w] = head_ready(w, 1'b1, 1'b1);
+        settled = head_ready(w, 1'b0, 1'b0) == expect_keep[w] &&
+            head_ready(w, 1'b1, 1'b0) == expect_drop[w];
         expect_live[w] = shadow_launched[w] && !shadow_open[w] && decode_sched_head_valid[w]
             && shadow_cycle - shadow_launch_cycle[w] > 1
             && !(sched_issue_valid && int'(sched_issue.warp) == w && sched_issue.inst.fault);
@@ -1635,6 +1655,8 @@ module orw_sched_tb;
              head_blocked_checks, head_open_checks);
     $display("  free heads behind a write of another predicate %0d, of a neighbouring register %0d",
              guard_other_free, source_neighbour_free);
+    seed_compared += head_ready_checks + head_blocked_checks;
+    seed_open += head_open_checks;
     head_ready_checks = 0;
     head_blocked_checks = 0;
     head_open_checks = 0;
@@ -1713,15 +1735,36 @@ module orw_sched_tb;
     $display("  %0d of %0d pairs requested their traps in one cycle", met, count / 2);
   endtask
 
+  // The movi is free in the first check that sees the iadd's sources neither in the read window
+  // of its issue nor in the collector's report, and it issues three cycles later.
+  task automatic check_war_window(string name);
+    int free_at;
+    free_at = war_issue[0] + (war_read_delay > IssueReadWindow + 1 ?
+                              war_read_delay : IssueReadWindow + 1);
+    $display("  reader issued at %0d, writer ready at %0d, aimed %0d, issued at %0d, aimed %0d",
+             war_issue[0], war_ready_cycle, free_at + 1, war_issue[1], free_at + 3);
+    if (war_ready_cycle != free_at + 1)
+      fail($sformatf("%s: the writer's ready missed its cycle", name));
+    if (war_issue[1] != free_at + 3) fail($sformatf("%s: the writer missed its issue cycle", name));
+  endtask
+
   program_kind_e kinds[W];
 
+  int unsigned   seed;
+
   initial begin
-    rnd_state = 64'h0123_4567_89ab_cdef;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rnd_state = 64'h0123_4567_89ab_cdef ^ (64'(seed - 1) * 64'h9e37_79b9_7f4a_7c15);
+    if (rnd_state == '0) $fatal(1, "seed %0d gives an empty random state", seed);
     errors = 0;
     for (int r = 0; r < 8; r++) stall_count[r] = 0;
     head_ready_checks = 0;
     head_blocked_checks = 0;
     head_open_checks = 0;
+    open_retire_checks = 0;
+    open_completion_checks = 0;
+    seed_compared = 0;
+    seed_open = 0;
     guard_other_free = 0;
     source_neighbour_free = 0;
     shadow_cycle = 0;
@@ -1889,6 +1932,24 @@ module orw_sched_tb;
     wake_always = 1'b0;
     wake_never  = 1'b0;
 
+    // a writer behind a reader of its destination, with the reader's sources read from one to five
+    // cycles after its issue, inside the read window, at its end and after it
+    for (int delay = 1; delay <= 5; delay++) begin
+      string name;
+      name = $sformatf("writer behind sources read %0d cycles after issue", delay);
+      war_read_delay = delay;
+      war_ready_cycle = -1;
+      for (int i = 0; i < 3; i++) war_issue[i] = -1;
+      kinds[0] = KindWarWindow;
+      reset_and_start(2, kinds, 1);
+      wait_finished(name, 1);
+      check_war_window(name);
+    end
+
+    $display("seed %0d: head cycles compared %0d, not compared %0d (%.2f%%)", seed, seed_compared,
+             seed_open, 100.0 * seed_open / (seed_compared + seed_open));
+    $display("  not compared for a retire %0d, for a stack-unit completion or drop %0d",
+             open_retire_checks, open_completion_checks);
     if (errors == 0) begin
       $display("PASS");
       $finish;

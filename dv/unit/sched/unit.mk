@@ -1,4 +1,5 @@
 SCHED_BUILD := $(BUILD)/sched
+SCHED_SEEDS := 1 2
 SCHED_SOURCES := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_sched_pkg.sv rtl/orw_pick_lowest.sv \
   rtl/orw_pick_rotate.sv rtl/orw_scoreboard_hazard.sv rtl/orw_scoreboard_ready.sv \
   rtl/orw_scoreboard_retire.sv rtl/orw_scoreboard.sv rtl/orw_sched_pick.sv rtl/orw_sched_issue.sv \
@@ -15,6 +16,9 @@ $(SCHED_BUILD)/orw_sched_tb: $(SCHED_SOURCES) dv/unit/sched/unit.mk
 	  -Mdir $(SCHED_BUILD) -o orw_sched_tb $(SCHED_SOURCES)
 
 test-sched: $(SCHED_BUILD)/orw_sched_tb
-	$(SCHED_BUILD)/orw_sched_tb +verilator+coverage+file+$(call cov_file,test-sched)
+	@for seed in $(SCHED_SEEDS); do \
+	  echo "test-sched: seed $$seed"; \
+	  $(SCHED_BUILD)/orw_sched_tb +seed=$$seed +verilator+coverage+file+$(call cov_file,test-sched.$$seed) || exit 1; \
+	done
 
 TESTS += test-sched
