@@ -6,7 +6,7 @@ SIMT_RTL := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/orw_pick_lowest.sv rtl/orw_pi
   rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv
 SIMT_TB := dv/unit/simt/tb_simt.sv
 
-.PHONY: test-simt
+.PHONY: test-simt test-simt-seeds
 
 test-simt: $(SIMT_BUILD)/Vtb_simt
 	@for seed in $(SIMT_SEEDS); do \
@@ -19,4 +19,15 @@ $(SIMT_BUILD)/Vtb_simt: $(SIMT_RTL) $(SIMT_TB) dv/unit/simt/unit.mk
 	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -O0 -Irtl --top-module tb_simt \
 	  -Mdir $(SIMT_BUILD) -o Vtb_simt $(SIMT_RTL) $(SIMT_TB)
 
-TESTS += test-simt
+# seeds past the three of test-simt whose traffic meets a BAR killed in its output cycle or a
+# directed BAR that times out
+SIMT_MORE_SEEDS := 9 12 15 16 20
+
+test-simt-seeds: $(SIMT_BUILD)/Vtb_simt
+	@for seed in $(SIMT_MORE_SEEDS); do \
+	  echo "test-simt-seeds: seed $$seed"; \
+	  $(SIMT_BUILD)/Vtb_simt +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(call cov_file,test-simt-seeds.$$seed) || exit 1; \
+	done
+
+TESTS += test-simt test-simt-seeds
