@@ -475,6 +475,7 @@ module tb_simt;
   int                 errors;
   bit                 traffic;
   bit                 directed;
+  bit                 bar_ran          [Warps];
   bit                 check_masks;
   int unsigned        seed;
 
@@ -646,6 +647,7 @@ module tb_simt;
     pending_entry[w]  = next_entry[w];
     pending_opcode[w] = opcode;
     executed[w]       = 1'b0;
+    bar_ran[w]        = 1'b0;
     arrived[w]        = 1'b0;
     met[w]            = sb_simt_stopped[w] || warp_kill[w] ? MetBefore : MetNone;
     since[w]          = cycle;
@@ -812,6 +814,9 @@ module tb_simt;
 
     if (u_dut.execute_valid) begin
       w = int'(u_dut.execute_warp);
+      if (w < Warps && pending[w] && u_dut.execute_step == StepBar) begin
+        bar_ran[w] = 1'b1;
+      end
       if (w < Warps && pending[w] &&
           !(pending_opcode[w] == OpBar && u_dut.execute_step == StepBar && !expected[w].fault)) begin
         executed[w] = 1'b1;
@@ -883,13 +888,15 @@ module tb_simt;
 
     if (simt_warpctl_bar_arrive_valid) begin
       w = int'(simt_warpctl_bar_arrive_warp);
+      // A BAR that executed before a kill or stop still arrives, because the output stage is
+      // not withdrawn. The directed scripts expect every BAR that waits to be released.
       if (w >= Warps || !pending[w] || pending_opcode[w] != OpBar || !expected[w].bar_wait ||
-          arrived[w] || met[w] == MetBefore) begin
+          arrived[w] || met[w] == MetBefore && !bar_ran[w]) begin
         fail($sformatf("warp %0d arrived at a barrier it did not reach", w));
       end else begin
         arrived[w]       = 1'b1;
         bar_due[w]       = cycle + rand_range(1, 30);
-        bar_times_out[w] = chance(10);
+        bar_times_out[w] = !directed && chance(10);
         bar_both[w]      = chance(10);
       end
     end
@@ -1852,6 +1859,7 @@ module tb_simt;
   endfunction
 
   task automatic run_directed();
+    directed = 1'b1;
     apply_reset(1'b0);
     case_barriers(0);
     case_unset_barrier(1);
@@ -1876,6 +1884,7 @@ module tb_simt;
     case_bar(19);
     run_script();
     drain();
+    directed = 1'b0;
   endtask
 
   task automatic require(string what, int seen, int least);

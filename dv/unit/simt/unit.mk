@@ -19,8 +19,8 @@ $(SIMT_BUILD)/Vtb_simt: $(SIMT_RTL) $(SIMT_TB) dv/unit/simt/unit.mk
 	$(DV_VERILATE) $(DV_COVERAGE) --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -O0 -Irtl --top-module tb_simt \
 	  -Mdir $(SIMT_BUILD) -o Vtb_simt $(SIMT_RTL) $(SIMT_TB)
 
-# seeds past the three of test-simt whose traffic meets a BAR killed in its output cycle or a
-# directed BAR that times out
+# five seeds past those of test-simt, whose traffic kills or stops a warp in the output cycle of
+# its BAR or times out a BAR of the directed cases
 SIMT_MORE_SEEDS := 9 12 15 16 20
 
 test-simt-seeds: $(SIMT_BUILD)/Vtb_simt
