@@ -166,9 +166,9 @@ module orw_simt
   logic                                              lead_valid_q;
   warp_id_t                                          lead_warp_q;
   pc_t        [         Lanes-1:0]                   lead_pcs;
+  logic                                              compare_valid_q;
   logic                                              select_redirect;
   pc_t                                               select_redirect_pc;
-  logic                                              select_complete;
   cause_e                                            select_cause;
   logic                                              select_exit;
   logic                                              select_switch;
@@ -449,9 +449,9 @@ module orw_simt
       .lead_valid_q        (lead_valid_q),
       .lead_warp_q         (lead_warp_q),
       .lead_pcs            (lead_pcs),
+      .compare_valid_q     (compare_valid_q),
       .select_redirect     (select_redirect),
       .select_redirect_pc  (select_redirect_pc),
-      .select_complete     (select_complete),
       .select_cause        (select_cause),
       .select_exit         (select_exit),
       .select_switch       (select_switch),
@@ -486,7 +486,8 @@ module orw_simt
   );
 
   // Registered outputs of the execute and compare stages. The pick rule keeps the two from
-  // loading in one cycle.
+  // loading in one cycle, so the field registers are steered by compare_valid_q. The PC compare
+  // then reaches only the valid bits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       redirect_valid_q              <= 1'b0;
@@ -497,7 +498,7 @@ module orw_simt
       yield_valid_q                 <= 1'b0;
     end else begin
       redirect_valid_q              <= x_redirect || select_redirect;
-      simt_sb_complete_valid        <= x_complete || select_complete;
+      simt_sb_complete_valid        <= x_complete || compare_valid_q;
       simt_warpctl_bar_arrive_valid <= x_bar_arrive;
       exit_valid_q                  <= select_exit;
       switch_valid_q                <= select_switch;
@@ -506,14 +507,14 @@ module orw_simt
   end
 
   always_ff @(posedge clk) begin
-    if (select_redirect) begin
+    if (compare_valid_q) begin
       simt_fetch_redirect_warp <= select_warp;
       simt_fetch_redirect_pc   <= select_redirect_pc;
     end else if (x_redirect) begin
       simt_fetch_redirect_warp <= x_warp_q;
       simt_fetch_redirect_pc   <= x_redirect_pc;
     end
-    if (select_complete) begin
+    if (compare_valid_q) begin
       simt_sb_complete_warp  <= select_warp;
       simt_sb_complete_entry <= select_entry;
       complete_fault_q       <= select_cause != CauseNone;

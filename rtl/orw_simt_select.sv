@@ -27,9 +27,9 @@ module orw_simt_select
     input  pc_t      [Lanes-1:0] lead_pcs,
 
     // outcome, registered into the outputs at the end of the compare stage
+    output logic      compare_valid_q,
     output logic      select_redirect,
     output pc_t       select_redirect_pc,
-    output logic      select_complete,
     output cause_e    select_cause,
     output logic      select_exit,
     output logic      select_switch,
@@ -90,7 +90,6 @@ module orw_simt_select
   logic                   select_drop;
 
   // compare stage
-  logic                   compare_valid_q;
   logic                   compare_dropped_q;
   warp_id_t               compare_warp_q;
   entry_id_t              compare_entry_q;
@@ -216,7 +215,6 @@ module orw_simt_select
   always_comb begin
     select_redirect    = compare_valid_q && !compare_drop && compare_group != '0;
     select_redirect_pc = compare_leader_pc_q;
-    select_complete    = compare_valid_q;
     select_cause       = CauseNone;
     if (!compare_drop && compare_group == '0 && compare_waiting_q) begin
       select_cause = CauseDeadlock;

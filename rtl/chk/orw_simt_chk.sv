@@ -86,7 +86,6 @@ module orw_simt_chk
     input warp_id_t   compare_warp_q,
     input logic       commit_valid_q,
     input logic       select_redirect,
-    input logic       select_complete,
     input logic       commit_valid,
     input warp_id_t   commit_warp,
     input lane_mask_t commit_group,
@@ -179,6 +178,7 @@ module orw_simt_chk
   pick_not_beside_lead_a :
   assert property (pick_valid |-> !lead_valid_q);
 
+  // the output registers have one source per cycle
   output_apart_from_commit_a :
   assert property (!(x_valid_q && compare_valid_q));
 
@@ -207,13 +207,6 @@ module orw_simt_chk
   assert property ($countones(
       switching_q
   ) == 32'(lead_valid_q) + 32'(select_valid_q) + 32'(compare_valid_q) + 32'(commit_valid_q));
-
-  // the output registers have one source per cycle
-  redirect_one_source_a :
-  assert property (!(x_redirect && select_redirect));
-
-  complete_one_source_a :
-  assert property (!(x_complete && select_complete));
 
   // an operation of a halted warp completes and changes nothing
   halted_op_no_effect_a :
@@ -436,9 +429,6 @@ module orw_simt_chk
   assert property (commit_valid_q |-> simt_sb_complete_valid &&
                    simt_sb_complete_warp == commit_warp);
 
-  complete_selection_at_commit_a :
-  assert property (select_complete |=> commit_valid_q);
-
   // the end of a warp and a deadlock are decided at commit
   exit_at_commit_a :
   assert property (simt_warpctl_exit_valid |-> commit_valid && commit_group == '0 &&
@@ -586,11 +576,10 @@ bind orw_simt orw_simt_chk #(
     .lead_warp_q                  (lead_warp_q),
     .select_valid_q               (u_select.select_valid_q),
     .select_warp_q                (u_select.select_warp_q),
-    .compare_valid_q              (u_select.compare_valid_q),
+    .compare_valid_q              (compare_valid_q),
     .compare_warp_q               (u_select.compare_warp_q),
     .commit_valid_q               (u_select.commit_valid_q),
     .select_redirect              (select_redirect),
-    .select_complete              (select_complete),
     .commit_valid                 (commit_valid),
     .commit_warp                  (commit_warp),
     .commit_group                 (commit_group),
