@@ -27,6 +27,8 @@ module orw_simt_chk
     input logic                               brx_resolve_valid,
     input warp_id_t                           brx_resolve_warp,
     input entry_id_t                          brx_resolve_entry,
+    input logic       [            Warps-1:0] warpctl_simt_bar_release,
+    input logic       [            Warps-1:0] warpctl_simt_bar_timeout,
 
     // operation pipeline
     input logic                                                       pick_valid,
@@ -140,6 +142,11 @@ module orw_simt_chk
       end
     end
   end
+
+  // killed or stopped warps
+  logic [Warps-1:0] warp_halted;
+
+  assign warp_halted = warp_kill | sb_simt_stopped;
 
   // halted state of the warp in the commit stage
   logic commit_warp_halted;
@@ -314,6 +321,13 @@ module orw_simt_chk
       assert property ((barrier_q[w][b] & ~LaneMask) == '0);
     end
 
+    // every waiting lane is in the barrier it waits at
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      waiting_in_barrier_a :
+      assert property (waiting_q[w][l] |->
+                       32'(wait_barrier_q[w][l]) < Barriers && barrier_q[w][wait_barrier_q[w][l]][l]);
+    end
+
     // Outside a switch a warp has a running group, killed, stopped and trapped warps included,
     // unless it has ended with no lane running, runnable or waiting.
     running_outside_switch_a :
@@ -332,11 +346,30 @@ module orw_simt_chk
     wait_long_slot_a :
     assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
 
+    // a target row for a warp that is not halted finds its BRX waiting
+    brx_row_taken_a :
+    assert property (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && !warp_halted[w] |->
+                     brx_write[w]);
+
     // a target row is taken only by a brx of its entry that waits for it
     brx_write_entry_a :
     assert property (brx_write[w] |-> brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
                      slot_valid_q[w] && slot_q[w].wait_targets &&
                      slot_q[w].entry == brx_resolve_entry);
+
+    // barrier events only for a warp that waits at a BAR
+    bar_release_waiting_a :
+    assert property (warpctl_simt_bar_release[w] |->
+                     slot_valid_q[w] && slot_q[w].wait_barrier || warp_halted[w]);
+
+    bar_timeout_waiting_a :
+    assert property (warpctl_simt_bar_timeout[w] |->
+                     slot_valid_q[w] && slot_q[w].wait_barrier || warp_halted[w]);
+
+    // a launch finds its warp idle
+    launch_idle_a :
+    assert property (launch_here && launch_warp == warp_id_t'(w) |->
+                     !slot_valid_q[w] && !switching_q[w]);
 
     // a launch starts from clean state and latches its own quantum
     launch_state_a :
@@ -467,6 +500,9 @@ module orw_simt_chk
   exit_warp_range_a :
   assert property (simt_warpctl_exit_valid |-> 32'(simt_warpctl_exit_warp) < Warps);
 
+  brx_row_warp_range_a :
+  assert property (brx_resolve_valid |-> 32'(brx_resolve_warp) < Warps);
+
   // interesting cases
   yield_switch_c :
   cover property (x_switch && execute_step inside {StepBra, StepBrx});
@@ -527,6 +563,8 @@ bind orw_simt orw_simt_chk #(
     .brx_resolve_valid            (u_slot.brx_resolve_valid),
     .brx_resolve_warp             (u_slot.brx_resolve_warp),
     .brx_resolve_entry            (u_slot.brx_resolve_entry),
+    .warpctl_simt_bar_release     (warpctl_simt_bar_release),
+    .warpctl_simt_bar_timeout     (warpctl_simt_bar_timeout),
     .pick_valid                   (pick_valid),
     .r_valid_q                    (r_valid_q),
     .r_warp_q                     (r_warp_q),
