@@ -642,7 +642,7 @@ in double back quotes.
      - medium
      - No pick in a cycle in which the Lead stage holds a selection, and a dropped selection
        completes only at Commit.
-     - ``test-simt`` (back-to-back operations of several warps), ``output_apart_from_commit_a``, ``complete_one_source_a``
+     - ``test-simt`` (back-to-back operations of several warps), ``output_apart_from_commit_a``, ``switch_completes_at_commit_a``
    * - C9
      - A launch waits in the SIMT pick behind other operations while YIELD_QUANTUM is written, so
        the quantum it latches depends on the wait.

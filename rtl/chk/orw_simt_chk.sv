@@ -32,12 +32,12 @@ module orw_simt_chk
 
     // operation pipeline
     input logic                                                       pick_valid,
+    input logic       [              WarpIndex-1:0]                   pick_index,
     input logic                                                       r_valid_q,
     input warp_id_t                                                   r_warp_q,
-    input logic       [                  Warps-1:0]                   r_grant_q,
     input logic                                                       x_valid_q,
     input warp_id_t                                                   x_warp_q,
-    input logic       [                  Warps-1:0]                   x_grant_q,
+    input entry_id_t                                                  x_op_entry,
     input lane_mask_t                                                 x_op_mask,
     input lane_mask_t                                                 x_op_brx_same,
     input logic                                                       x_op_wait_targets,
@@ -92,7 +92,6 @@ module orw_simt_chk
     input warp_id_t   commit_warp,
     input lane_mask_t commit_group,
     input pc_t        commit_pc,
-    input logic       commit_halted,
     input logic       commit_restore_valid,
     input lane_mask_t commit_restore,
 
@@ -148,12 +147,31 @@ module orw_simt_chk
 
   assign warp_halted = warp_kill | sb_simt_stopped;
 
+  function automatic logic halted(warp_id_t warp);
+    return 32'(warp) < Warps && warp_halted[warp[WarpIndex-1:0]];
+  endfunction
+
   // halted state of the warp in the commit stage
   logic commit_warp_halted;
 
-  assign commit_warp_halted = 32'(commit_warp) < Warps &&
-                              (warp_kill[commit_warp[WarpIndex-1:0]] ||
-                               sb_simt_stopped[commit_warp[WarpIndex-1:0]]);
+  assign commit_warp_halted = halted(commit_warp);
+
+  // a halt seen in the lead, select or compare stage of a selection
+  logic select_halt_seen_q;
+  logic compare_halt_seen_q;
+  logic commit_halt_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_halt_seen_q  <= 1'b0;
+      compare_halt_seen_q <= 1'b0;
+      commit_halt_seen_q  <= 1'b0;
+    end else begin
+      select_halt_seen_q  <= lead_valid_q && halted(lead_warp_q);
+      compare_halt_seen_q <= select_valid_q && (select_halt_seen_q || halted(select_warp_q));
+      commit_halt_seen_q  <= compare_valid_q && (compare_halt_seen_q || halted(compare_warp_q));
+    end
+  end
 
   // lanes of a bsync, from the execute registers
   lane_mask_t sync_mask;
@@ -181,20 +199,28 @@ module orw_simt_chk
   control_issue_running_a :
   assert property (issue_control |-> running_q[issue_warp] != '0);
 
-  // no pick beside a lead stage, so an output never falls in a commit cycle
-  pick_not_beside_lead_a :
-  assert property (pick_valid |-> !lead_valid_q);
-
   // the output registers have one source per cycle
   output_apart_from_commit_a :
   assert property (!(x_valid_q && compare_valid_q));
 
-  // one-hot copies of the stage registers
-  read_grant_copy_a :
-  assert property (r_grant_q == (r_valid_q ? Warps'(1) << r_warp_q : '0));
+  // An operation that switches completes at its commit with its own warp and entry, so no
+  // output of another operation falls in that cycle.
+  warp_id_t  switch_warp_past;
+  entry_id_t switch_entry_past;
 
-  execute_grant_copy_a :
-  assert property (x_grant_q == (x_valid_q ? Warps'(1) << x_warp_q : '0));
+  assign switch_warp_past  = $past(x_warp_q, 4);
+  assign switch_entry_past = $past(x_op_entry, 4);
+
+  switch_completes_at_commit_a :
+  assert property (x_switch |-> !x_complete ##4 (commit_valid_q && simt_sb_complete_valid &&
+                   simt_sb_complete_warp == switch_warp_past &&
+                   simt_sb_complete_entry == switch_entry_past));
+
+  // a pick takes a pending operation of a warp outside the pipeline
+  pick_pending_a :
+  assert property (pick_valid |-> slot_valid_q[pick_index] && !switching_q[pick_index] &&
+                   !(r_valid_q && r_warp_q == warp_id_t'(pick_index)) &&
+                   !(x_valid_q && x_warp_q == warp_id_t'(pick_index)));
 
   // a warp is in one stage at most
   pipeline_warp_distinct_a :
@@ -261,7 +287,8 @@ module orw_simt_chk
   assert property ($onehot0(brx_write));
 
   brx_write_waiting_a :
-  assert property (brx_write != '0 |-> (brx_write & (x_grant_q | switching_q)) == '0);
+  assert property (brx_write != '0 |-> (brx_write & switching_q) == '0 &&
+                   !(x_valid_q && 32'(x_warp_q) < Warps && brx_write[x_warp_q[WarpIndex-1:0]]));
 
   brx_shared_lowest_a :
   assert property (execute_valid && execute_step == StepBrx && (x_op_mask & x_running_q) != '0 |->
@@ -448,15 +475,19 @@ module orw_simt_chk
                    commit_valid_q && commit_group != '0 && commit_warp == simt_fetch_redirect_warp &&
                    commit_pc == simt_fetch_redirect_pc);
 
-  // A kill or stop seen in the commit cycle drops the selection, and its operation completes
-  // there without a fault.
+  // A kill or stop seen in any selection stage drops the selection, and its operation
+  // completes at commit without a fault.
   commit_halted_dropped_a :
-  assert property (commit_halted |-> !simt_fetch_redirect_valid && !simt_event_switch &&
-                   !simt_event_yield && !simt_warpctl_exit_valid && !simt_sb_complete_fault &&
-                   !commit_valid && commit_restore_valid);
+  assert property (commit_valid_q && commit_warp_halted |-> !simt_fetch_redirect_valid &&
+                   !simt_event_switch && !simt_event_yield && !simt_warpctl_exit_valid &&
+                   simt_sb_complete_valid && !simt_sb_complete_fault && !commit_valid &&
+                   commit_restore_valid);
 
-  commit_halted_known_a :
-  assert property (commit_halted == (commit_valid_q && commit_warp_halted));
+  selection_halted_dropped_a :
+  assert property (commit_valid_q && commit_halt_seen_q |-> !simt_fetch_redirect_valid &&
+                   !simt_event_switch && !simt_event_yield && !simt_warpctl_exit_valid &&
+                   simt_sb_complete_valid && !simt_sb_complete_fault && !commit_valid &&
+                   commit_restore_valid);
 
   commit_completes_a :
   assert property (commit_valid_q |-> simt_sb_complete_valid &&
@@ -526,7 +557,10 @@ module orw_simt_chk
   cover property (commit_valid_q && !commit_valid);
 
   commit_halted_first_c :
-  cover property (commit_halted && !$past(commit_warp_halted));
+  cover property (commit_valid_q && commit_warp_halted && !$past(commit_warp_halted));
+
+  selection_halted_early_c :
+  cover property (commit_valid_q && commit_halt_seen_q);
 
   yield_empty_c :
   cover property (execute_valid && execute_step == StepYield && !x_switch);
@@ -566,12 +600,12 @@ bind orw_simt orw_simt_chk #(
     .warpctl_simt_bar_release     (warpctl_simt_bar_release),
     .warpctl_simt_bar_timeout     (warpctl_simt_bar_timeout),
     .pick_valid                   (pick_valid),
+    .pick_index                   (pick_index),
     .r_valid_q                    (r_valid_q),
     .r_warp_q                     (r_warp_q),
-    .r_grant_q                    (r_grant_q),
     .x_valid_q                    (x_valid_q),
     .x_warp_q                     (x_warp_q),
-    .x_grant_q                    (x_grant_q),
+    .x_op_entry                   (x_op_q.entry),
     .x_op_mask                    (x_op_q.mask),
     .x_op_brx_same                (x_op_q.brx_same),
     .x_op_wait_targets            (x_op_q.wait_targets),
@@ -622,7 +656,6 @@ bind orw_simt orw_simt_chk #(
     .commit_warp                  (commit_warp),
     .commit_group                 (commit_group),
     .commit_pc                    (commit_pc),
-    .commit_halted                (commit_halted),
     .commit_restore_valid         (commit_restore_valid),
     .commit_restore               (commit_restore),
     .simt_fetch_redirect_valid    (simt_fetch_redirect_valid),
