@@ -64,20 +64,20 @@ module orw_simt_exec
   logic       [Barriers-1:0] op_barrier;
   lane_mask_t [Barriers-1:0] waiting_at;
 
-  // bsync
+  // BSYNC
   lane_mask_t                sync_mask;
   lane_mask_t                sync_waiting;
   lane_mask_t                sync_arrive;
   lane_mask_t                sync_pass;
   logic                      sync_release;
 
-  // exit
+  // EXIT
   lane_mask_t                exit_exited;
   lane_mask_t                exit_running;
   logic       [Barriers-1:0] exit_released;
   lane_mask_t                exit_release;
 
-  // bra and brx
+  // BRA and BRX
   lane_mask_t                branch_group;
   lane_mask_t                branch_runnable;
   logic                      branch_quantum;
@@ -102,7 +102,7 @@ module orw_simt_exec
     end
   end
 
-  // bsync
+  // BSYNC
   always_comb begin
     sync_mask    = '0;
     sync_waiting = '0;
@@ -115,7 +115,7 @@ module orw_simt_exec
     sync_release = (sync_mask & ~x_exited_q & ~sync_waiting & ~sync_arrive) == '0;
   end
 
-  // exit, with every barrier checked at once
+  // EXIT with every barrier checked at once
   always_comb begin
     exit_exited  = x_exited_q | lanes;
     exit_running = x_running_q & ~lanes;
@@ -182,7 +182,7 @@ module orw_simt_exec
         x_done        = 1'b1;
         x_complete    = 1'b1;
         unique case (x_op_q.step)
-          // lanes still waiting at the barrier stay in it, so a release frees them with the rest
+          // lane mask and the lanes already waiting at the barrier
           StepBssy: begin
             x_state_we = 1'b1;
             for (int b = 0; b < Barriers; b++) begin

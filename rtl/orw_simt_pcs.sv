@@ -14,7 +14,7 @@ module orw_simt_pcs
     input pc_t        x_pc_target,
     input pc_t        x_pc_next,
 
-    // brx targets of the lane mask
+    // BRX targets of the lane mask
     input logic       [Warps-1:0] brx_write,
     input lane_mask_t             brx_write_mask,
     input row_data_t              brx_write_row,
@@ -34,8 +34,8 @@ module orw_simt_pcs
 
   assign brx_row = brx_write_row;
 
-  // The execute stage and a brx write never meet in one warp, because a warp that waits for
-  // its targets is not picked unless it is halted, and then it writes nothing.
+  // The slot takes no target row for the warp in the execute stage, so the two writes never
+  // meet in one warp.
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int w = 0; w < Warps; w++) begin

@@ -131,7 +131,7 @@ module orw_simt_select
     end
   end
 
-  // lead: candidates and the leader by rotation from the lane pointer
+  // candidates and leader by rotation from the lane pointer
   always_ff @(posedge clk) begin
     if (x_switch) begin
       lead_warp_q         <= x_warp_q;
@@ -176,7 +176,7 @@ module orw_simt_select
     end
   end
 
-  // select: the leader's PC and the lane after the leader
+  // leader PC and the lane after the leader
   always_comb begin
     select_drop      = select_dropped_q || halted(warp_halted, select_warp_q);
     select_leader_pc = '0;
@@ -203,7 +203,7 @@ module orw_simt_select
     end
   end
 
-  // compare: every runnable lane at the leader's PC
+  // every runnable lane at the leader PC
   always_comb begin
     compare_drop  = compare_dropped_q || halted(warp_halted, compare_warp_q);
     compare_group = '0;

@@ -70,7 +70,7 @@ module orw_simt_slot
                            sched_issue.inst.imm_valid, sched_issue.inst.is_load,
                            sched_issue.inst.is_store, sched_issue.inst.is_control};
 
-  // control issue capture, brx included so that its warp waits for the targets
+  // control issue capture, BRX included so that its warp waits for the targets
   always_comb begin
     issue_control = sched_issue_valid && sched_issue.inst.port == PortCtrl &&
                     !sched_issue.inst.fault;

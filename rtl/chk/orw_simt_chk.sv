@@ -173,7 +173,7 @@ module orw_simt_chk
     end
   end
 
-  // lanes of a bsync, from the execute registers
+  // lanes of a BSYNC from the execute registers
   lane_mask_t sync_mask;
   lane_mask_t sync_waiting;
   lane_mask_t sync_arrive;
@@ -254,12 +254,12 @@ module orw_simt_chk
   continue_group_a :
   assert property (x_redirect && execute_step != StepLaunch |-> x_running_d != '0);
 
-  // fetch does not stop after nop and bssy, so they send no redirect
+  // fetch does not stop after NOP and BSSY, so they send no redirect
   nop_bssy_no_redirect_a :
   assert property (execute_valid && execute_step inside {StepNop, StepBssy} |->
                    x_complete && !x_redirect && !x_switch);
 
-  // a yield with no lane continues at pc + 8, and one with lanes parks the whole group
+  // a YIELD with no lane continues at PC + 8, and one with lanes parks the whole group
   yield_empty_continues_a :
   assert property (execute_valid && execute_step == StepYield && (x_op_mask & x_running_q) == '0
                    |-> x_complete && x_redirect && x_redirect_pc == x_pc_next_q && !x_switch &&
@@ -276,13 +276,13 @@ module orw_simt_chk
                                            x_op_brx_same & x_op_mask & x_running_q :
                                            x_op_mask & x_running_q));
 
-  // a bsync releases by the lanes that wait at its own barrier
+  // a BSYNC releases by the lanes that wait at its own barrier
   bsync_release_condition_a :
   assert property (execute_valid && execute_step == StepBsync && 32'(x_op_barrier) < Barriers |->
                    (execute_released != '0) == sync_release &&
                    execute_release == (sync_release ? sync_waiting | sync_arrive : '0));
 
-  // brx targets arrive only for a waiting operation outside the pipeline
+  // BRX targets arrive only for a waiting operation outside the pipeline
   brx_write_onehot_a :
   assert property ($onehot0(brx_write));
 
@@ -378,7 +378,7 @@ module orw_simt_chk
     assert property (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && !warp_halted[w] |->
                      brx_write[w]);
 
-    // a target row is taken only by a brx of its entry that waits for it
+    // a target row is taken only by a BRX of its entry that waits for it
     brx_write_entry_a :
     assert property (brx_write[w] |-> brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
                      slot_valid_q[w] && slot_q[w].wait_targets &&
