@@ -27,15 +27,17 @@ module orw_simt_chk
     input logic                               brx_resolve_valid,
     input warp_id_t                           brx_resolve_warp,
     input entry_id_t                          brx_resolve_entry,
+    input logic       [            Warps-1:0] warpctl_simt_bar_release,
+    input logic       [            Warps-1:0] warpctl_simt_bar_timeout,
 
     // operation pipeline
     input logic                                                       pick_valid,
+    input logic       [              WarpIndex-1:0]                   pick_index,
     input logic                                                       r_valid_q,
     input warp_id_t                                                   r_warp_q,
-    input logic       [                  Warps-1:0]                   r_grant_q,
     input logic                                                       x_valid_q,
     input warp_id_t                                                   x_warp_q,
-    input logic       [                  Warps-1:0]                   x_grant_q,
+    input entry_id_t                                                  x_op_entry,
     input lane_mask_t                                                 x_op_mask,
     input lane_mask_t                                                 x_op_brx_same,
     input logic                                                       x_op_wait_targets,
@@ -86,12 +88,10 @@ module orw_simt_chk
     input warp_id_t   compare_warp_q,
     input logic       commit_valid_q,
     input logic       select_redirect,
-    input logic       select_complete,
     input logic       commit_valid,
     input warp_id_t   commit_warp,
     input lane_mask_t commit_group,
     input pc_t        commit_pc,
-    input logic       commit_halted,
     input logic       commit_restore_valid,
     input lane_mask_t commit_restore,
 
@@ -142,14 +142,38 @@ module orw_simt_chk
     end
   end
 
+  // killed or stopped warps
+  logic [Warps-1:0] warp_halted;
+
+  assign warp_halted = warp_kill | sb_simt_stopped;
+
+  function automatic logic halted(warp_id_t warp);
+    return 32'(warp) < Warps && warp_halted[warp[WarpIndex-1:0]];
+  endfunction
+
   // halted state of the warp in the commit stage
   logic commit_warp_halted;
 
-  assign commit_warp_halted = 32'(commit_warp) < Warps &&
-                              (warp_kill[commit_warp[WarpIndex-1:0]] ||
-                               sb_simt_stopped[commit_warp[WarpIndex-1:0]]);
+  assign commit_warp_halted = halted(commit_warp);
 
-  // lanes of a bsync, from the execute registers
+  // a halt seen in the lead, select or compare stage of a selection
+  logic select_halt_seen_q;
+  logic compare_halt_seen_q;
+  logic commit_halt_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_halt_seen_q  <= 1'b0;
+      compare_halt_seen_q <= 1'b0;
+      commit_halt_seen_q  <= 1'b0;
+    end else begin
+      select_halt_seen_q  <= lead_valid_q && halted(lead_warp_q);
+      compare_halt_seen_q <= select_valid_q && (select_halt_seen_q || halted(select_warp_q));
+      commit_halt_seen_q  <= compare_valid_q && (compare_halt_seen_q || halted(compare_warp_q));
+    end
+  end
+
+  // lanes of a BSYNC from the execute registers
   lane_mask_t sync_mask;
   lane_mask_t sync_waiting;
   lane_mask_t sync_arrive;
@@ -175,19 +199,28 @@ module orw_simt_chk
   control_issue_running_a :
   assert property (issue_control |-> running_q[issue_warp] != '0);
 
-  // no pick beside a lead stage, so an output never falls in a commit cycle
-  pick_not_beside_lead_a :
-  assert property (pick_valid |-> !lead_valid_q);
-
+  // the output registers have one source per cycle
   output_apart_from_commit_a :
   assert property (!(x_valid_q && compare_valid_q));
 
-  // one-hot copies of the stage registers
-  read_grant_copy_a :
-  assert property (r_grant_q == (r_valid_q ? Warps'(1) << r_warp_q : '0));
+  // An operation that switches completes at its commit with its own warp and entry, so no
+  // output of another operation falls in that cycle.
+  warp_id_t  switch_warp_past;
+  entry_id_t switch_entry_past;
 
-  execute_grant_copy_a :
-  assert property (x_grant_q == (x_valid_q ? Warps'(1) << x_warp_q : '0));
+  assign switch_warp_past  = $past(x_warp_q, 4);
+  assign switch_entry_past = $past(x_op_entry, 4);
+
+  switch_completes_at_commit_a :
+  assert property (x_switch |-> !x_complete ##4 (commit_valid_q && simt_sb_complete_valid &&
+                   simt_sb_complete_warp == switch_warp_past &&
+                   simt_sb_complete_entry == switch_entry_past));
+
+  // a pick takes a pending operation of a warp outside the pipeline
+  pick_pending_a :
+  assert property (pick_valid |-> slot_valid_q[pick_index] && !switching_q[pick_index] &&
+                   !(r_valid_q && r_warp_q == warp_id_t'(pick_index)) &&
+                   !(x_valid_q && x_warp_q == warp_id_t'(pick_index)));
 
   // a warp is in one stage at most
   pipeline_warp_distinct_a :
@@ -208,13 +241,6 @@ module orw_simt_chk
       switching_q
   ) == 32'(lead_valid_q) + 32'(select_valid_q) + 32'(compare_valid_q) + 32'(commit_valid_q));
 
-  // the output registers have one source per cycle
-  redirect_one_source_a :
-  assert property (!(x_redirect && select_redirect));
-
-  complete_one_source_a :
-  assert property (!(x_complete && select_complete));
-
   // an operation of a halted warp completes and changes nothing
   halted_op_no_effect_a :
   assert property (x_valid_q && execute_step != StepLaunch && x_kill |->
@@ -228,12 +254,12 @@ module orw_simt_chk
   continue_group_a :
   assert property (x_redirect && execute_step != StepLaunch |-> x_running_d != '0);
 
-  // fetch does not stop after nop and bssy, so they send no redirect
+  // fetch does not stop after NOP and BSSY, so they send no redirect
   nop_bssy_no_redirect_a :
   assert property (execute_valid && execute_step inside {StepNop, StepBssy} |->
                    x_complete && !x_redirect && !x_switch);
 
-  // a yield with no lane continues at pc + 8, and one with lanes parks the whole group
+  // a YIELD with no lane continues at PC + 8, and one with lanes parks the whole group
   yield_empty_continues_a :
   assert property (execute_valid && execute_step == StepYield && (x_op_mask & x_running_q) == '0
                    |-> x_complete && x_redirect && x_redirect_pc == x_pc_next_q && !x_switch &&
@@ -250,18 +276,19 @@ module orw_simt_chk
                                            x_op_brx_same & x_op_mask & x_running_q :
                                            x_op_mask & x_running_q));
 
-  // a bsync releases by the lanes that wait at its own barrier
+  // a BSYNC releases by the lanes that wait at its own barrier
   bsync_release_condition_a :
   assert property (execute_valid && execute_step == StepBsync && 32'(x_op_barrier) < Barriers |->
                    (execute_released != '0) == sync_release &&
                    execute_release == (sync_release ? sync_waiting | sync_arrive : '0));
 
-  // brx targets arrive only for a waiting operation outside the pipeline
+  // BRX targets arrive only for a waiting operation outside the pipeline
   brx_write_onehot_a :
   assert property ($onehot0(brx_write));
 
   brx_write_waiting_a :
-  assert property (brx_write != '0 |-> (brx_write & (x_grant_q | switching_q)) == '0);
+  assert property (brx_write != '0 |-> (brx_write & switching_q) == '0 &&
+                   !(x_valid_q && 32'(x_warp_q) < Warps && brx_write[x_warp_q[WarpIndex-1:0]]));
 
   brx_shared_lowest_a :
   assert property (execute_valid && execute_step == StepBrx && (x_op_mask & x_running_q) != '0 |->
@@ -321,6 +348,13 @@ module orw_simt_chk
       assert property ((barrier_q[w][b] & ~LaneMask) == '0);
     end
 
+    // every waiting lane is in the barrier it waits at
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      waiting_in_barrier_a :
+      assert property (waiting_q[w][l] |->
+                       32'(wait_barrier_q[w][l]) < Barriers && barrier_q[w][wait_barrier_q[w][l]][l]);
+    end
+
     // Outside a switch a warp has a running group, killed, stopped and trapped warps included,
     // unless it has ended with no lane running, runnable or waiting.
     running_outside_switch_a :
@@ -339,11 +373,30 @@ module orw_simt_chk
     wait_long_slot_a :
     assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
 
-    // a target row is taken only by a brx of its entry that waits for it
+    // a target row for a warp that is not halted finds its BRX waiting
+    brx_row_taken_a :
+    assert property (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && !warp_halted[w] |->
+                     brx_write[w]);
+
+    // a target row is taken only by a BRX of its entry that waits for it
     brx_write_entry_a :
     assert property (brx_write[w] |-> brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) &&
                      slot_valid_q[w] && slot_q[w].wait_targets &&
                      slot_q[w].entry == brx_resolve_entry);
+
+    // barrier events only for a warp that waits at a BAR
+    bar_release_waiting_a :
+    assert property (warpctl_simt_bar_release[w] |->
+                     slot_valid_q[w] && slot_q[w].wait_barrier || warp_halted[w]);
+
+    bar_timeout_waiting_a :
+    assert property (warpctl_simt_bar_timeout[w] |->
+                     slot_valid_q[w] && slot_q[w].wait_barrier || warp_halted[w]);
+
+    // a launch finds its warp idle
+    launch_idle_a :
+    assert property (launch_here && launch_warp == warp_id_t'(w) |->
+                     !slot_valid_q[w] && !switching_q[w]);
 
     // a launch starts from clean state and latches its own quantum
     launch_state_a :
@@ -422,22 +475,23 @@ module orw_simt_chk
                    commit_valid_q && commit_group != '0 && commit_warp == simt_fetch_redirect_warp &&
                    commit_pc == simt_fetch_redirect_pc);
 
-  // A kill or stop seen in the commit cycle drops the selection, and its operation completes
-  // there without a fault.
+  // A kill or stop seen in any selection stage drops the selection, and its operation
+  // completes at commit without a fault.
   commit_halted_dropped_a :
-  assert property (commit_halted |-> !simt_fetch_redirect_valid && !simt_event_switch &&
-                   !simt_event_yield && !simt_warpctl_exit_valid && !simt_sb_complete_fault &&
-                   !commit_valid && commit_restore_valid);
+  assert property (commit_valid_q && commit_warp_halted |-> !simt_fetch_redirect_valid &&
+                   !simt_event_switch && !simt_event_yield && !simt_warpctl_exit_valid &&
+                   simt_sb_complete_valid && !simt_sb_complete_fault && !commit_valid &&
+                   commit_restore_valid);
 
-  commit_halted_known_a :
-  assert property (commit_halted == (commit_valid_q && commit_warp_halted));
+  selection_halted_dropped_a :
+  assert property (commit_valid_q && commit_halt_seen_q |-> !simt_fetch_redirect_valid &&
+                   !simt_event_switch && !simt_event_yield && !simt_warpctl_exit_valid &&
+                   simt_sb_complete_valid && !simt_sb_complete_fault && !commit_valid &&
+                   commit_restore_valid);
 
   commit_completes_a :
   assert property (commit_valid_q |-> simt_sb_complete_valid &&
                    simt_sb_complete_warp == commit_warp);
-
-  complete_selection_at_commit_a :
-  assert property (select_complete |=> commit_valid_q);
 
   // the end of a warp and a deadlock are decided at commit
   exit_at_commit_a :
@@ -477,6 +531,9 @@ module orw_simt_chk
   exit_warp_range_a :
   assert property (simt_warpctl_exit_valid |-> 32'(simt_warpctl_exit_warp) < Warps);
 
+  brx_row_warp_range_a :
+  assert property (brx_resolve_valid |-> 32'(brx_resolve_warp) < Warps);
+
   // interesting cases
   yield_switch_c :
   cover property (x_switch && execute_step inside {StepBra, StepBrx});
@@ -500,7 +557,10 @@ module orw_simt_chk
   cover property (commit_valid_q && !commit_valid);
 
   commit_halted_first_c :
-  cover property (commit_halted && !$past(commit_warp_halted));
+  cover property (commit_valid_q && commit_warp_halted && !$past(commit_warp_halted));
+
+  selection_halted_early_c :
+  cover property (commit_valid_q && commit_halt_seen_q);
 
   yield_empty_c :
   cover property (execute_valid && execute_step == StepYield && !x_switch);
@@ -537,13 +597,15 @@ bind orw_simt orw_simt_chk #(
     .brx_resolve_valid            (u_slot.brx_resolve_valid),
     .brx_resolve_warp             (u_slot.brx_resolve_warp),
     .brx_resolve_entry            (u_slot.brx_resolve_entry),
+    .warpctl_simt_bar_release     (warpctl_simt_bar_release),
+    .warpctl_simt_bar_timeout     (warpctl_simt_bar_timeout),
     .pick_valid                   (pick_valid),
+    .pick_index                   (pick_index),
     .r_valid_q                    (r_valid_q),
     .r_warp_q                     (r_warp_q),
-    .r_grant_q                    (r_grant_q),
     .x_valid_q                    (x_valid_q),
     .x_warp_q                     (x_warp_q),
-    .x_grant_q                    (x_grant_q),
+    .x_op_entry                   (x_op_q.entry),
     .x_op_mask                    (x_op_q.mask),
     .x_op_brx_same                (x_op_q.brx_same),
     .x_op_wait_targets            (x_op_q.wait_targets),
@@ -586,16 +648,14 @@ bind orw_simt orw_simt_chk #(
     .lead_warp_q                  (lead_warp_q),
     .select_valid_q               (u_select.select_valid_q),
     .select_warp_q                (u_select.select_warp_q),
-    .compare_valid_q              (u_select.compare_valid_q),
+    .compare_valid_q              (compare_valid_q),
     .compare_warp_q               (u_select.compare_warp_q),
     .commit_valid_q               (u_select.commit_valid_q),
     .select_redirect              (select_redirect),
-    .select_complete              (select_complete),
     .commit_valid                 (commit_valid),
     .commit_warp                  (commit_warp),
     .commit_group                 (commit_group),
     .commit_pc                    (commit_pc),
-    .commit_halted                (commit_halted),
     .commit_restore_valid         (commit_restore_valid),
     .commit_restore               (commit_restore),
     .simt_fetch_redirect_valid    (simt_fetch_redirect_valid),
