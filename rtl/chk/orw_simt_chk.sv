@@ -373,10 +373,12 @@ module orw_simt_chk
     wait_long_slot_a :
     assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
 
-    // a target row for a warp that is not halted finds its BRX waiting
+    // A row that names another entry is a late row of a killed warp's BRX, which the slot drops
+    // by design, so only a row of the waiting entry must be taken.
     brx_row_taken_a :
-    assert property (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && !warp_halted[w] |->
-                     brx_write[w]);
+    assert property (brx_resolve_valid && brx_resolve_warp == warp_id_t'(w) && !warp_halted[w] &&
+                     slot_valid_q[w] && slot_q[w].wait_targets &&
+                     slot_q[w].entry == brx_resolve_entry |-> brx_write[w]);
 
     // a target row is taken only by a BRX of its entry that waits for it
     brx_write_entry_a :
