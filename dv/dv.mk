@@ -15,6 +15,17 @@ DV_OWN_RUN := reset_discard
 DV_PLAIN := $(filter-out $(DV_OWN_RUN),$(DV_DIRECTED))
 DV_SEEDS := 1 2 3
 
+# DV_CONFIG overrides .config keys of every run of a program image, as key=value items separated by commas
+DV_CONFIG ?=
+DV_CONFIG_FLAGS = $(addprefix --config ,$(DV_CONFIG))
+
+# programs run a second time under a test name of their own, each given as the program and its overrides
+DV_VARIANTS := spin_lock_q255 spin_lock_ifelse_q255
+DV_VARIANT_spin_lock_q255 := spin_lock yield_quantum=255
+DV_VARIANT_spin_lock_ifelse_q255 := spin_lock_ifelse yield_quantum=255
+dv_variant_program = $(word 1,$(DV_VARIANT_$(1)))
+dv_variant_config = $(word 2,$(DV_VARIANT_$(1)))
+
 # One build of each testbench and variant serves the tests and the coverage report, so every
 # build counts lines, branches and cover points.
 DV_VERILATE ?= $(VERILATOR)
@@ -76,8 +87,11 @@ dv-model-mix: $(DV_BUILD)/orw_run $(DV_IMAGES)
 
 dv-model-directed: $(DV_BUILD)/orw_run $(DV_IMAGES)
 	@for name in $(DV_DIRECTED); do \
-	  echo "== $$name"; $(DV_BUILD)/orw_run --image $(DV_BUILD)/$$name.img || exit 1; \
+	  echo "== $$name"; $(DV_BUILD)/orw_run --image $(DV_BUILD)/$$name.img $(DV_CONFIG_FLAGS) || exit 1; \
 	done
+	@$(foreach variant,$(DV_VARIANTS),echo "== $(variant)"; \
+	  $(DV_BUILD)/orw_run --image $(DV_BUILD)/$(call dv_variant_program,$(variant)).img \
+	    --config $(call dv_variant_config,$(variant)) $(DV_CONFIG_FLAGS) || exit 1;)
 
 # the top level in simulation
 dv-top-mix: $(DV_SIM_FULL) $(DV_IMAGES)
@@ -103,20 +117,35 @@ dv-top-rand-init: $(DV_SIM_FULL) $(DV_IMAGES)
 	done
 
 $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
-	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
 # a kill that follows the exit event of its warp, and the group switches of the control flow
-DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_q255 spin_lock_ifelse spin_lock_ifelse_q255 \
+DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_ifelse \
   branch_uniform brx_unique brx_misaligned bsync_pass exit_release deadlock yield_pair bsync_pair quantum_write \
   kill_select trap_select
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED)))
 
-dv-top-directed: $(addprefix dv-top-,$(DV_PLAIN))
+# the variants, at both rates
+define dv_variant_rule
+dv-top-$(1): $$(DV_SIM_FULL) $$(DV_BUILD)/$(2).img
+	$$(DV_SIM_FULL) --image $$(DV_BUILD)/$(2).img --seed 5 --config $(3) $$(DV_CONFIG_FLAGS) $$(DV_COV)
+
+dv-top-$(1)-half: $$(DV_SIM_HALF) $$(DV_BUILD)/$(2).img
+	$$(DV_SIM_HALF) --image $$(DV_BUILD)/$(2).img --seed 5 --config $(3) $$(DV_CONFIG_FLAGS) $$(DV_COV)
+endef
+
+$(foreach variant,$(DV_VARIANTS),$(eval $(call dv_variant_rule,$(variant),$(call dv_variant_program,$(variant)),$(call \
+  dv_variant_config,$(variant)))))
+
+.PHONY: $(addprefix dv-top-,$(DV_VARIANTS)) $(addsuffix -half,$(addprefix dv-top-,$(DV_VARIANTS)))
+TESTS += $(addprefix dv-top-,$(DV_VARIANTS)) $(addsuffix -half,$(addprefix dv-top-,$(DV_VARIANTS)))
+
+dv-top-directed: $(addprefix dv-top-,$(DV_PLAIN) $(DV_VARIANTS))
 
 TESTS += dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-reset dv-top-rand-init \
   $(addprefix dv-top-,$(DV_PLAIN)) dv-top-mix-half
@@ -173,7 +202,8 @@ TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-
 dv-top-latency: $(DV_SIM_FULL) $(DV_BUILD)/latency_chain.img
 	@status=0; for rfc in 1 0; do \
 	  echo "== RFC_EN $$rfc"; \
-	  $(DV_SIM_FULL) --image $(DV_BUILD)/latency_chain.img --seed 5 --stall 0 --rfc $$rfc --latency $(DV_COV) || status=1; \
+	  $(DV_SIM_FULL) --image $(DV_BUILD)/latency_chain.img --seed 5 --stall 0 --rfc $$rfc --latency $(DV_CONFIG_FLAGS) \
+	    $(DV_COV) || status=1; \
 	done; exit $$status
 
 # promotion and quantum demotion from reset and from a reset in mid-traffic, at a short quantum and the longest;
@@ -182,12 +212,12 @@ dv-top-picks: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
 	@status=0; for run in "128 1200" "0xffff 1500"; do \
 	  set -- $$run; echo "== QUANTUM $$1, reset at $$2"; \
 	  $(DV_SIM_FULL) --image $(DV_BUILD)/pick_rotation.img --seed 5 --stall 0 --launch-gap 16 --picks --quantum $$1 \
-	    --reset-at $$2 $(DV_COV) || status=1; \
+	    --reset-at $$2 $(DV_CONFIG_FLAGS) $(DV_COV) || status=1; \
 	done; exit $$status
 
 dv-top-picks-order: $(DV_SIM_FULL) $(DV_BUILD)/pick_rotation.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/pick_rotation.img --seed 5 --stall 0 --launch-gap 16 --picks-order --quantum 128 \
-	  --reset-at 1200 $(DV_COV)
+	  --reset-at 1200 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 .PHONY: dv-top-latency dv-top-picks dv-top-picks-order
 TESTS += dv-top-latency dv-top-picks dv-top-picks-order
@@ -195,10 +225,10 @@ TESTS += dv-top-latency dv-top-picks dv-top-picks-order
 # poisoned results at half rate; in the second, younger instructions lie between their two port transfers and
 # each slot is launched again at once
 dv-top-trap_poison-half: $(DV_SIM_HALF) $(DV_BUILD)/trap_poison.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/trap_poison.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 dv-top-poison_halves-half: $(DV_SIM_HALF) $(DV_BUILD)/poison_halves.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed 5 --halves $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/poison_halves.img --seed 5 --halves $(DV_CONFIG_FLAGS) $(DV_COV)
 
 .PHONY: dv-top-trap_poison-half dv-top-poison_halves-half
 TESTS += dv-top-trap_poison-half dv-top-poison_halves-half
@@ -206,7 +236,7 @@ TESTS += dv-top-trap_poison-half dv-top-poison_halves-half
 # the first pick of a partition whose warps all wait on the shared SFU credit, after reset and after a reset in mid-run
 dv-top-first-pick-half: $(DV_SIM_HALF) $(DV_BUILD)/first_pick.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/first_pick.img --seed 5 --stall 0 --launch-gap 100 --hold-sfu 1100 \
-	  --reset-at 1125 $(DV_COV)
+	  --reset-at 1125 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 .PHONY: dv-top-first-pick-half
 TESTS += dv-top-first-pick-half
@@ -216,7 +246,8 @@ DV_ISSUE_CASES := cancel_livelock entry_wrap bssy_bra
 
 dv-top-issue-cases: $(DV_SIM_FULL) $(addprefix $(DV_BUILD)/,$(addsuffix .img,$(DV_ISSUE_CASES)))
 	@status=0; for name in $(DV_ISSUE_CASES); do \
-	  echo "== $$name"; $(DV_SIM_FULL) --image $(DV_BUILD)/$$name.img --seed 5 --stall 0 $(DV_COV) || status=1; \
+	  echo "== $$name"; \
+	  $(DV_SIM_FULL) --image $(DV_BUILD)/$$name.img --seed 5 --stall 0 $(DV_CONFIG_FLAGS) $(DV_COV) || status=1; \
 	done; exit $$status
 
 .PHONY: dv-top-issue-cases
@@ -229,7 +260,7 @@ DV_SQUASH_DIRECTED := trap_seen_ctrl trap_seen_brx trap_young_switch squash_port
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_SQUASH_DIRECTED)))
 
@@ -241,17 +272,17 @@ DV_STORE_DIRECTED := store_load_order trap_load_stores trap_store_load poison_st
 .PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 
 # a reset while a warp's accesses are discarded after a poisoned answer, placed by the harness in that state,
 # with the next launch in the first cycle after it
 dv-top-reset_discard: $(DV_SIM_FULL) $(DV_BUILD)/reset_discard.img
-	$(DV_SIM_FULL) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_COV)
+	$(DV_SIM_FULL) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_CONFIG_FLAGS) $(DV_COV)
 
 dv-top-reset_discard-half: $(DV_SIM_HALF) $(DV_BUILD)/reset_discard.img
-	$(DV_SIM_HALF) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_COV)
+	$(DV_SIM_HALF) --image $(DV_BUILD)/reset_discard.img --seed 5 --reset-in-discard --eager $(DV_CONFIG_FLAGS) $(DV_COV)
 
 .PHONY: dv-top-reset_discard dv-top-reset_discard-half
 TESTS += dv-top-reset_discard dv-top-reset_discard-half
@@ -271,7 +302,7 @@ $(1): $(2) dv/scripts/rand_program.py dv/asm/orw_asm.py
 	  name=$$(DV_BUILD)/rand/$(4)_$$$$seed; \
 	  echo "== seed $$$$seed"; \
 	  if $$(DV_RAND_GEN) --seed $$$$seed -o $$$$name.s && $$(DV_ASM) --scramble-hints $$$$seed $$$$name.s -o $$$$name.img && \
-	    $(2) --image $$$$name.img --seed $$$$seed $$(DV_COV) > $$$$name.log 2>&1; then \
+	    $(2) --image $$$$name.img --seed $$$$seed $$(DV_CONFIG_FLAGS) $$(DV_COV) > $$$$name.log 2>&1; then \
 	    grep -E '^(harness|checks):' $$$$name.log; \
 	  else \
 	    grep -E 'ERROR|FAIL' $$$$name.log | head -20; status=1; \

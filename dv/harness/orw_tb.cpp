@@ -80,6 +80,8 @@ struct Options {
   bool eager = false;
   // kernel CTAs to run in the mix, relaunched into the slots of those that exit, or 0 for one launch each
   uint32_t ctas = 0;
+  // overrides of the program's .config keys
+  std::map<std::string, uint32_t> config;
   ProbeOptions probe;
 };
 
@@ -3016,6 +3018,13 @@ int main(int argc, char **argv) {
     else if (arg == "--quantum") options.probe.quantum = std::stoll(value(), nullptr, 0);
     else if (arg == "--launch-gap") options.probe.launch_gap = std::stoull(value());
     else if (arg == "--hold-sfu") options.probe.hold_sfu = std::stoull(value());
+    else if (arg == "--config") {
+      std::string error;
+      if (!orw::parse_config(value(), &options.config, &error)) {
+        std::fprintf(stderr, "%s\n", error.c_str());
+        return 2;
+      }
+    }
     else if (arg == "--regs") options.image = "regs";
     else if (arg == "--first-launch") options.image = "first-launch";
     else if (arg.rfind("+", 0) == 0) continue;
@@ -3045,12 +3054,16 @@ int main(int argc, char **argv) {
     std::fprintf(stderr, "--ctas runs the kernel mix without a reset in mid-run\n");
     return 2;
   }
+  if (!options.config.empty() && !options.mix_dir.empty()) {
+    std::fprintf(stderr, "--config overrides the .config keys of an --image run\n");
+    return 2;
+  }
   orw::Workload workload;
   std::string error;
   const bool loaded = !options.mix_dir.empty()
                           ? options.containment ? orw::build_containment(options.mix_dir, options.seed, &workload, &error)
                                                 : orw::build_mix(options.mix_dir, options.seed, &workload, &error)
-                          : orw::load_image(options.image, &workload, &error);
+                          : orw::load_image(options.image, &workload, &error, options.config);
   if (!loaded) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 1;

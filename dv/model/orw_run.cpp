@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
 
 #include "orw_expect.h"
@@ -10,7 +11,7 @@
 namespace {
 
 void usage() {
-  std::fprintf(stderr, "usage: orw_run (--mix IMAGE_DIR | --containment IMAGE_DIR | --image FILE) [--seed N] [--dump FILE] [--verbose] [--trace]\n");
+  std::fprintf(stderr, "usage: orw_run (--mix IMAGE_DIR | --containment IMAGE_DIR | --image FILE) [--seed N] [--config KEY=VALUE,...] [--dump FILE] [--verbose] [--trace]\n");
   std::exit(2);
 }
 
@@ -18,6 +19,7 @@ void usage() {
 
 int main(int argc, char **argv) {
   std::string mix_dir, image, dump;
+  std::map<std::string, uint32_t> config;
   uint32_t seed = 1;
   bool verbose = false;
   bool trace = false;
@@ -34,20 +36,27 @@ int main(int argc, char **argv) {
       containment = true;
     }
     else if (arg == "--image") image = value();
+    else if (arg == "--config") {
+      std::string error;
+      if (!orw::parse_config(value(), &config, &error)) {
+        std::fprintf(stderr, "error: %s\n", error.c_str());
+        return 2;
+      }
+    }
     else if (arg == "--seed") seed = static_cast<uint32_t>(std::stoul(value(), nullptr, 0));
     else if (arg == "--dump") dump = value();
     else if (arg == "--verbose") verbose = true;
     else if (arg == "--trace") trace = true;
     else usage();
   }
-  if (mix_dir.empty() == image.empty()) usage();
+  if (mix_dir.empty() == image.empty() || (!config.empty() && image.empty())) usage();
 
   orw::Workload workload;
   std::string error;
   const bool loaded = !mix_dir.empty()
                           ? containment ? orw::build_containment(mix_dir, seed, &workload, &error)
                                         : orw::build_mix(mix_dir, seed, &workload, &error)
-                          : orw::load_image(image, &workload, &error);
+                          : orw::load_image(image, &workload, &error, config);
   if (!loaded) {
     std::fprintf(stderr, "error: %s\n", error.c_str());
     return 1;

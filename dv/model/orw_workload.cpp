@@ -6,6 +6,7 @@
 #include <random>
 #include <set>
 #include <sstream>
+#include <stdexcept>
 
 namespace orw {
 
@@ -48,7 +49,7 @@ bool check_keys(const std::string &kind, const std::map<std::string, uint32_t> &
       {"expect_trap", {"warp", "cause", "pc"}},
       {"poison", {"warp", "access", "half", "latency", "meet"}},
       {"watchdog_meet", {"warp", "other", "access"}},
-      {"expect_mem", {"addr", "value"}},
+      {"expect_mem", {"addr", "value", "yield_quantum"}},
       {"expect_exit", {"warp"}},
   };
   const auto known = kKeys.find(kind);
@@ -86,9 +87,62 @@ void write_tables(Workload *workload, uint32_t warp) {
   }
 }
 
+bool apply_config(std::map<std::string, uint32_t> &fields, Workload *workload, std::string *error) {
+  workload->code_base = get(fields, "code_base", workload->code_base);
+  workload->code_limit = get(fields, "code_limit", workload->code_limit);
+  workload->rfc_enable = get(fields, "rfc", workload->rfc_enable) != 0;
+  workload->watchdog = get(fields, "watchdog", workload->watchdog);
+  workload->barrier_timeout = get(fields, "bar_timeout", workload->barrier_timeout);
+  workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
+  if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
+  workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
+  workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
+  workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
+  workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
+  workload->expect_sfu_corner_half =
+      get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;
+  workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
+  workload->expect_sfu_drop = get(fields, "expect_sfu_drop", workload->expect_sfu_drop) != 0;
+  if (fields.count("stall")) workload->stall_percent = static_cast<int>(fields["stall"]);
+  workload->fetch_min = get(fields, "fetch_min", workload->fetch_min);
+  workload->fetch_max = get(fields, "fetch_max", workload->fetch_max);
+  workload->serial = get(fields, "serial", workload->serial) != 0;
+  workload->aim = get(fields, "aim", workload->aim);
+  workload->aim_sfu = get(fields, "aim_sfu", workload->aim_sfu) != 0;
+  workload->discard_latency = get(fields, "discard_latency", workload->discard_latency);
+  workload->lsu_hold = get(fields, "lsu_hold", workload->lsu_hold);
+  workload->lsu_hold_warp = get(fields, "lsu_hold_warp", workload->lsu_hold_warp);
+  workload->lsu_hold_access = get(fields, "lsu_hold_access", workload->lsu_hold_access);
+  workload->expect_withdraw = get(fields, "expect_withdraw", workload->expect_withdraw) != 0;
+  if (fields.count("yield_quantum")) workload->yield_quantum = fields["yield_quantum"];
+  if (fields.count("quantum_write_at") != fields.count("quantum_write_value")) {
+    *error = "quantum_write_at and quantum_write_value go together";
+    return false;
+  }
+  if (fields.count("quantum_write_at")) {
+    workload->quantum_write_at = fields["quantum_write_at"];
+    workload->quantum_write_value = fields["quantum_write_value"];
+  }
+  if (fields.count("trap_within")) workload->trap_within = fields["trap_within"];
+  const size_t kill_keys = fields.count("kill_warp") + fields.count("kill_label") + fields.count("kill_delay");
+  if (kill_keys) {
+    KillAim kill{get(fields, "kill_warp", kWarps), get(fields, "kill_label", 0), get(fields, "kill_delay", 0)};
+    if (kill_keys != 3 || kill.warp >= kWarps || kill.delay < 1 || kill.delay > 10) {
+      *error = "a kill needs kill_warp below 48, kill_label and kill_delay from 1 to 10";
+      return false;
+    }
+    workload->kills.push_back(kill);
+  }
+  if (get(fields, "tables", 0)) {
+    for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
+  }
+  return true;
+}
+
 }  // namespace
 
-bool load_image(const std::string &path, Workload *workload, std::string *error) {
+bool load_image(const std::string &path, Workload *workload, std::string *error,
+                const std::map<std::string, uint32_t> &config) {
   std::ifstream file(path);
   if (!file) {
     *error = "cannot read " + path;
@@ -159,53 +213,9 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
         workload->launches.push_back(launch);
       }
     } else if (kind == "config") {
-      workload->code_base = get(fields, "code_base", workload->code_base);
-      workload->code_limit = get(fields, "code_limit", workload->code_limit);
-      workload->rfc_enable = get(fields, "rfc", workload->rfc_enable) != 0;
-      workload->watchdog = get(fields, "watchdog", workload->watchdog);
-      workload->barrier_timeout = get(fields, "bar_timeout", workload->barrier_timeout);
-      workload->timing_traps = get(fields, "timing_traps", workload->timing_traps);
-      if (fields.count("port_bound")) workload->port_bound = static_cast<int>(fields["port_bound"]);
-      workload->expect_evictions = get(fields, "expect_evictions", workload->expect_evictions) != 0;
-      workload->lsu_min = get(fields, "lsu_min", workload->lsu_min);
-      workload->lsu_max = get(fields, "lsu_max", workload->lsu_max);
-      workload->expect_sfu_corner = get(fields, "expect_sfu_corner", workload->expect_sfu_corner) != 0;
-      workload->expect_sfu_corner_half =
-          get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;
-      workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
-      workload->expect_sfu_drop = get(fields, "expect_sfu_drop", workload->expect_sfu_drop) != 0;
-      if (fields.count("stall")) workload->stall_percent = static_cast<int>(fields["stall"]);
-      workload->fetch_min = get(fields, "fetch_min", workload->fetch_min);
-      workload->fetch_max = get(fields, "fetch_max", workload->fetch_max);
-      workload->serial = get(fields, "serial", workload->serial) != 0;
-      workload->aim = get(fields, "aim", workload->aim);
-      workload->aim_sfu = get(fields, "aim_sfu", workload->aim_sfu) != 0;
-      workload->discard_latency = get(fields, "discard_latency", workload->discard_latency);
-      workload->lsu_hold = get(fields, "lsu_hold", workload->lsu_hold);
-      workload->lsu_hold_warp = get(fields, "lsu_hold_warp", workload->lsu_hold_warp);
-      workload->lsu_hold_access = get(fields, "lsu_hold_access", workload->lsu_hold_access);
-      workload->expect_withdraw = get(fields, "expect_withdraw", workload->expect_withdraw) != 0;
-      if (fields.count("yield_quantum")) workload->yield_quantum = fields["yield_quantum"];
-      if (fields.count("quantum_write_at") != fields.count("quantum_write_value")) {
-        *error = where + "quantum_write_at and quantum_write_value go together";
+      if (!apply_config(fields, workload, error)) {
+        *error = where + *error;
         return false;
-      }
-      if (fields.count("quantum_write_at")) {
-        workload->quantum_write_at = fields["quantum_write_at"];
-        workload->quantum_write_value = fields["quantum_write_value"];
-      }
-      if (fields.count("trap_within")) workload->trap_within = fields["trap_within"];
-      const size_t kill_keys = fields.count("kill_warp") + fields.count("kill_label") + fields.count("kill_delay");
-      if (kill_keys) {
-        KillAim kill{get(fields, "kill_warp", kWarps), get(fields, "kill_label", 0), get(fields, "kill_delay", 0)};
-        if (kill_keys != 3 || kill.warp >= kWarps || kill.delay < 1 || kill.delay > 10) {
-          *error = where + "a kill needs kill_warp below 48, kill_label and kill_delay from 1 to 10";
-          return false;
-        }
-        workload->kills.push_back(kill);
-      }
-      if (get(fields, "tables", 0)) {
-        for (uint32_t warp = 0; warp < kWarps; ++warp) write_tables(workload, warp);
       }
     } else if (kind == "window") {
       const uint32_t warp = get(fields, "warp", 0);
@@ -246,12 +256,66 @@ bool load_image(const std::string &path, Workload *workload, std::string *error)
       }
       workload->watchdog_meets.push_back(meet);
     } else if (kind == "expect_mem") {
-      workload->expect_mem.push_back({get(fields, "addr", 0), get(fields, "value", 0)});
+      ExpectMem expect;
+      expect.addr = get(fields, "addr", 0);
+      expect.value = get(fields, "value", 0);
+      if (fields.count("yield_quantum")) expect.yield_quantum = fields["yield_quantum"];
+      workload->expect_mem.push_back(expect);
     } else if (kind == "expect_exit") {
       workload->expect_clean_exit.push_back(get(fields, "warp", 0));
     }
   }
+
+  // overrides of the run, applied as one more config record
+  if (!config.empty()) {
+    auto fields = config;
+    if (!check_keys("config", fields, error) || !apply_config(fields, workload, error)) {
+      *error = "config override: " + *error;
+      return false;
+    }
+  }
+
+  // An expectation that names a quantum holds only at that quantum. A run at a quantum that none of them names
+  // is refused, so that an override cannot pass with part of the expectations dropped.
+  const int64_t quantum = workload->yield_quantum >= 0 ? workload->yield_quantum : kYieldQuantumReset;
+  bool conditional = false, matched = false;
+  std::vector<ExpectMem> kept;
+  for (const auto &expect : workload->expect_mem) {
+    conditional = conditional || expect.yield_quantum >= 0;
+    if (expect.yield_quantum >= 0 && expect.yield_quantum != quantum) continue;
+    matched = matched || expect.yield_quantum >= 0;
+    kept.push_back(expect);
+  }
+  if (conditional && !matched) {
+    *error = path + ": no expect_mem record names yield_quantum " + std::to_string(quantum);
+    return false;
+  }
+  workload->expect_mem = kept;
+
   default_windows(workload);
+  return true;
+}
+
+bool parse_config(const std::string &text, std::map<std::string, uint32_t> *fields, std::string *error) {
+  std::istringstream items(text);
+  std::string item;
+  while (std::getline(items, item, ',')) {
+    const auto equals = item.find('=');
+    size_t used = 0;
+    uint32_t value = 0;
+    if (equals != std::string::npos) {
+      try {
+        value = static_cast<uint32_t>(std::stoul(item.substr(equals + 1), &used, 0));
+      } catch (const std::exception &) {
+        used = 0;
+      }
+    }
+    if (equals == std::string::npos || equals == 0 || used == 0 || equals + 1 + used != item.size()) {
+      *error = "config override: expected key=value, got '" + item + "'";
+      return false;
+    }
+    (*fields)[item.substr(0, equals)] = value;
+  }
   return true;
 }
 

@@ -60,6 +60,8 @@ struct ExpectTrap {
 struct ExpectMem {
   uint32_t addr = 0;
   uint32_t value = 0;
+  // the quantum at which the expectation holds, or -1 for every quantum
+  int64_t yield_quantum = -1;
 };
 
 // a load or store answered with poison whatever its addresses, as for an error of the memory system. The
@@ -189,7 +191,11 @@ struct Workload {
 
 uint32_t window_base(uint32_t warp);
 const PoisonAim *find_poison_aim(const Workload &workload, uint32_t warp, uint32_t access);
-bool load_image(const std::string &path, Workload *workload, std::string *error);
+// config holds overrides of the program's .config keys
+bool load_image(const std::string &path, Workload *workload, std::string *error,
+                const std::map<std::string, uint32_t> &config = {});
+// overrides as written on the command line, key=value items separated by commas, in decimal or 0x hex
+bool parse_config(const std::string &text, std::map<std::string, uint32_t> *fields, std::string *error);
 bool build_mix(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
 bool build_containment(const std::string &image_dir, uint32_t seed, Workload *workload, std::string *error);
 uint32_t add_fuzz_program(Workload *workload, uint32_t index);

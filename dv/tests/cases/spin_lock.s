@@ -1,7 +1,9 @@
 # lane 5 releases a flag by a store while the other lanes of its warp spin on a
 # load of it. The spinners run first. Their taken backward branches reach the
-# quantum (1 here) with lane 5 runnable, so the warp switches to lane 5, and each
-# spinner loads the flag twice and then reads the word lane 5 stored before it.
+# quantum with lane 5 runnable, so the warp switches to lane 5, and each spinner
+# loads the flag once more than the quantum and then reads the word lane 5 stored
+# before it. The program runs at a quantum of 1 and, overridden, at 255, and the
+# expectations that differ name their quantum.
 .config yield_quantum=1
 .org 0x100
 start:
@@ -42,17 +44,21 @@ join:
 .launch warp=30 entry=start regs=16 mask=0x00ff00ff
 .expect_mem addr=0x10020080 value=1
 .expect_mem addr=0x10020114 value=0x55
-.expect_mem addr=0x10020180 value=2
+.expect_mem addr=0x10020180 value=2 yield_quantum=1
+.expect_mem addr=0x10020180 value=256 yield_quantum=255
 .expect_mem addr=0x10020194 value=0
-.expect_mem addr=0x100201fc value=2
+.expect_mem addr=0x100201fc value=2 yield_quantum=1
+.expect_mem addr=0x100201fc value=256 yield_quantum=255
 .expect_mem addr=0x10020200 value=0x55
 .expect_mem addr=0x10020214 value=0
 .expect_mem addr=0x1002027c value=0x55
 .expect_mem addr=0x101e0080 value=1
 .expect_mem addr=0x101e0114 value=0x55
-.expect_mem addr=0x101e0180 value=2
+.expect_mem addr=0x101e0180 value=2 yield_quantum=1
+.expect_mem addr=0x101e0180 value=256 yield_quantum=255
 .expect_mem addr=0x101e01a0 value=0
-.expect_mem addr=0x101e01dc value=2
+.expect_mem addr=0x101e01dc value=2 yield_quantum=1
+.expect_mem addr=0x101e01dc value=256 yield_quantum=255
 .expect_mem addr=0x101e0240 value=0x55
 .expect_mem addr=0x101e027c value=0
 .expect_exit warp=2

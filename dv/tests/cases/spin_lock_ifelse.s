@@ -3,7 +3,10 @@
 # pass the odd spinners run first and wait at the inner barrier, and the switch
 # selects the even spinners or lane 21 by the lane pointer.
 # The quantum of 1 ends the first pass of the spinners at its backward branch and hands the
-# warp to lane 21, so each spinner makes two passes.
+# warp to lane 21, so each spinner makes two passes. A quantum of 255 is never reached, because
+# every pass switches groups at the inner barrier. Lane 21 then runs once the lane pointer, which
+# moves two lanes a pass, reaches it in the twelfth pass, so each spinner makes thirteen passes.
+# The program runs at both quanta, and the expectations that differ name their quantum.
 .config yield_quantum=1
 .org 0x100
 start:
@@ -50,19 +53,29 @@ join:
 .launch warp=3 entry=start regs=16
 .launch warp=27 entry=start regs=16
 .expect_mem addr=0x10030080 value=1
-.expect_mem addr=0x10030180 value=2
-.expect_mem addr=0x10030184 value=2
+.expect_mem addr=0x10030180 value=2 yield_quantum=1
+.expect_mem addr=0x10030180 value=13 yield_quantum=255
+.expect_mem addr=0x10030184 value=2 yield_quantum=1
+.expect_mem addr=0x10030184 value=13 yield_quantum=255
 .expect_mem addr=0x100301d4 value=0
-.expect_mem addr=0x100301fc value=2
-.expect_mem addr=0x10030200 value=2
-.expect_mem addr=0x10030204 value=32
+.expect_mem addr=0x100301fc value=2 yield_quantum=1
+.expect_mem addr=0x100301fc value=13 yield_quantum=255
+.expect_mem addr=0x10030200 value=2 yield_quantum=1
+.expect_mem addr=0x10030200 value=13 yield_quantum=255
+.expect_mem addr=0x10030204 value=32 yield_quantum=1
+.expect_mem addr=0x10030204 value=208 yield_quantum=255
 .expect_mem addr=0x10030254 value=0
-.expect_mem addr=0x10030258 value=2
-.expect_mem addr=0x1003027c value=32
+.expect_mem addr=0x10030258 value=2 yield_quantum=1
+.expect_mem addr=0x10030258 value=13 yield_quantum=255
+.expect_mem addr=0x1003027c value=32 yield_quantum=1
+.expect_mem addr=0x1003027c value=208 yield_quantum=255
 .expect_mem addr=0x101b0080 value=1
-.expect_mem addr=0x101b0180 value=2
+.expect_mem addr=0x101b0180 value=2 yield_quantum=1
+.expect_mem addr=0x101b0180 value=13 yield_quantum=255
 .expect_mem addr=0x101b01d4 value=0
-.expect_mem addr=0x101b0200 value=2
-.expect_mem addr=0x101b027c value=32
+.expect_mem addr=0x101b0200 value=2 yield_quantum=1
+.expect_mem addr=0x101b0200 value=13 yield_quantum=255
+.expect_mem addr=0x101b027c value=32 yield_quantum=1
+.expect_mem addr=0x101b027c value=208 yield_quantum=255
 .expect_exit warp=3
 .expect_exit warp=27
