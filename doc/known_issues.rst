@@ -510,10 +510,6 @@ two such rows.
        high until the warp is launched again, so a selection first halted at Compare is still
        halted at Commit, whose gate drops it there with the same restore, and ``test-simt`` sees
        no difference. The row is believed equivalent but no equivalence proof was run.
-   * - ``m47``
-     - The mutant changes the value that the Read stage of the SIMT unit gives for a warp number
-       past the last warp, which the round-robin pick never produces, so no test can see it. The
-       row is believed equivalent but no equivalence proof was run.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
