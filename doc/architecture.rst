@@ -1010,6 +1010,14 @@ The masks drive the RFC write port, and stage 1 takes its victim checks, the
 refusal of installed entries and the forwarding of a stage-2 allocation from
 the same masks. The eviction of each bank is registered one-hot as well.
 
+The unions of all buses are formed in stage 1 from two terms. A hit always
+leaves stage 1, so its entry enters the written union under the hit alone. An
+allocation can wait for the bank of a dirty victim, so its go, the latest
+signal of the stage, selects one bit per slot (the slot of the result's warp),
+and these bits are reduced over the buses before they select the victim of
+each slot. The installed union is this term, and the written union is the
+union of both. The slots installed into are the same per-slot bits.
+
 Prepared compares
 ~~~~~~~~~~~~~~~~~
 
@@ -1128,7 +1136,10 @@ victim must not be locked, hit or written in this cycle, and one allocation per
 slot is made per cycle, chosen among the buses in rotation. A result of the
 same warp on another bus that matches the victim refuses it even when that
 result is squashed in this cycle, because the squash arrives too late for this
-check. Each bus requests
+check. Another bus's result counts as one of the same warp when its prepared
+compare with the slot of this result holds, which gives the same answer as a
+compare of the two warps, because only the slot bound to this result's warp is
+selected. Each bus requests
 at most one bank, the bank of its victim for a dirty eviction and its own bank
 otherwise. Each bank grants one request per cycle in bus rotation. A flush
 eviction takes the bank only as rule W8 of the Register-file cache protocol

@@ -109,6 +109,9 @@ module orw_wb
   wb_action_e  [ResultBuses-1:0]                            action_s1;
   logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1;
   logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1;
+  logic        [      Slots-1:0][       Ways-1:0]           written_s1;
+  logic        [      Slots-1:0][       Ways-1:0]           installed_s1;
+  logic        [ResultBuses-1:0][      Slots-1:0]           install_slot_s1;
   logic        [ResultBuses-1:0]                            release_s1;
   logic        [ResultBuses-1:0]                            poison_s1;
   bank_write_t [   NumBanks-1:0]                            bank_write_s1;
@@ -208,6 +211,9 @@ module orw_wb
       .action_s1            (action_s1),
       .write_entry_s1       (write_entry_s1),
       .install_entry_s1     (install_entry_s1),
+      .written_s1           (written_s1),
+      .installed_s1         (installed_s1),
+      .install_slot_s1      (install_slot_s1),
       .release_s1           (release_s1),
       .poison_s1            (poison_s1),
       .bank_write_s1        (bank_write_s1),
@@ -257,6 +263,9 @@ module orw_wb
       .action_s1             (action_s1),
       .write_entry_s1        (write_entry_s1),
       .install_entry_s1      (install_entry_s1),
+      .written_s1            (written_s1),
+      .installed_s1          (installed_s1),
+      .install_slot_s1       (install_slot_s1),
       .release_s1            (release_s1),
       .poison_s1             (poison_s1),
       .bank_write_s1         (bank_write_s1),

@@ -44,6 +44,9 @@ module orw_wb_decide
     output wb_action_e  [ResultBuses-1:0]                            action_s1,
     output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1,
     output logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1,
+    output logic        [      Slots-1:0][       Ways-1:0]           written_s1,
+    output logic        [      Slots-1:0][       Ways-1:0]           installed_s1,
+    output logic        [ResultBuses-1:0][      Slots-1:0]           install_slot_s1,
     output logic        [ResultBuses-1:0]                            release_s1,
     output logic        [ResultBuses-1:0]                            poison_s1,
     output bank_write_t [   NumBanks-1:0]                            bank_write_s1,
@@ -98,6 +101,10 @@ module orw_wb_decide
   logic             [ResultBuses-1:0]                     alloc_s1;
   logic             [      Slots-1:0][          Ways-1:0] lock_s1;
   logic             [ResultBuses-1:0][   ResultBuses-1:0] same_warp_s1;
+  logic             [ResultBuses-1:0]                     hit_go_s1;
+  logic             [ResultBuses-1:0]                     alloc_go_s1;
+  logic             [ResultBuses-1:0][         Slots-1:0] victim_slot_s1;
+  logic             [      Slots-1:0]                     installing_s1;
 
   // banks
   logic             [   BusWidth-1:0]                     rotate_q;
@@ -206,7 +213,9 @@ module orw_wb_decide
   // locked, written in stage 2 or hit by a result of the warp on any bus. An installed entry is
   // refused as written. The hits of the other buses are taken before the squash check, which
   // keeps the late squash off this wide fan-out and only refuses a victim that a squashed result
-  // would have hit.
+  // would have hit. A result of another bus has the warp of this one exactly when its prepared
+  // compare with the slot holds, because only the slot of this result's warp is selected, so
+  // the compare of the two warps stays off this fan-out.
   always_comb begin
     for (int bus = 0; bus < ResultBuses; bus++) begin
       for (int slot = 0; slot < Slots; slot++) begin
@@ -217,7 +226,7 @@ module orw_wb_decide
           way_open = !written_s2[slot][way] &&
               (!rfc_wb_entry[slot][way].valid || fits_s1[bus][slot][way]);
           for (int other = 0; other < ResultBuses; other++) begin
-            if (same_warp_s1[bus][other] && writing_s1[other] &&
+            if (warp_match_s1[other][slot] && writing_s1[other] &&
                 entry_hit_way_s1[other][slot][way]) begin
               way_open = 1'b0;
             end
@@ -455,6 +464,41 @@ module orw_wb_decide
         install_entry_s1[bus] = victim_entry_s1[bus];
       end
     end
+  end
+
+  // Entries written and installed on any bus, for the stage-2 unions. An allocation installs
+  // the victim of its slot, so its late go selects one bit per slot and the victim masks are
+  // taken after the bus reduction. A hit always leaves stage 1 and needs no grant.
+  always_comb begin
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      logic granted;
+      granted = 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        granted = granted | bank_grant_s1[bank][bus];
+      end
+      hit_go_s1[bus] = head_valid_s1[bus] && !predicate_s1[bus] && register_s1[bus] && hit_s1[bus];
+      alloc_go_s1[bus] = head_valid_s1[bus] && !predicate_s1[bus] && register_s1[bus] &&
+          !hit_s1[bus] && alloc_s1[bus] && (!victim_dirty_s1[bus] || granted);
+      for (int slot = 0; slot < Slots; slot++) begin
+        victim_slot_s1[bus][slot]  = slot_match_s1[bus][slot] && |rfc_wb_victim[slot];
+        install_slot_s1[bus][slot] = alloc_go_s1[bus] && victim_slot_s1[bus][slot];
+      end
+    end
+  end
+
+  always_comb begin
+    written_s1 = '0;
+    installing_s1 = '0;
+    for (int bus = 0; bus < ResultBuses; bus++) begin
+      installing_s1 = installing_s1 | install_slot_s1[bus];
+      if (hit_go_s1[bus]) begin
+        written_s1 = written_s1 | hit_entry_s1[bus];
+      end
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      installed_s1[slot] = rfc_wb_victim[slot] & {Ways{installing_s1[slot]}};
+    end
+    written_s1 = written_s1 | installed_s1;
   end
 
   // the entry that an allocation locks, for the checkers, since the cache takes the lock from

@@ -20,6 +20,9 @@ module orw_wb_stage2
     input wb_action_e  [ResultBuses-1:0]                            action_s1,
     input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] write_entry_s1,
     input logic        [ResultBuses-1:0][      Slots-1:0][Ways-1:0] install_entry_s1,
+    input logic        [      Slots-1:0][       Ways-1:0]           written_s1,
+    input logic        [      Slots-1:0][       Ways-1:0]           installed_s1,
+    input logic        [ResultBuses-1:0][      Slots-1:0]           install_slot_s1,
     input logic        [ResultBuses-1:0]                            release_s1,
     input logic        [ResultBuses-1:0]                            poison_s1,
     input bank_write_t [   NumBanks-1:0]                            bank_write_s1,
@@ -94,9 +97,6 @@ module orw_wb_stage2
   entry_mask_t [ResultBuses-1:0]            write_entry_s2;
   entry_mask_t [ResultBuses-1:0]            install_entry_s2;
   logic        [ResultBuses-1:0]            valid_copy_s2_q;
-  entry_mask_t                              written_s1;
-  entry_mask_t                              installed_s1;
-  logic        [ResultBuses-1:0][Slots-1:0] install_slot_s1;
   logic        [      Slots-1:0]            install_slot_union_s1;
   entry_mask_t                              written_s2_q;
   entry_mask_t                              installed_s2_q;
@@ -179,17 +179,8 @@ module orw_wb_stage2
   // are registered with go_s1 at their inputs, so the locks, dirty bits and victims that the next
   // stage 1 reads start from these flops.
   always_comb begin
-    written_s1            = '0;
-    installed_s1          = '0;
     install_slot_union_s1 = '0;
     for (int bus = 0; bus < ResultBuses; bus++) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        install_slot_s1[bus][slot] = go_s1[bus] && |install_entry_s1[bus][slot];
-      end
-      if (go_s1[bus]) begin
-        written_s1   = written_s1 | write_entry_s1[bus];
-        installed_s1 = installed_s1 | install_entry_s1[bus];
-      end
       install_slot_union_s1 = install_slot_union_s1 | install_slot_s1[bus];
     end
   end
