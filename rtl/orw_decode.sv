@@ -45,6 +45,7 @@ module orw_decode
   logic     [            W-1:0]                    flush;
   logic     [            W-1:0]                    pop;
   logic     [            W-1:0]                    write;
+  logic     [            W-1:0]                    buffer_write;
 
   // decode stage
   logic                                            incoming_valid;
@@ -112,6 +113,15 @@ module orw_decode
     end
   end
 
+  // The buffer of a flushed warp takes no write in any case, so its writes leave out the flush
+  // of the incoming warp. This keeps the select of the kill by the incoming warp off the enables
+  // of the entries.
+  always_comb begin
+    for (int w = 0; w < W; w++) begin
+      buffer_write[w] = fetch_decode_valid && incoming_warp == warp_id_t'(w);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_count_q <= '0;
@@ -119,9 +129,9 @@ module orw_decode
       for (int w = 0; w < W; w++) begin
         if (flush[w]) begin
           buffer_count_q[w] <= '0;
-        end else if (pop[w] || write[w]) begin
+        end else if (pop[w] || buffer_write[w]) begin
           buffer_count_q[w] <= buffer_count_q[w] - count_t'(pop[w]) +
-              (write[w] ? incoming_count : '0);
+              (buffer_write[w] ? incoming_count : '0);
         end
       end
     end
@@ -136,14 +146,14 @@ module orw_decode
         if (!flush[w]) begin
           unique case (buffer_count_q[w] - count_t'(pop[w]))
             count_t'(0): begin
-              if (write[w]) begin
+              if (buffer_write[w]) begin
                 buffer_entry_q[w][0] <= incoming[0];
                 if (incoming_count == count_t'(FetchSlots)) buffer_entry_q[w][1] <= incoming[1];
               end
             end
             count_t'(1): begin
               if (pop[w]) buffer_entry_q[w][0] <= buffer_entry_q[w][1];
-              if (write[w]) buffer_entry_q[w][1] <= incoming[0];
+              if (buffer_write[w]) buffer_entry_q[w][1] <= incoming[0];
             end
             default: ;
           endcase
