@@ -373,6 +373,11 @@ module orw_simt_chk
     wait_long_slot_a :
     assert property (slot_q[w].wait_barrier || slot_q[w].wait_targets |-> slot_valid_q[w]);
 
+    // a kill or stop stays up until the warp is launched again, so a halted selection is still
+    // halted at Commit
+    halted_through_selection_a :
+    assert property (switching_q[w] && warp_halted[w] |=> warp_halted[w]);
+
     // A row that names another entry is a late row of a killed warp's BRX, which the slot drops
     // by design, so only a row of the waiting entry must be taken.
     brx_row_taken_a :
