@@ -510,7 +510,11 @@ two such rows.
        dropped it and the warp is halted, instead of when either holds. A kill or a stop stays
        high until the warp is launched again, so a selection first halted at Compare is still
        halted at Commit, whose gate drops it there with the same restore, and ``test-simt`` sees
-       no difference. The row is believed equivalent but no equivalence proof was run.
+       no difference. Its miter (``m46.sby``, at 3 warps, 2 lanes and 2 barriers) passed when run
+       alone in 24.5 minutes (436 seconds of processor time) on a loaded machine, past the
+       15-minute limit of a row, so ``make mutants`` may end the proof undecided and the row stays
+       waived. The miter assumes that a kill or stop stays high while the warp's selection moves
+       on, which ``halted_through_selection_a`` checks in every simulation of the unit.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
