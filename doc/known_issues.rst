@@ -284,8 +284,13 @@ two such rows.
        warp, and both must be zero while the partition reports the warp drained. The release
        checker of the collectors follows each drop to its report to the scoreboard, and the retire
        checker of the scoreboard requires one trap event for every warp marked trapped, within 27
-       cycles, and none for another warp. ``warpctl_exit_load_warp_a`` was removed with the second
-       encoding of the exit pick, and ``collect_drop_output_a`` and ``trap_onehot_a`` were replaced
+       cycles, and none for another warp. The SIMT checker requires every waiting lane to be in the
+       mask of the barrier it waits at, the target row of a waiting BRX to be taken, a barrier
+       release or time-out only for a warp that waits at a BAR or is halted, a launch only into an
+       idle warp, and a halted selection to drop its redirect, switch event and exit.
+       ``warpctl_exit_load_warp_a`` was removed with the second encoding of the exit pick,
+       ``request_warp_range_a`` and ``response_warp_range_a`` with the spill unit and the fill
+       response of the SIMT stack, and ``collect_drop_output_a`` and ``trap_onehot_a`` were replaced
        by ``collect_drop_report_a`` and ``trap_event_owed_a``. ``warpctl_bar_count_a`` and
        ``trap_once_a`` still read the registers of their unit.
 
@@ -294,9 +299,12 @@ two such rows.
        on the assertion. Where the unit that sends a value is not in the unit test, the fault is in
        the testbench that stands for it. The range faults replace a warp number by all ones. One
        fault in the dispatch registers fails all three dispatch assertions, which a run of the same
-       test that did not stop at the first failure showed. The fault in the first row counts a
-       killed warp again at its exit record after its exit event, the order of case E1 of the
-       Design review.
+       test that did not stop at the first failure showed. Such runs also showed that the second
+       fault of ``commit_halted_dropped_a`` fails ``switch_event_redirect_a`` in the same cycle,
+       ahead of it, and that the fault of ``selection_halted_dropped_a`` fails
+       ``commit_halted_dropped_a`` in the same cycle, because a kill or a stop stays high until the
+       warp is launched again. The fault in the first row counts a killed warp again at its exit
+       record after its exit event, the order of case E1 of the Design review.
 
        .. list-table::
           :header-rows: 1
@@ -438,8 +446,8 @@ two such rows.
             - ``test-simt``
           * - ``complete_warp_range_a``
             - rtl/orw_simt.sv
-            - ``simt_sb_complete_warp <= x_warp_q;``
-            - ``simt_sb_complete_warp <= '1;``
+            - ``simt_sb_complete_warp  <= x_warp_q;``
+            - ``simt_sb_complete_warp  <= '1;``
             - ``test-simt``
           * - ``arrive_warp_range_a``
             - rtl/orw_simt.sv
@@ -448,18 +456,53 @@ two such rows.
             - ``test-simt``
           * - ``exit_warp_range_a``
             - rtl/orw_simt.sv
-            - ``simt_warpctl_exit_warp <= x_warp_q;``
+            - ``simt_warpctl_exit_warp <= select_warp;``
             - ``simt_warpctl_exit_warp <= '1;``
             - ``test-simt``
-          * - ``request_warp_range_a``
-            - rtl/orw_simt_spill.sv
-            - ``simt_arb_req.tag.warp = req_warp_q;``
-            - ``simt_arb_req.tag.warp = '1;``
+          * - ``brx_row_warp_range_a``
+            - rtl/orw_simt_brx.sv
+            - ``assign brx_resolve_warp   = select_warp_q;``
+            - ``assign brx_resolve_warp   = '1;``
             - ``test-simt``
-          * - ``response_warp_range_a``
+          * - ``waiting_in_barrier_a``
+            - rtl/orw_simt_exec.sv
+            - ``x_barrier_d[b] = lanes | waiting_at[b];``
+            - ``x_barrier_d[b] = lanes;``
+            - ``test-simt``
+          * - ``brx_row_taken_a``
+            - rtl/orw_simt_slot.sv
+            - ``!(x_valid_q && x_warp_q == warp_id_t'(w));``
+            - ``!x_valid_q;``
+            - ``test-simt``
+          * - ``launch_idle_a``
+            - rtl/orw_simt.sv
+            - ``launch_here = launch_valid && int'(launch.warp) >= GlobalBase &&``
+            - ``launch_here = launch_valid &&``
+            - ``test-simt``
+          * - ``commit_halted_dropped_a``
+            - rtl/orw_simt.sv
+            - ``simt_fetch_redirect_valid = redirect_valid_q && !commit_halted;``
+            - ``simt_fetch_redirect_valid = redirect_valid_q;``
+            - ``test-simt``
+          * - ``commit_halted_dropped_a``
+            - rtl/orw_simt.sv
+            - ``simt_event_switch         = switch_valid_q && !commit_halted;``
+            - ``simt_event_switch         = switch_valid_q;``
+            - ``test-simt``
+          * - ``selection_halted_dropped_a``
+            - rtl/orw_simt.sv
+            - ``assign warp_halted = warp_kill | sb_simt_stopped;``
+            - ``assign warp_halted = warp_kill;``
+            - ``test-simt``
+          * - ``bar_release_waiting_a``
             - dv/unit/simt/tb_simt.sv
-            - ``wb_simt_fill.tag.warp = warp_id_t'(response.warp);``
-            - ``wb_simt_fill.tag.warp = '1;``
+            - ``warpctl_simt_bar_release[w] = 1'b1;``
+            - ``warpctl_simt_bar_release = '1;``
+            - ``test-simt``
+          * - ``bar_timeout_waiting_a``
+            - dv/unit/simt/tb_simt.sv
+            - ``warpctl_simt_bar_timeout[w] = 1'b1;``
+            - ``warpctl_simt_bar_timeout = '1;``
             - ``test-simt``
           * - ``lookup_warp_range_a``
             - rtl/orw_wb_queue.sv
@@ -476,15 +519,14 @@ two such rows.
             - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``assign part_warpctl_drained = simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``dv-top-exit_loads``
-          * - ``drained_answered_a``
-            - rtl/orw_partition.sv
-            - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
-            - ``assign part_warpctl_drained = sb_part_drained & ~sched_warp_active & ~rfc_warp_held;``
-            - ``dv-top-spill_store_order`` (on the release 1.0 tree, whose stack test left with the
-              stack)
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
-       because the warp of that test also has loads unanswered.
+       because the warp of that test also has loads unanswered. A second fault of
+       ``drained_answered_a`` left the idle report of the SIMT unit out of the drain report and
+       failed through the spill requests of the SIMT stack. The SIMT unit now sends no requests,
+       and the same copy passes ``dv-top-exit_loads``, ``dv-top-exit_release``, ``dv-top-barrier``,
+       ``dv-top-exit_then_kill``, ``dv-top-kill_select``, ``dv-top-trap_barrier``,
+       ``dv-top-deadlock`` and ``dv-top-mix``, so its row was removed.
 
        Two warps of one partition request a trap in one cycle in ``test-sched``, whose testbench
        releases the poisoned first instructions of two warps together on two result buses and
