@@ -557,6 +557,18 @@ two such rows.
        15-minute limit of a row, so ``make mutants`` may end the proof undecided and the row stays
        waived. The miter assumes that a kill or stop stays high while the warp's selection moves
        on, which ``halted_through_selection_a`` checks in every simulation of the unit.
+   * - Two planted faults that no test catches
+     - A copy whose Compare stage of the SIMT unit drops a selection only when an earlier stage
+       dropped it (``compare_drop  = compare_dropped_q;``) passes ``test-simt`` and
+       ``test-simt-seeds``, because a kill or stop stays high until the warp is launched again,
+       so the gate of Commit drops the selection with the same restore, as in ``m46``.
+       ``selection_halted_dropped_a`` therefore has no fault of its own in the table of Checker
+       assertions shown to fail. A copy whose drain report of the partition leaves out the SIMT
+       unit's idle term passes eight top-level tests (``dv-top-exit_loads``,
+       ``dv-top-exit_release``, ``dv-top-barrier``, ``dv-top-exit_then_kill``,
+       ``dv-top-kill_select``, ``dv-top-trap_barrier``, ``dv-top-deadlock`` and ``dv-top-mix``).
+       The SIMT unit no longer sends dispatches, and the scoreboard's drained term may already
+       hold the warp while a control operation is open, but no proof of that was run.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
