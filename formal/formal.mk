@@ -61,12 +61,10 @@ FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/
   rtl/orw_wb.sv rtl/orw_wb_decide.sv rtl/orw_wb_half.sv rtl/orw_wb_queue.sv rtl/orw_wb_stage2.sv \
   rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
   dv/unit/rfc/tb_rfc.sv
-FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/models/fakeram_256x64.sv \
-  rtl/ram/orw_ram_sp.sv rtl/orw_pick_lowest.sv rtl/orw_pick_rotate.sv rtl/orw_simt_arb.sv \
-  rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv rtl/orw_simt_spill.sv rtl/orw_simt_slot.sv \
-  rtl/orw_simt_step.sv rtl/orw_simt.sv \
-  rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_spill_chk.sv \
-  rtl/chk/orw_simt_props.sv \
+FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/orw_pick_lowest.sv \
+  rtl/orw_pick_rotate.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \
+  rtl/orw_simt_slot.sv rtl/orw_simt_exec.sv rtl/orw_simt_pcs.sv rtl/orw_simt_select.sv \
+  rtl/orw_simt_state.sv rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_props.sv \
   dv/unit/simt/tb_simt.sv
 FORMAL_SIM_FILES_port_arb := rtl/orw_pkg.sv rtl/orw_port_arb_port.sv rtl/orw_port_arb.sv \
   rtl/chk/orw_port_arb_chk.sv rtl/chk/orw_port_arb_props.sv rtl/chk/orw_port_arb_sfu_props.sv \
@@ -78,7 +76,7 @@ formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 
 TESTS += $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 
-# the run's name is the unit and the HalfRate value, which the stack unit does not take
+# the run's name is the unit and the HalfRate value, which the SIMT unit does not take
 $(addprefix formal-sim-,$(FORMAL_SIM_RUNS)): formal-sim-%:
 	@mkdir -p $(FORMAL_SIM_BUILD)/$*
 	@unit=$(firstword $(subst -, ,$*)); rate=$(lastword $(subst -, ,$*)); \
