@@ -23,6 +23,11 @@ from the changed manuals, and their cases are marked as follows.
   in the changed Instruction set specification, Interface specification and
   SIMT section of the Architecture manual, before their RTL was written.
 
+Rows 3, 4, P4, S1 and S3 and the parts of other rows that concern spills, fills
+and the stack are findings on the reconvergence stack of release 1.0. The stack
+left the design with the change marked C, and the stack tests named in those rows
+left with it, so these rows now record release 1.0 only.
+
 The store path and the prepared compares were reviewed before their RTL was
 written. Rows W2 to W7 are the cases that the review was asked to work through,
 which held, and each names the check that now covers it. The RTL of the timing
@@ -97,7 +102,7 @@ in double back quotes.
        poisoned one, and BAR waits for every older instruction. EXIT does not
        wait, and a trap during the drain is reported in the exit record.
      - ``test-sched`` (poison case), ``dv-top-trap_poison``, ``dv-top-exit_loads``,
-       ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_spill``, ``dv-top-squash_port``
+       ``dv-top-trap_seen_ctrl``, ``dv-top-trap_young_switch``, ``dv-top-squash_port``
    * - 8
      - A launch with base 992 and count 64 maps onto another warp's rows, and a
        launch into a busy slot overwrites a running warp.
@@ -198,7 +203,7 @@ in double back quotes.
      - A pending control entry, including the issuing one, blocks every
        instruction of its warp until the stack unit completes it.
      - ``test-sched`` (control instructions in random and fault programs),
-       ``dv-top-issue-cases`` (``ssy_bra``)
+       ``dv-top-issue-cases`` (``bssy_bra``)
    * - P4
      - At half rate an instruction is squashed between its presented low half
        and its high half, the collector drops it, and the low-half result
@@ -307,7 +312,7 @@ in double back quotes.
      - high
      - The Pick stage registers only the warp, and the Read stage takes the operation from its
        slot after the late write.
-     - ``dv-top-ssy_bra``, ``dv-top-brx_targets``
+     - ``dv-top-issue-cases`` (``bssy_bra``), ``dv-top-brx_targets``
    * - T7
      - An EXIT leaves the active mask empty while the stack pops further or waits for a fill,
        and the warp is taken as ended, so its RFC entries are dropped.
@@ -353,7 +358,7 @@ in double back quotes.
      - low
      - The order rules name loads and stores (``tag.simt`` = 0) only, a discard ends with
        ``lsu_warp_done``, and every statement of the store wait lists the same classes.
-     - ``arb_lsu_order_a`` in ``orw_lsu_order_chk``, ``dv-top-spill_store_order-half``
+     - ``arb_lsu_order_a`` in ``orw_lsu_order_chk``, ``dv-top-switch_store_order-half``
    * - S5
      - A watchdog-killed warp counts as ended at its barrier while its presented store is in
        flight, so a warp released from the barrier writes the same word and is overwritten
@@ -588,14 +593,14 @@ in double back quotes.
        group that has just parked itself is left out while another lane is runnable, and the
        pointer moves past the leader.
      - ``dv-top-spin_lock``, ``dv-top-spin_lock_ifelse`` and their quantum variants at both
-       rates, ``simt_select_bound_a`` in ``formal-orw_simt-prove``
+       rates, ``test-simt`` (quantum and rotation cases). The proof of selection within 32 switches is not in place (see the Known issues)
    * - C2
      - ``@P1 BRA loop`` false in every lane parks all 32 lanes and leaves an empty running group
        that runs the loop body with mask 0.
      - high
      - All taken goes to T, none taken to PC + 8 with nothing parked, and a BRX with an empty
        lane mask goes to PC + 8.
-     - ``dv-top-branch_uniform`` at both rates, ``simt_running_a`` in ``formal-orw_simt-prove``
+     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` in every simulation of the unit
    * - C3
      - A BRX sends lane 0 to 0x1000 and lane 5 to 0x1004. A PC kept as a word address parks lane
        5 at 0x1000, which then runs instead of trapping.
@@ -637,7 +642,7 @@ in double back quotes.
      - medium
      - No pick in a cycle in which the Lead stage holds a selection, and a dropped selection
        completes only at Commit.
-     - ``test-simt`` (back-to-back operations of several warps), ``simt_complete_once_a``
+     - ``test-simt`` (back-to-back operations of several warps), ``output_apart_from_commit_a``, ``complete_one_source_a``
    * - C9
      - A launch waits in the SIMT pick behind other operations while YIELD_QUANTUM is written, so
        the quantum it latches depends on the wait.
@@ -653,13 +658,13 @@ in double back quotes.
      - The invariant is stated on the released lanes (waiting and arriving), which are the live
        lanes of the barrier, and the passing lanes join them. A property records each BSSY mask
        and checks every release.
-     - ``simt_release_mask_a`` in ``formal-orw_simt-prove`` and every simulation
+     - ``barrier_release_lanes_a`` in every simulation of the unit, ``test-simt``
    * - C11
      - A launch into the slot of a warp that trapped with runnable lanes leaves them runnable
        beside the new exited mask, and the new warp's first YIELD selects a stale PC.
      - medium
      - A launch also clears the runnable and waiting masks and the waiting lanes' barriers.
-     - ``test-simt`` (launch after a trapped warp), ``simt_state_onehot_a``
+     - ``test-simt`` (launch after a trapped warp), ``launch_state_a``, ``states_exclusive_a``
    * - C12
      - Requirement 2 lists stack underflow and mismatched reconvergence, which no longer exist. A
        BSYNC on a barrier that no BSSY set, or two BSYNCs of one barrier at different addresses,
@@ -699,7 +704,7 @@ in double back quotes.
        so lanes waiting at another barrier could release this one.
      - medium
      - Only the lanes waiting at the same barrier count.
-     - ``test-simt`` (lanes of B0 waiting at B1), ``simt_release_mask_a``
+     - ``test-simt`` (lanes of B0 waiting at B1), ``bsync_release_condition_a``
    * - C18
      - A lane outside the BRX lane mask whose register equals T joined the shared mask, so an
        exited or guard-false lane could run.
@@ -725,3 +730,10 @@ in double back quotes.
      - YIELD with an empty lane mask continues at PC + 8. The watchdog record names the address
        after the pending control instruction.
      - ``test-simt``, ``dv-top-trap_watchdog_poison``
+   * - C22
+     - BSSY B0 while lanes still wait at B0 left them out of the new mask, so a later release
+       freed lanes that the barrier no longer held, and the released mask was not the BSSY mask
+       less the exited lanes.
+     - low
+     - BSSY writes the lane mask and the lanes waiting at the barrier.
+     - ``barrier_release_lanes_a``, ``test-simt``

@@ -20,6 +20,14 @@ two such rows.
        record. Releases, operand reads and the completion of control instructions are taken from
        the ports and the retire records, which can place them a cycle or more late. A slot field
        in ``trace_stall`` would make the count exact.
+   * - Scoreboard ready cycles not compared
+     - ``test-sched`` compares the head's ready bit in every cycle with its own record of the
+       pending writes, except in cycles whose outcome the Architecture manual does not fix: the
+       two cycles after an issue for WAR (the manual now gives the window, and the check does
+       not yet follow it), the cycle in which a retire frees an entry for the free-entry and BAR
+       rules, and the cycles of a completion by the SIMT unit or a drop by a collector. About 1% of
+       the head checks of the random test fall in these cycles. The entry behind the head
+       (``sb_sched_next_ready``) has no per-cycle check.
    * - Next-use distance approximated
      - The RFC counts an entry's next use from its write-back, not from its producer's issue, and
        some misses bypass to the bank when the RFC could have taken them. Performance only.
@@ -39,26 +47,15 @@ two such rows.
        until the release. For the one cycle between them the warp is promotable, so a demoted
        warp can be promoted and demoted again, with an RFC flush. Performance only.
    * - Run time on two cores
-     - ``.ci/run`` was not timed on two cores on the current tree. On the tree before the prepared
-       compares of write-back it passed in 77.3 minutes held to two cores by ``taskset`` on a
-       machine with no other work, against the target of 80 minutes, and in 84.3 minutes when the
-       other cores of the machine were busy. Since then the mutants no longer build the top-level
-       simulator, which took about 12 of those minutes (a full ``make mutants`` took 10.7 minutes
-       on a busy machine of eight cores), while the RFC unit test has more cases and every
-       simulation more checkers. The two simulator builds of the top level take about 20 minutes
-       of the two cores, and the proofs run beside the tests for about 40 minutes.
-   * - Spill and fill throughput
-     - One spill or fill runs at a time per partition, the stack pipeline stalls 4 cycles per spill
-       and 3 per fill, a fill waits for all of its warp's block stores, and a warp has at most 3
-       block stores in flight.
-   * - Poisoned spill store
-     - A poisoned spill store faults the next control operation of its warp to reach the Execute
-       stage, not the push that spilled, so the record depends on the latency of the spill and
-       loads and stores issued after the push take effect before the trap. The Instruction set
-       specification leaves this record free. Only an error of the memory system poisons a spill,
-       because the block checks the backing-store limit and the launch check keeps the backing
-       store aligned. The testbenches never poison one, so the case is checked only by the stack
-       proof (see Stack proof environment), not in simulation.
+     - ``.ci/run`` has not been timed on two cores on the current tree. A run held to two cores by
+       ``taskset`` was started on the tree with the per-thread program counters, with the other
+       six cores busy with layout and the mutants, and had passed lint, elaboration, the proof
+       simulations and 115 of the tests after 35 minutes when the disk of the machine filled and
+       the run died, so no figure came of it. On the tree before the prepared compares of
+       write-back it passed in 77.3 minutes on a machine with no other work, against the target
+       of 80 minutes. Since then the mutants no longer build the top-level simulator, the SIMT
+       proof is not in ``make formal`` (see SIMT unit not proved), and ``make test`` has about
+       30 more tests, among them 17 top-level runs at half rate.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
@@ -107,9 +104,8 @@ two such rows.
        and with fixed fetch and load latencies issues in the same cycles each time. A launch
        that does not misses its aim, and each test fails when an aimed case is never reached. A
        squashed redirect is seen only as a fetch of a line that nothing else fetches, and a
-       squashed push or pop only as a spill or fill, so ``dv-top-trap_seen_aim`` keeps an older
-       load outstanding to delay the kill of the warp, and returns spill stores sooner than
-       loads, because a fill waits for the warp's spill stores. WAR is
+       squashed switch only as a fetch from the PC of another group, so ``dv-top-trap_seen_aim``
+       keeps an older load outstanding to delay the kill of the warp. WAR is
        checked through operand values at the dispatch, so a younger write of the same value is
        not seen. BRX operands are not seen at the ports, and the targets are checked through
        the pc and lane mask of the next issue record after each BRX. A store and a BAR are checked
@@ -124,8 +120,7 @@ two such rows.
      - The harness performs each load and store at the first offer of its result, after the older
        accesses of its warp. That is the latest point that the Interface specification allows, and
        earlier points are not exercised. Poison
-       aims of a test (``.poison``) reach program loads and stores only, and spills and fills are
-       never poisoned (see Poisoned spill store). A test can also hold a poisoned result until
+       aims of a test (``.poison``) reach program loads and stores. A test can also hold a poisoned result until
        the next access of its warp is presented (``meet=1`` of a ``.poison`` line), hold the
        load-store port not ready for a number of cycles from a chosen access of a warp
        (``lsu_hold``), and reset the block while a discard is open (``--reset-in-discard``).
@@ -253,34 +248,16 @@ two such rows.
        the current RTL it passed in 421 seconds of processor time. Together the two would add about
        18 minutes of processor time to ``make formal``, which runs its checks one at a time, so F2 at
        full rate is checked only by ``make formal-slow``.
-   * - Stack proof environment
-     - The stack unit is proved by k-induction over 8 steps (``formal-orw_simt-prove``, 126 seconds
-       of processor time) at 4 warps, 4 lanes, a stack depth of 3 and spill blocks of 2 entries,
-       with room for two blocks a warp. The proof follows one warp and one of its pushes, both free
-       constants. Its environment holds a kill until the warp's next launch, launches only into a
-       drained slot, issues only to a live warp that is not stopped and only within the active
-       mask, and answers only requests the port has taken, from a backing store that keeps what was
-       stored. Any answer may carry poison. A poisoned answer, and every answer to a warp after
-       one, carries free data, because the memory system may have lost the block. The scoreboard's
-       stop rises in the cycle after a faulting completion of the warp, or in any cycle for a live
-       warp, and holds until the warp's next launch. Once the warp is poisoned, the module
-       properties no longer compare the followed entry on chip or in the fill queue, and the
-       invariants of the proof stop comparing it on chip only after a fill has brought other data
-       than was stored. The pop properties still hold for that warp, because a poisoned warp takes
-       no further stack step. ``simt_active_a`` and ``simt_active_live_a`` allow an empty active
-       mask in the cycle of a faulting completion, because a poisoned pop of a warp with no active
-       lane leaves the mask empty until the stop. The harness never poisons a spill or a fill (see
-       Poisoned spill store), so the proof is their only check. Some invariants are asserted in the
-       proof only, because they read the stack RAM, which is a macro at full size, or the wrapper's
-       own records: the followed entry in the RAM and in the backing store, and the wrapper's count
-       of requests the port holds, branch targets owed, live warps and poisoned answers against the
-       unit's state. The other invariants are properties of the module and run in simulation too.
-       The cover task (``formal-orw_simt-cover``, 308 seconds) reaches a spill request at step 21,
-       a poisoned answer to a spill at step 29, the fault it raises at step 35, a fill request and
-       a pop after a spill at step 38, a poisoned answer to a fill at step 42 and a pop after a
-       fill at step 49, because the warp issues its next control instruction only after the
-       previous one has left the stack pipeline. The poison covers raised its time from 129
-       seconds.
+   * - SIMT unit not proved
+     - The SIMT unit has no proof and no property module yet. The proof that the issue work asks
+       for (at 4 warps, 4 lanes and 3 barriers, by k-induction, of exclusive thread states, a
+       running group outside a switch, selected groups of one PC, released masks equal to the
+       BSSY mask less the exited lanes, and selection within 32 switches, each property also a
+       bound assertion) is written but has not closed, and its property module disagreed with the
+       manual on the restore of a dropped selection in its first run, so neither is in the tree.
+       ``make formal`` runs no check of the unit, and ``formal-sim-simt-0`` runs the unit
+       testbench with the unit's own checker (``orw_simt_chk``) in the simulator. The stack proof
+       of release 1.0 left with the stack.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
@@ -403,6 +380,11 @@ two such rows.
             - ``sb_trap_event_valid <= trap_stage_valid_q;``
             - ``sb_trap_event_valid <= 1'b0;``
             - ``test-sched``
+          * - ``trap_event_owed_a``
+            - rtl/orw_scoreboard_retire.sv
+            - ``trap_grant[trap_pick] = trap_any;``
+            - ``trap_grant = trap_request;``
+            - ``test-sched``, ``dv-top-trap_pair``, ``dv-top-trap_pair-half``
           * - ``release_warp_range_a``
             - dv/unit/sched/orw_sched_tb.sv
             - ``wb_sb_release_tag[b] <= wb_sb_lookup_tag[b];``
@@ -497,21 +479,41 @@ two such rows.
             - rtl/orw_partition.sv
             - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``assign part_warpctl_drained = sb_part_drained & ~sched_warp_active & ~rfc_warp_held;``
-            - ``dv-top-spill_store_order``
+            - ``dv-top-spill_store_order`` (on the release 1.0 tree, whose stack test left with the
+              stack)
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
-       because the warp of that test also has loads unanswered. A copy that grants every warp
-       requesting a trap in one cycle, the fault that ``trap_onehot_a`` was written for, passes
-       ``test-sched`` and ``dv-top-containment``, because in neither test do two warps request a
-       trap in the same cycle. ``trap_event_owed_a`` is therefore shown with the trap events
-       dropped, and the case of two requests in one cycle is not tested.
-   * - ``m41``
-     - The mutant makes a guarded instruction wait for an older write of any predicate of its
-       warp, not only of its guard. Results stay correct, so the tests that compare with the
-       reference model pass, and ``test-sched`` checks that nothing issues over a hazard but not
-       that an instruction with no hazard issues. The fault costs issue cycles only. A test that
-       times a guarded instruction behind a pending write of another predicate would catch it,
-       and none has been written.
+       because the warp of that test also has loads unanswered.
+
+       Two warps of one partition request a trap in one cycle in ``test-sched``, whose testbench
+       releases the poisoned first instructions of two warps together on two result buses and
+       pulses the watchdogs of two warps together, and in ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half``, where the harness returns the poisoned load of one warp so that
+       its fault is seen in the cycle of the watchdog pulse of another (a ``.watchdog_meet`` line).
+       The unit test reads the two requests from the retire checker, which covers them as
+       ``trap_request_pair_c``. The harness takes the fault cycle from a quiet write-back bus and
+       the pulse cycle from the last issue (see Hazard checks of the top-level harness), and fails
+       when the two differ or when an older instruction of the faulting warp retired less than two
+       cycles before. The copy that grants every warp requesting a trap in one cycle, the fault
+       that ``trap_onehot_a`` was written for, fails ``test-sched``, ``dv-top-trap_pair`` and
+       ``dv-top-trap_pair-half`` on ``trap_event_owed_a`` (the second row of that assertion above).
+       With the assertions off, ``test-sched`` finds the trap event of the higher warp missing and
+       ``dv-top-trap_pair`` the record of the poisoned load, and both runs hang.
+       ``dv-top-trap_pair_cross`` and ``dv-top-trap_pair_cross-half``, whose two requests of one
+       cycle lie in different partitions, pass on that copy. The Interface specification leaves the
+       order of the records of two warps of one partition free, so the top-level tests check only
+       that both arrive, and ``test-sched`` checks the lower warp first, because the trap grant of
+       the Architecture manual takes the lowest requester.
+   * - ``m46``
+     - The mutant drops a selection at the Compare stage only when an earlier stage had already
+       dropped it and the warp is halted, instead of when either holds. A kill or a stop stays
+       high until the warp is launched again, so a selection first halted at Compare is still
+       halted at Commit, whose gate drops it there with the same restore, and ``test-simt`` sees
+       no difference. The row is believed equivalent but no equivalence proof was run.
+   * - ``m47``
+     - The mutant changes the value that the Read stage of the SIMT unit gives for a warp number
+       past the last warp, which the round-robin pick never produces, so no test can see it. The
+       row is believed equivalent but no equivalence proof was run.
    * - RFC event counts not checked by the unit test
      - ``test-rfc`` totals the allocation and eviction event counts of the RFC for its summary
        line but does not compare them with the writes it sees. The allocation count is taken from
@@ -524,16 +526,22 @@ two such rows.
        scheduler keeps the warp bound until its flush ends, so no case drives a result of a still
        active warp into a flushing slot.
    * - Timing of the joined netlists only
-     - ``make synth-0`` and ``make synth-1`` meet 2.6 ns at the slow corner on the current RTL, with
-       +58.2 ps and +110.8 ps of worst slack on their joined netlists (see Timing in the README).
-       These netlists are timed by ideal clocks and fan-out wire loads before any repair, and the
-       full design has not been through layout (see Layout of part of the design only).
+     - ``make synth-1`` meets 2.6 ns at the slow corner on the current RTL, with +83.4 ps of worst
+       slack on its joined netlist, and ``make synth-0`` misses it by 57.4 ps, on paths of
+       partition 1 from a skid entry of write-back queue 2 through the stage-1 decision into the
+       written and installed masks of stage 2 (see Timing in the README). Release 1.0 met with
+       +58.2 ps and +110.8 ps. Two runs were made on the per-thread program counter RTL. In the
+       first ``synth-0`` met with +1.8 ps, on a write-back bank-write row copy, and ``synth-1``
+       missed by 78.4 ps on the issue register's source bits, which fed both the RFC lookup and
+       the bank request. The lookup then got its own copy of the issue register, after which
+       ``synth-1`` met and ``synth-0`` missed on write-back. The write-back path has not been
+       mended. These netlists are timed by ideal clocks and fan-out wire loads before any repair,
+       and the full design has not been through layout (see Layout of part of the design only).
 
        Each partition is synthesized alone with the unit constraints, which give every input 20%
-       of the period. Timed so, partition 1 of ``synth-0`` has -288.3 ps on paths from the control
-       register inputs (``ctrl``) into the request queue of the fetch misses, which the joined
-       netlist times from the registers of the top and meets. Only the joined figures count for
-       ``make synth``.
+       of the period. Timed so, partition 1 of ``synth-0`` has -284.5 ps on paths from the kill
+       input into the instruction buffer, which the joined netlist times from the registers of the
+       top and meets. Only the joined figures count for ``make synth``.
 
        The stage-1 decision of write-back missed the clock on earlier RTL by up to -104.2 ps at
        half rate. Two attempts trimmed it (a cut across the RFC and one-hot stage-2 targets, then a
@@ -562,12 +570,22 @@ two such rows.
           * - prepared register, distance and stage-2 compares
             - not joined, partition 1 at -11.6 ps on a bank-write row copy from the slot compare
             - +4.1 ps
-          * - current, with the slot compare prepared as well
+          * - release 1.0, with the slot compare prepared as well
             - +58.2 ps
             - +110.8 ps
+          * - per-thread program counters
+            - +1.8 ps
+            - -78.4 ps
+          * - current, with the lookup copy of the issue register
+            - -57.4 ps
+            - +83.4 ps
    * - Issue register fan-out in the RFC and the scoreboard
-     - The issue register is split into copies for the collectors, the stack unit and the RFC,
-       but the RFC and the scoreboard decode some of its bits into every entry they hold. In the
+     - The issue register is split into copies for the collectors, the SIMT unit and the RFC,
+       and the collectors' RFC lookup has a copy of its own, because a source bit shared by the
+       lookup and the bank request had about 2,540 loads behind 14 inverters and failed
+       ``synth-1`` by 78.4 ps once the SIMT unit grew. With the lookup copy each source bit of it
+       still has 2,258 to 2,380 loads, behind a tree 5 to 6 deep. The RFC and the scoreboard
+       decode some of the issue register's bits into every entry they hold. In the
        partition 0 netlist of ``synth-0``, counted at the ends of its buffer trees, about 2,490 loads lie on
        each source-register bit of the copy that the collectors pass to the RFC lookup, about 200
        on its slot bits and up to 146 on the source bits of the RFC's own copy. On
@@ -586,8 +604,11 @@ two such rows.
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
        the figures of every unit that routes every net with no DRC violation and no negative setup
        or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
-       ``orw_simt`` at 8 warps of 32 stack entries, not at full size. On the current RTL every unit met in one run
-       of ``make pnr-UNIT`` with the present constraints. ``orw_collect`` is laid out at full
+       ``orw_simt`` at 8 of its 24 warps, not at full size. On the current RTL ``orw_collect`` has not been laid out at
+       either rate, because its runs were cut short when the disk of the machine filled, so its
+       rows are those of release 1.0. ``orw_wb`` met at both rates after its die was raised from
+       220 to 230 um, on which no pin touches another net. Every
+       other unit met in one run of ``make pnr-UNIT`` with the present constraints. ``orw_collect`` is laid out at full
        size, and on earlier RTL it met in its third run. The first was stopped after global routing,
        because 42,513 endpoints missed hold after the clock tree, the worst of them the operand
        data flops that load from the register-file and RFC ports, and hold repair stopped at the

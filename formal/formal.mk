@@ -61,11 +61,7 @@ FORMAL_SIM_FILES_rfc := rtl/orw_pkg.sv rtl/orw_rfcwb_pkg.sv rtl/orw_skid.sv rtl/
   rtl/orw_wb.sv rtl/orw_wb_decide.sv rtl/orw_wb_half.sv rtl/orw_wb_queue.sv rtl/orw_wb_stage2.sv \
   rtl/chk/orw_rfc_props.sv rtl/chk/orw_rfcwb_props.sv formal/orw_rfc_sim_binds.sv \
   dv/unit/rfc/tb_rfc.sv
-FORMAL_SIM_FILES_simt := rtl/orw_pkg.sv rtl/orw_simt_pkg.sv rtl/orw_pick_lowest.sv \
-  rtl/orw_pick_rotate.sv rtl/orw_simt_arb.sv rtl/orw_simt_pred.sv rtl/orw_simt_brx.sv \
-  rtl/orw_simt_slot.sv rtl/orw_simt_exec.sv rtl/orw_simt_pcs.sv rtl/orw_simt_select.sv \
-  rtl/orw_simt_state.sv rtl/orw_simt.sv rtl/chk/orw_simt_chk.sv rtl/chk/orw_simt_props.sv \
-  dv/unit/simt/tb_simt.sv
+FORMAL_SIM_FILES_simt = $(SIMT_RTL) $(SIMT_TB)
 FORMAL_SIM_FILES_port_arb := rtl/orw_pkg.sv rtl/orw_port_arb_port.sv rtl/orw_port_arb.sv \
   rtl/chk/orw_port_arb_chk.sv rtl/chk/orw_port_arb_props.sv rtl/chk/orw_port_arb_sfu_props.sv \
   dv/unit/port_arb/tb_port_arb.sv

@@ -132,7 +132,7 @@ module orw_simt_formal
       .rst_n                        (rst_n),
       .launch_valid                 (launch_valid),
       .launch                       (launch),
-      .ctrl_simt_yield_quantum      (yield_quantum),
+      .launch_yield_quantum         (yield_quantum),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (stopped_q),
       .sched_issue_valid            (issue_valid),

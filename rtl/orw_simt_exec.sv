@@ -182,11 +182,12 @@ module orw_simt_exec
         x_done        = 1'b1;
         x_complete    = 1'b1;
         unique case (x_op_q.step)
+          // lanes still waiting at the barrier stay in it, so a release frees them with the rest
           StepBssy: begin
             x_state_we = 1'b1;
             for (int b = 0; b < Barriers; b++) begin
               if (op_barrier[b]) begin
-                x_barrier_d[b] = lanes;
+                x_barrier_d[b] = lanes | waiting_at[b];
               end
             end
           end
@@ -269,15 +270,19 @@ module orw_simt_exec
           end
 
           StepYield: begin
-            x_state_we      = 1'b1;
-            x_running_d     = '0;
-            x_runnable_d    = x_runnable_q | x_running_q;
-            x_pc_we         = 1'b1;
-            x_pc_lanes      = x_running_q;
-            x_complete      = 1'b0;
-            x_switch        = 1'b1;
-            x_switch_yield  = 1'b1;
-            x_switch_parked = x_running_q;
+            if (lanes != '0) begin
+              x_state_we      = 1'b1;
+              x_running_d     = '0;
+              x_runnable_d    = x_runnable_q | x_running_q;
+              x_pc_we         = 1'b1;
+              x_pc_lanes      = x_running_q;
+              x_complete      = 1'b0;
+              x_switch        = 1'b1;
+              x_switch_yield  = 1'b1;
+              x_switch_parked = x_running_q;
+            end else begin
+              x_redirect = 1'b1;
+            end
           end
 
           StepBar: begin

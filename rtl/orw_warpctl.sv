@@ -4,7 +4,7 @@ module orw_warpctl
     input logic  clk,
     input logic  rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the barrier timeout is read here
+    // only the barrier timeout and the yield quantum are read here
     input ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -23,10 +23,11 @@ module orw_warpctl
     output warp_id_t [NumPartitions-1:0] lsu_warp_done,
 
     // accepted launch and per-warp state
-    output logic                      warpctl_launch_valid,
-    output launch_t                   warpctl_launch,
-    output warp_info_t [NumWarps-1:0] warp_info,
-    output logic       [NumWarps-1:0] warpctl_part_ended,
+    output logic                               warpctl_launch_valid,
+    output launch_t                            warpctl_launch,
+    output logic       [YieldQuantumWidth-1:0] warpctl_launch_quantum,
+    output warp_info_t [         NumWarps-1:0] warp_info,
+    output logic       [         NumWarps-1:0] warpctl_part_ended,
 
     // partitions
     input  logic     [NumPartitions-1:0] simt_warpctl_bar_arrive_valid,
@@ -50,12 +51,12 @@ module orw_warpctl
   localparam int DrainConfirm = 4;
   localparam int TimerWidth = 24;
   localparam int CountWidth = CtaWarpsWidth;
-  localparam int BlockAlignWidth = 5;
 
   logic ready_q;
 
   logic launch_valid_c1_q;
   launch_t launch_c1_q;
+  logic [YieldQuantumWidth-1:0] launch_quantum_c1_q;
 
   logic [NumWarps-1:0] resident_q;
   logic [NumWarps-1:0] ended_q;
@@ -95,9 +96,11 @@ module orw_warpctl
     end
   end
 
+  // the quantum is sampled at acceptance, so a later write does not reach this warp
   always_ff @(posedge clk) begin
     if (launch_valid && launch_ready) begin
       launch_c1_q <= launch;
+      launch_quantum_c1_q <= ctrl.yield_quantum;
     end
   end
 
@@ -121,8 +124,6 @@ module orw_warpctl
     if (launch_c1_q.reg_count == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.reg_count > RegCountWidth'(MaxRegsPerThread)) launch_bad_c1 = 1'b1;
     if (launch_reg_end_c1 > (RowAddrWidth + 1)'(PartitionRows)) launch_bad_c1 = 1'b1;
-    if (launch_c1_q.stack_base[BlockAlignWidth-1:0] != '0) launch_bad_c1 = 1'b1;
-    if (launch_c1_q.stack_base > launch_c1_q.stack_limit) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps == '0) launch_bad_c1 = 1'b1;
     if (launch_c1_q.cta_warps > CtaWarpsWidth'(NumWarps)) launch_bad_c1 = 1'b1;
     if (launch_c1_q.mask == '0) launch_bad_c1 = 1'b1;
@@ -150,6 +151,7 @@ module orw_warpctl
   always_ff @(posedge clk) begin
     if (launch_valid_c1_q) begin
       warpctl_launch <= launch_c1_q;
+      warpctl_launch_quantum <= launch_quantum_c1_q;
       warpctl_trap_error.warp <= launch_c1_q.warp;
       warpctl_trap_error.cta <= launch_c1_q.cta;
       warpctl_trap_error.pc <= launch_c1_q.start_pc;
@@ -425,8 +427,6 @@ module orw_warpctl
       info_q[launch_c1_q.warp].barrier <= launch_c1_q.barrier;
       info_q[launch_c1_q.warp].reg_base <= launch_c1_q.reg_base;
       info_q[launch_c1_q.warp].reg_count <= launch_c1_q.reg_count;
-      info_q[launch_c1_q.warp].stack_base <= launch_c1_q.stack_base;
-      info_q[launch_c1_q.warp].stack_limit <= launch_c1_q.stack_limit;
     end
   end
 

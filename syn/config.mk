@@ -13,8 +13,8 @@ export VERILOG_TOP_PARAMS = $(if $(filter $(ORW_UNIT),$(ORW_HALF_RATE_UNITS)),Ha
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(ORW_ROOT)/syn/$(if $(filter orw_top,$(ORW_UNIT)),orw_top,orw_unit).sdc
 
-# register-file, stack and I-cache macros
-ORW_MACROS = fakeram7_256x32 fakeram_256x128 fakeram_256x64
+# register-file and I-cache macros
+ORW_MACROS = fakeram7_256x32 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach macro,$(ORW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ORW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -35,9 +35,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # A unit with more ports than a die at 40% utilization has pin positions for gets a square die
 # sized by its pins (side in um). Such a die takes no fill cells, which would outnumber the logic
 # many times over. The arbiter has 34,974 ports for about 13,000 cells, the scheduler 14,562.
+# At 220 um two pins of write-back's eviction data touched the metal of other nets at full rate.
 ORW_DIE_orw_port_arb = 320
 ORW_DIE_orw_sched = 240
-ORW_DIE_orw_wb = 220
+ORW_DIE_orw_wb = 230
 ORW_DIE = $(ORW_DIE_$(ORW_UNIT))
 ifneq ($(ORW_DIE),)
 export DIE_AREA = 0 0 $(ORW_DIE) $(ORW_DIE)

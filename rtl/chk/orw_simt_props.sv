@@ -18,7 +18,7 @@ module orw_simt_props
     input global_warp_t                         launch_warp,
     input pc_t                                  launch_start_pc,
     input lane_mask_t                           launch_mask,
-    input logic         [YieldQuantumWidth-1:0] ctrl_simt_yield_quantum,
+    input logic         [YieldQuantumWidth-1:0] launch_yield_quantum,
     input logic         [            Warps-1:0] warp_kill,
     input logic         [            Warps-1:0] sb_simt_stopped,
 
@@ -152,6 +152,7 @@ module orw_simt_props
   logic           [Warps-1:0][                  2:0]                switch_age_q;
   lane_mask_t     [Warps-1:0]                                       group_q;
   logic           [Warps-1:0]                                       self_parked_q;
+  lane_mask_t     [Warps-1:0]                                       ran_q;
   logic           [Warps-1:0][            Lanes-1:0][WaitWidth-1:0] passed_q;
 
   // the step checked in the cycle after its execute stage
@@ -498,6 +499,7 @@ module orw_simt_props
       switch_due_q      <= '0;
       switch_age_q      <= '0;
       group_q           <= '0;
+      ran_q             <= '0;
       self_parked_q     <= '0;
       passed_q          <= '0;
       for (int w = 0; w < Warps; w++) begin
@@ -546,8 +548,8 @@ module orw_simt_props
         exited_ref_q[launch_slot] <= LaneMask & ~launch_mask;
         pointer_q[launch_slot] <= '0;
         count_q[launch_slot] <= '0;
-        quantum_q[launch_slot]      <= ctrl_simt_yield_quantum == '0 ?
-            YieldQuantumWidth'(1) : ctrl_simt_yield_quantum;
+        quantum_q[launch_slot]      <= launch_yield_quantum == '0 ?
+            YieldQuantumWidth'(1) : launch_yield_quantum;
         switch_due_q[launch_slot] <= 1'b0;
         passed_q[launch_slot] <= '0;
       end
@@ -624,6 +626,7 @@ module orw_simt_props
         switch_due_q[execute_warp]  <= execute_outcome.switches;
         switch_age_q[execute_warp]  <= '0;
         group_q[execute_warp]       <= execute_outcome.group;
+        ran_q[execute_warp]         <= running_q[execute_warp];
         self_parked_q[execute_warp] <= execute_outcome.self_parked;
       end
 
@@ -631,7 +634,7 @@ module orw_simt_props
       if (select_end) begin
         switch_due_q[select_warp] <= 1'b0;
         if (commit_deadlocks || select_dropped) begin
-          exited_ref_q[select_warp] <= exited_ref_q[select_warp] & ~group_q[select_warp];
+          exited_ref_q[select_warp] <= exited_ref_q[select_warp] & ~ran_q[select_warp];
         end
       end
       if (commit_selects) begin
@@ -702,7 +705,7 @@ module orw_simt_props
       end
       drop_check_q      <= commit_deadlocks || select_dropped;
       drop_warp_q       <= select_warp;
-      drop_group_q      <= select_end ? group_q[select_warp] : '0;
+      drop_group_q      <= select_end ? ran_q[select_warp] : '0;
       select_check_q    <= commit_selects || commit_ends;
       select_warp_q     <= select_warp;
       select_group_q    <= commit_selects ? commit_expected : '0;
@@ -785,6 +788,7 @@ module orw_simt_props
   logic       step_ok;
   logic       commit_ok;
   logic       barrier_ok;
+  lane_mask_t barrier_waiting;
   logic       switch_due_ok;
   logic       op_ok;
   logic       range_ok;
@@ -829,12 +833,17 @@ module orw_simt_props
         select_distance_ok &= runnable_q[w][lane] || passed_q[w][lane] == '0;
       end
 
-      // barrier masks as the steps set them, up to exited lanes
+      // Barrier masks as the steps set them, up to exited lanes. The lanes waiting at a
+      // barrier count at it in either case, so the unit may keep them in its mask.
       for (int barrier = 0; barrier < Barriers; barrier++) begin
+        barrier_waiting = '0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          barrier_waiting[lane] = waiting_q[w][lane] && int'(wait_barrier_q[w][lane]) == barrier;
+        end
         barrier_ok &= (barrier_q[w][barrier] & ~LaneMask) == '0;
         barrier_ok &= !launched_q[w] ||
-            (barrier_q[w][barrier] & ~exited_q[w] & LaneMask) ==
-            (bssy_q[w][barrier] & ~exited_ref_q[w] & LaneMask);
+            (barrier_q[w][barrier] & ~exited_q[w] & ~barrier_waiting & LaneMask) ==
+            (bssy_q[w][barrier] & ~exited_ref_q[w] & ~barrier_waiting & LaneMask);
       end
 
       op_ok &= !op_valid_q[w] || alive_q[w] && launched_q[w] && !ended_q[w];
@@ -1109,7 +1118,7 @@ bind orw_simt orw_simt_props #(
     .launch_warp                  (launch.warp),
     .launch_start_pc              (launch.start_pc),
     .launch_mask                  (launch.mask),
-    .ctrl_simt_yield_quantum      (ctrl_simt_yield_quantum),
+    .launch_yield_quantum         (launch_yield_quantum),
     .warp_kill                    (warp_kill),
     .sb_simt_stopped              (sb_simt_stopped),
     .sched_issue_valid            (sched_issue_valid),
