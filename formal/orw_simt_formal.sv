@@ -305,7 +305,7 @@ module orw_simt_formal
         if (arrived_q[w]) begin
           assert (u_simt.u_orw_simt_props.op_valid_q[w] &&
                   u_simt.u_orw_simt_props.op_q[w].opcode == OpBar &&
-                  u_simt.u_orw_simt_props.op_arrived_q[w] &&
+                  u_simt.u_orw_simt_props.op_reported_q[w] &&
                   !u_simt.u_orw_simt_props.op_released_q[w] &&
                   !u_simt.u_orw_simt_props.op_timed_out_q[w]);
         end

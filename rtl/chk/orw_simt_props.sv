@@ -132,6 +132,7 @@ module orw_simt_props
   logic           [Warps-1:0]                                       op_squashed_q;
   logic           [Warps-1:0]                                       op_decided_q;
   logic           [Warps-1:0]                                       op_arrived_q;
+  logic           [Warps-1:0]                                       op_reported_q;
   logic           [Warps-1:0]                                       op_released_q;
   logic           [Warps-1:0]                                       op_timed_out_q;
   logic           [Warps-1:0]                                       expect_fault_q;
@@ -483,6 +484,7 @@ module orw_simt_props
       op_squashed_q     <= '0;
       op_decided_q      <= '0;
       op_arrived_q      <= '0;
+      op_reported_q     <= '0;
       op_released_q     <= '0;
       op_timed_out_q    <= '0;
       expect_fault_q    <= '0;
@@ -509,6 +511,10 @@ module orw_simt_props
       end
     end else begin
       for (int w = 0; w < Warps; w++) begin
+        if (arrive_here && simt_warpctl_bar_arrive_warp == warp_id_t'(w)) begin
+          op_reported_q[w] <= 1'b1;
+        end
+
         // the answer of the warp controller to a BAR, where the release wins
         if (op_valid_q[w] && op_arrived_q[w] && !op_released_q[w] && !op_timed_out_q[w]) begin
           op_released_q[w]  <= warpctl_simt_bar_release[w];
@@ -560,6 +566,7 @@ module orw_simt_props
         op_squashed_q[sched_issue.warp] <= 1'b0;
         op_decided_q[sched_issue.warp] <= 1'b0;
         op_arrived_q[sched_issue.warp] <= 1'b0;
+        op_reported_q[sched_issue.warp] <= 1'b0;
         op_released_q[sched_issue.warp] <= 1'b0;
         op_timed_out_q[sched_issue.warp] <= 1'b0;
         op_q[sched_issue.warp].opcode <= sched_issue.inst.opcode;
@@ -661,6 +668,7 @@ module orw_simt_props
       if (complete_here) begin
         op_valid_q[simt_sb_complete_warp] <= 1'b0;
         op_arrived_q[simt_sb_complete_warp] <= 1'b0;
+        op_reported_q[simt_sb_complete_warp] <= 1'b0;
         op_released_q[simt_sb_complete_warp] <= 1'b0;
         op_timed_out_q[simt_sb_complete_warp] <= 1'b0;
         row_wait_q[simt_sb_complete_warp] <= 1'b0;
@@ -954,6 +962,7 @@ module orw_simt_props
 
     arrive_ok = !arrive_here ||
         (op_valid_q[simt_warpctl_bar_arrive_warp] && op_arrived_q[simt_warpctl_bar_arrive_warp] &&
+         !op_reported_q[simt_warpctl_bar_arrive_warp] &&
          !complete_here);
     exit_ok = !exit_here || commit_ends && select_warp == simt_warpctl_exit_warp;
 
