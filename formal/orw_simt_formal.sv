@@ -206,7 +206,8 @@ module orw_simt_formal
           end
           if (simt_warpctl_bar_arrive_valid && simt_warpctl_bar_arrive_warp == warp_id_t'(w)) begin
             arrived_q[w] <= 1'b1;
-          end else if (bar_release[w] || bar_timeout[w] || warp_kill[w]) begin
+          end else if (bar_release[w] || bar_timeout[w] || warp_kill[w] ||
+                       (simt_sb_complete_valid && simt_sb_complete_warp == warp_id_t'(w))) begin
             arrived_q[w] <= 1'b0;
           end
         end
@@ -285,7 +286,7 @@ module orw_simt_formal
   end
 
   // the environment's records agree with the checker's, which k-induction needs
-  always @(posedge clk) begin
+  always_comb begin
     if (started && rst_n) begin
       simt_formal_ended_a : assert (ended_q == u_simt.u_orw_simt_props.ended_q);
       simt_formal_trapped_a : assert ((u_simt.u_orw_simt_props.trapped_q & ~stopped_q) == '0);

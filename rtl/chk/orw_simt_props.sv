@@ -409,12 +409,18 @@ module orw_simt_props
   logic       arrive_here;
   logic       launch_here;
   warp_id_t   launch_slot;
+  lane_mask_t execute_waiting_here;
 
   always_comb begin
     execute_here = execute_valid && warp_ok(execute_warp);
     execute_squashed = execute_here && (warp_kill[execute_warp] || sb_simt_stopped[execute_warp]);
     execute_op = execute_here ? op_q[execute_warp] : '0;
     execute_outcome = '0;
+    execute_waiting_here = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      execute_waiting_here[lane] = waiting_q[execute_warp][lane] &&
+          wait_barrier_q[execute_warp][lane] == execute_op.barrier;
+    end
     if (execute_here) begin
       execute_outcome = step_rules(
         execute_step,
@@ -586,6 +592,10 @@ module orw_simt_props
           row_flight_q[w][RowCycles-2:0], row_here && collect_simt_brx_warp == warp_id_t'(w)
         };
       end
+      // a row still in flight at a launch is for the warp before it and is not taken
+      if (launch_here) begin
+        row_flight_q[launch_slot] <= '0;
+      end
       if (row_here) begin
         row_wait_q[collect_simt_brx_warp] <= 1'b0;
         for (int lane = 0; lane < Lanes; lane++) begin
@@ -606,7 +616,8 @@ module orw_simt_props
           op_arrived_q[execute_warp] <= 1'b1;
         end
         if (execute_step == StepBssy) begin
-          bssy_q[execute_warp][execute_op.barrier] <= execute_op.mask & running_q[execute_warp];
+          bssy_q[execute_warp][execute_op.barrier] <= (execute_op.mask | execute_waiting_here) &
+              LaneMask;
         end
         for (int barrier = 0; barrier < Barriers; barrier++) begin
           if (execute_outcome.released_barriers[barrier]) begin
@@ -725,7 +736,7 @@ module orw_simt_props
   end
 
   // The unit's pointer, counts, thread PCs and pending operations agree with the record. The
-  // lane state is left to the checks above. A warp that has ended, trapped or is stopped takes no
+  // lane state is left to the checks below. A warp that has ended, trapped or is stopped takes no
   // further step, and its pointer and count are then not specified.
   logic unit_ok;
   logic [Warps-1:0] unit_warp_ok;
@@ -733,7 +744,16 @@ module orw_simt_props
   pc_t [Warps-1:0] row_target;
   lane_mask_t [Warps-1:0] row_same;
 
-  always_comb begin
+  // The simulator evaluates these checks once a cycle, at the falling edge, where every input
+  // has settled. The assertions sample them at the next rising edge.
+`ifdef FORMAL
+  `define ORW_SIMT_CHECK_EVENT *
+`else
+  `define ORW_SIMT_CHECK_EVENT negedge clk
+`endif
+
+  // verilator lint_off BLKSEQ
+  always @(`ORW_SIMT_CHECK_EVENT) begin
     for (int w = 0; w < Warps; w++) begin
       unit_warp_ok[w] = 1'b1;
       row_due[w] = row_wait_q[w] || row_flight_q[w] != '0;
@@ -757,6 +777,8 @@ module orw_simt_props
               int'(unit_wait_barrier_q[w][lane]) == int'(wait_barrier_q[w][lane]);
         end
       end
+      unit_warp_ok[w] &= !op_valid_q[w] || slot_valid_q[w] || switch_due_q[w] ||
+          complete_here && simt_sb_complete_warp == warp_id_t'(w);
       if (slot_valid_q[w]) begin
         unit_warp_ok[w] &= slot_bar_ok(
             slot_q[w].step, op_released_q[w], op_timed_out_q[w]
@@ -767,7 +789,8 @@ module orw_simt_props
             (op_q[w].mask & LaneMask) != '0) begin
           unit_warp_ok[w] &= slot_q[w].target == row_target[w] && slot_q[w].brx_same == row_same[w];
         end
-        unit_warp_ok[w] &= start_due_q[w] && slot_q[w].step == StepLaunch ||
+        unit_warp_ok[w] &= start_due_q[w] && slot_q[w].step == StepLaunch &&
+            slot_q[w].pc == start_pc_q[w] ||
             op_valid_q[w] && !op_decided_q[w] && slot_q[w].entry == op_q[w].entry &&
             slot_q[w].mask == op_q[w].mask && slot_q[w].pc == op_q[w].pc &&
             slot_q[w].barrier == op_q[w].barrier && slot_step_ok(
@@ -796,16 +819,15 @@ module orw_simt_props
   logic       step_ok;
   logic       commit_ok;
   logic       barrier_ok;
-  lane_mask_t barrier_waiting;
   logic       switch_due_ok;
   logic       op_ok;
   logic       range_ok;
-  lane_mask_t execute_arriving;
+  lane_mask_t release_expected;
   logic       complete_redirect;
   logic       complete_exit;
   logic       brx4;
 
-  always_comb begin
+  always @(`ORW_SIMT_CHECK_EVENT) begin
     state_onehot_ok = 1'b1;
     running_ok = 1'b1;
     active_ok = 1'b1;
@@ -841,26 +863,24 @@ module orw_simt_props
         select_distance_ok &= runnable_q[w][lane] || passed_q[w][lane] == '0;
       end
 
-      // Barrier masks as the steps set them, up to exited lanes. The lanes waiting at a
-      // barrier count at it in either case, so the unit may keep them in its mask.
+      // barrier masks as the BSSYs set them, each holding the lanes that wait at it
+      barrier_ok &= barrier_q[w] == bssy_q[w];
       for (int barrier = 0; barrier < Barriers; barrier++) begin
-        barrier_waiting = '0;
-        for (int lane = 0; lane < Lanes; lane++) begin
-          barrier_waiting[lane] = waiting_q[w][lane] && int'(wait_barrier_q[w][lane]) == barrier;
-        end
-        barrier_ok &= (barrier_q[w][barrier] & ~LaneMask) == '0;
-        barrier_ok &= !launched_q[w] ||
-            (barrier_q[w][barrier] & ~exited_q[w] & ~barrier_waiting & LaneMask) ==
-            (bssy_q[w][barrier] & ~exited_ref_q[w] & ~barrier_waiting & LaneMask);
+        barrier_ok &= (bssy_q[w][barrier] & ~LaneMask) == '0;
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        barrier_ok &= !waiting_q[w][lane] || int'(wait_barrier_q[w][lane]) < Barriers &&
+            bssy_q[w][wait_barrier_q[w][lane]][lane];
       end
 
       op_ok &= !op_valid_q[w] || alive_q[w] && launched_q[w] && !ended_q[w];
       op_ok &= !(row_wait_q[w] || row_flight_q[w] != '0 && op_valid_q[w]) ||
           op_valid_q[w] && op_q[w].opcode == OpBrx && !op_decided_q[w];
-      op_ok &= !(row_flight_q[w] != '0 && !op_valid_q[w]) || warp_kill[w] || sb_simt_stopped[w];
       op_ok &= !(op_arrived_q[w] || op_released_q[w] || op_timed_out_q[w]) ||
           op_valid_q[w] && op_q[w].opcode == OpBar;
+      op_ok &= !op_reported_q[w] || op_arrived_q[w];
       op_ok &= alive_q[w] == (launched_q[w] && !ended_q[w] && !start_due_q[w]);
+      op_ok &= !(start_due_q[w] && ended_q[w]);
       op_ok &= !start_due_q[w] ||
           (launched_q[w] && running_q[w] != '0 && !op_valid_q[w] && !switch_due_q[w]);
       op_ok &= !(op_valid_q[w] && !op_decided_q[w]) ||
@@ -903,24 +923,18 @@ module orw_simt_props
     select_group_ok &= commit_valid == (select_end && !select_dropped) &&
         (!commit_valid || commit_warp == select_warp);
 
-    // released lanes: those waiting at the barrier with the arriving ones, its live lanes
-    execute_arriving = '0;
-    if (execute_step == StepBsync && execute_outcome.released_barriers != '0) begin
-      execute_arriving = execute_op.mask & running_q[execute_warp] &
-          bssy_q[execute_warp][execute_op.barrier];
+    // the lanes released at a barrier are those of its BSSY that have not exited
+    release_expected = '0;
+    for (int barrier = 0; barrier < Barriers; barrier++) begin
+      if (execute_outcome.released_barriers[barrier]) begin
+        release_expected |= bssy_q[execute_warp][barrier] & ~execute_outcome.exited & LaneMask;
+      end
     end
     release_mask_ok = 1'b1;
-    if (execute_here && !execute_squashed) begin
-      // a BSYNC on a barrier with no live lane and no lane waiting at it releases nothing
-      release_mask_ok = (execute_released == execute_outcome.released_barriers ||
-                         execute_step == StepBsync && execute_outcome.released == '0 &&
-                         (execute_released & ~execute_outcome.released_barriers) == '0) &&
-          ((execute_release | execute_arriving) & LaneMask) == execute_outcome.released;
-      for (int barrier = 0; barrier < Barriers; barrier++) begin
-        release_mask_ok &= !execute_outcome.released_barriers[barrier] ||
-            (bssy_q[execute_warp][barrier] & ~execute_outcome.exited & LaneMask &
-             ~execute_outcome.released) == '0;
-      end
+    if (execute_here && !execute_squashed && execute_step inside {StepBsync, StepExit}) begin
+      release_mask_ok = execute_released == execute_outcome.released_barriers &&
+          (execute_release & LaneMask) == release_expected &&
+          execute_outcome.released == release_expected;
     end
 
     // one completion for each operation, at its commit when it switches
@@ -933,8 +947,11 @@ module orw_simt_props
     end
     for (int w = 0; w < Warps; w++) begin
       complete_once_ok &= !switch_due_q[w] || int'(switch_age_q[w]) < SelectCycles;
+      complete_once_ok &= !(op_valid_q[w] && op_decided_q[w] && !switch_due_q[w]) ||
+          complete_here && simt_sb_complete_warp == warp_id_t'(w);
     end
     complete_once_ok &= !issue_here || !op_valid_q[sched_issue.warp];
+    complete_once_ok &= !launch_here || !op_valid_q[launch_slot];
 
     // a step that does not switch completes with the outcome of its rules
     outcome_ok = 1'b1;
@@ -1016,9 +1033,11 @@ module orw_simt_props
       end
     end
   end
+  // verilator lint_on BLKSEQ
+  `undef ORW_SIMT_CHECK_EVENT
 
 `ifdef FORMAL
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       simt_state_onehot_a : assert (state_onehot_ok);
       simt_running_a : assert (running_ok);
