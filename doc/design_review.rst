@@ -593,14 +593,16 @@ in double back quotes.
        group that has just parked itself is left out while another lane is runnable, and the
        pointer moves past the leader.
      - ``dv-top-spin_lock``, ``dv-top-spin_lock_ifelse`` and their quantum variants at both
-       rates, ``test-simt`` (quantum and rotation cases). The proof of selection within 32 switches is not in place (see the Known issues)
+       rates, ``test-simt`` (quantum and rotation cases), ``simt_select_bound_a`` in every
+       simulation of the unit
    * - C2
      - ``@P1 BRA loop`` false in every lane parks all 32 lanes and leaves an empty running group
        that runs the loop body with mask 0.
      - high
      - All taken goes to T, none taken to PC + 8 with nothing parked, and a BRX with an empty
        lane mask goes to PC + 8.
-     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` in every simulation of the unit
+     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` and ``simt_running_a``
+       in every simulation of the unit
    * - C3
      - A BRX sends lane 0 to 0x1000 and lane 5 to 0x1004. A PC kept as a word address parks lane
        5 at 0x1000, which then runs instead of trapping.
@@ -612,7 +614,8 @@ in double back quotes.
        EXIT must read 16 rows in turn or miss the one release.
      - medium
      - The 16 masks of each warp are flops and an EXIT checks all of them in one step.
-     - ``dv-top-exit_release`` at both rates, ``test-simt``
+     - ``dv-top-exit_release`` at both rates, ``test-simt``, ``simt_release_mask_a`` in every
+       simulation of the unit
    * - C5
      - YIELD at the first word of a 16-byte pair leaves the second word in the buffer, where it
        issues under the next group's mask.
@@ -634,7 +637,7 @@ in double back quotes.
        switching group running again, so the trapped warp keeps a group and the switching
        instruction has no effect.
      - ``dv-top-deadlock``, ``dv-top-trap_select`` and ``dv-top-kill_select`` at both rates,
-       ``test-simt``
+       ``test-simt``, ``simt_commit_a`` in every simulation of the unit
    * - C8
      - An operation that switches is picked in cycle p and its Commit falls in p+6, when the
        Output of a non-switching operation picked in p+3 also drives the redirect and completion
@@ -658,13 +661,15 @@ in double back quotes.
      - The invariant is stated on the released lanes (waiting and arriving), which are the live
        lanes of the barrier, and the passing lanes join them. A property records each BSSY mask
        and checks every release.
-     - ``barrier_release_lanes_a`` in every simulation of the unit, ``test-simt``
+     - ``barrier_release_lanes_a`` and ``simt_release_mask_a`` in every simulation of the unit,
+       ``test-simt``
    * - C11
      - A launch into the slot of a warp that trapped with runnable lanes leaves them runnable
        beside the new exited mask, and the new warp's first YIELD selects a stale PC.
      - medium
      - A launch also clears the runnable and waiting masks and the waiting lanes' barriers.
-     - ``test-simt`` (launch after a trapped warp), ``launch_state_a``, ``states_exclusive_a``
+     - ``test-simt`` (launch after a trapped warp), ``launch_state_a``, ``states_exclusive_a``,
+       ``simt_launch_a``, ``simt_state_onehot_a``
    * - C12
      - Requirement 2 lists stack underflow and mismatched reconvergence, which no longer exist. A
        BSYNC on a barrier that no BSSY set, or two BSYNCs of one barrier at different addresses,
@@ -672,7 +677,7 @@ in double back quotes.
      - low
      - None. The codes stay reserved as the plan of the change gives. The Instruction set
        specification states the outcome of both cases, and a deadlock traps.
-     - ``test-simt`` (BSYNC on an unset barrier)
+     - ``test-simt`` (BSYNC on an unset barrier), ``simt_step_a``
    * - C13
      - An older load's poison seen in the cycle before the exit event had been the boundary for
        squashing an EXIT. The exit event is now the Commit of the EXIT's selection.
@@ -698,19 +703,20 @@ in double back quotes.
      - low
      - The group that parks itself is the running group after the branch, so the lanes parked at
        PC + 8 are candidates.
-     - ``test-simt`` (quantum on a partial branch)
+     - ``test-simt`` (quantum on a partial branch), ``simt_select_group_a``
    * - C17
      - The release condition of BSYNC in the Architecture manual subtracted every waiting lane,
        so lanes waiting at another barrier could release this one.
      - medium
      - Only the lanes waiting at the same barrier count.
-     - ``test-simt`` (lanes of B0 waiting at B1), ``bsync_release_condition_a``
+     - ``test-simt`` (lanes of B0 waiting at B1), ``bsync_release_condition_a``,
+       ``simt_release_mask_a``
    * - C18
      - A lane outside the BRX lane mask whose register equals T joined the shared mask, so an
        exited or guard-false lane could run.
      - medium
      - The shared mask is a subset of the lane mask.
-     - ``dv-top-brx_unique`` at both rates, ``test-simt``
+     - ``dv-top-brx_unique`` at both rates, ``test-simt``, ``simt_step_a``
    * - C19
      - A redirect to PC + 8 after BSSY or NOP, whose next word is already in the buffer, would
        issue it twice.
@@ -722,18 +728,18 @@ in double back quotes.
        later launch in that slot.
      - medium
      - A row is taken only while the slot holds a BRX of that entry waiting for targets.
-     - ``test-simt`` (kill while a BRX waits)
+     - ``test-simt`` (kill while a BRX waits), ``simt_select_pc_a``
    * - C21
      - A guarded YIELD with an empty lane mask, and the watchdog record while a control
        instruction is pending, each had two readings.
      - low
      - YIELD with an empty lane mask continues at PC + 8. The watchdog record names the address
        after the pending control instruction.
-     - ``test-simt``, ``dv-top-trap_watchdog_poison``
+     - ``test-simt``, ``dv-top-trap_watchdog_poison``, ``simt_outcome_a``
    * - C22
      - BSSY B0 while lanes still wait at B0 left them out of the new mask, so a later release
        freed lanes that the barrier no longer held, and the released mask was not the BSSY mask
        less the exited lanes.
      - low
      - BSSY writes the lane mask and the lanes waiting at the barrier.
-     - ``barrier_release_lanes_a``, ``test-simt``
+     - ``barrier_release_lanes_a``, ``simt_release_mask_a``, ``test-simt``

@@ -783,7 +783,8 @@ module orw_simt_props
         unit_warp_ok[w] &= slot_bar_ok(
             slot_q[w].step, op_released_q[w], op_timed_out_q[w]
         ) && (!slot_q[w].wait_targets || op_q[w].opcode == OpBrx && row_due[w]) &&
-            (!row_wait_q[w] || slot_q[w].wait_targets);
+            (!row_wait_q[w] || slot_q[w].wait_targets) &&
+            slot_q[w].wait_barrier == (slot_q[w].step == StepBar && op_arrived_q[w]);
         // a BRX with its targets holds the lowest lane's target and the lanes that share it
         if (op_valid_q[w] && op_q[w].opcode == OpBrx && !slot_q[w].wait_targets &&
             (op_q[w].mask & LaneMask) != '0) begin
