@@ -1,5 +1,4 @@
-# unbounded: k-induction over 10 steps proves every property in every reachable state, and the
-# cover task reaches each cover point within 35 cycles
+# k-induction over 10 steps, and the cover task reaches each cover point within 35 cycles
 [tasks]
 prove
 cover

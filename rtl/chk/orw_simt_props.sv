@@ -78,7 +78,10 @@ module orw_simt_props
     input logic     [Warps-1:0][YieldQuantumWidth-1:0]                        unit_count_q,
     input logic     [Warps-1:0][YieldQuantumWidth-1:0]                        unit_quantum_q,
     input logic     [Warps-1:0][            Lanes-1:0][BarrierIndexWidth-1:0] unit_wait_barrier_q,
-    input pc_t      [Lanes-1:0][            Warps-1:0]                        unit_pc_q
+    input pc_t      [Lanes-1:0][            Warps-1:0]                        unit_pc_q,
+    input logic                                                               unit_target_valid_q,
+    input warp_id_t                                                           unit_target_warp_q,
+    input pc_t                                                                unit_target_sum
 );
 
   // Lead, Select, Compare and Commit
@@ -777,6 +780,13 @@ module orw_simt_props
               int'(unit_wait_barrier_q[w][lane]) == int'(wait_barrier_q[w][lane]);
         end
       end
+      // the branch target is added in the cycle after the issue
+      if (unit_target_valid_q && unit_target_warp_q == warp_id_t'(w)) begin
+        unit_warp_ok[w] &= op_valid_q[w] && !op_decided_q[w] && slot_valid_q[w] &&
+            unit_target_sum == op_q[w].target;
+      end else if (slot_valid_q[w] && slot_q[w].step != StepLaunch && op_q[w].opcode != OpBrx) begin
+        unit_warp_ok[w] &= slot_q[w].target == op_q[w].target;
+      end
       unit_warp_ok[w] &= !op_valid_q[w] || slot_valid_q[w] || switch_due_q[w] ||
           complete_here && simt_sb_complete_warp == warp_id_t'(w);
       if (slot_valid_q[w]) begin
@@ -1194,5 +1204,8 @@ bind orw_simt orw_simt_props #(
     .unit_count_q                 (u_state.count_q),
     .unit_quantum_q               (u_state.quantum_q),
     .unit_wait_barrier_q          (u_state.wait_barrier_q),
-    .unit_pc_q                    (u_pcs.pc_q)
+    .unit_pc_q                    (u_pcs.pc_q),
+    .unit_target_valid_q          (u_slot.target_valid_q),
+    .unit_target_warp_q           (u_slot.target_warp_q),
+    .unit_target_sum              (u_slot.target_sum)
 );
