@@ -593,16 +593,16 @@ in double back quotes.
        group that has just parked itself is left out while another lane is runnable, and the
        pointer moves past the leader.
      - ``dv-top-spin_lock``, ``dv-top-spin_lock_ifelse`` and their quantum variants at both
-       rates, ``test-simt`` (quantum and rotation cases), ``simt_select_bound_a`` in every
-       simulation of the unit
+       rates, ``test-simt`` (quantum and rotation cases), ``simt_select_bound_a`` in
+       ``formal-orw_simt-prove`` and every simulation of the unit
    * - C2
      - ``@P1 BRA loop`` false in every lane parks all 32 lanes and leaves an empty running group
        that runs the loop body with mask 0.
      - high
      - All taken goes to T, none taken to PC + 8 with nothing parked, and a BRX with an empty
        lane mask goes to PC + 8.
-     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` and ``simt_running_a``
-       in every simulation of the unit
+     - ``dv-top-branch_uniform`` at both rates, ``running_outside_switch_a`` in every simulation of the
+       unit, ``simt_running_a`` in ``formal-orw_simt-prove`` and every simulation of the unit
    * - C3
      - A BRX sends lane 0 to 0x1000 and lane 5 to 0x1004. A PC kept as a word address parks lane
        5 at 0x1000, which then runs instead of trapping.
@@ -614,8 +614,8 @@ in double back quotes.
        EXIT must read 16 rows in turn or miss the one release.
      - medium
      - The 16 masks of each warp are flops and an EXIT checks all of them in one step.
-     - ``dv-top-exit_release`` at both rates, ``test-simt``, ``simt_release_mask_a`` in every
-       simulation of the unit
+     - ``dv-top-exit_release`` at both rates, ``test-simt``, ``simt_release_mask_a`` in
+       ``formal-orw_simt-prove`` and every simulation of the unit
    * - C5
      - YIELD at the first word of a 16-byte pair leaves the second word in the buffer, where it
        issues under the next group's mask.
@@ -637,7 +637,8 @@ in double back quotes.
        switching group running again, so the trapped warp keeps a group and the switching
        instruction has no effect.
      - ``dv-top-deadlock``, ``dv-top-trap_select`` and ``dv-top-kill_select`` at both rates,
-       ``test-simt``, ``simt_commit_a`` in every simulation of the unit
+       ``test-simt``, ``simt_commit_a`` in ``formal-orw_simt-prove`` and every simulation of the
+       unit
    * - C8
      - An operation that switches is picked in cycle p and its Commit falls in p+6, when the
        Output of a non-switching operation picked in p+3 also drives the redirect and completion
@@ -661,8 +662,8 @@ in double back quotes.
      - The invariant is stated on the released lanes (waiting and arriving), which are the live
        lanes of the barrier, and the passing lanes join them. A property records each BSSY mask
        and checks every release.
-     - ``barrier_release_lanes_a`` and ``simt_release_mask_a`` in every simulation of the unit,
-       ``test-simt``
+     - ``barrier_release_lanes_a`` in every simulation of the unit, ``simt_release_mask_a`` in
+       ``formal-orw_simt-prove`` and every simulation of the unit, ``test-simt``
    * - C11
      - A launch into the slot of a warp that trapped with runnable lanes leaves them runnable
        beside the new exited mask, and the new warp's first YIELD selects a stale PC.

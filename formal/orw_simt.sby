@@ -1,4 +1,5 @@
-# k-induction over 10 steps, and the cover task reaches each cover point within 35 cycles
+# unbounded: k-induction over 10 steps proves every property in every reachable state, and the
+# cover task reaches each cover point within 35 cycles
 [tasks]
 prove
 cover
