@@ -346,7 +346,7 @@ module tb_simt;
   logic                                              rst_n;
   logic                                              launch_valid;
   launch_t                                           launch;
-  logic       [YieldQuantumWidth-1:0]                ctrl_simt_yield_quantum;
+  logic       [YieldQuantumWidth-1:0]                launch_yield_quantum;
   logic       [            Warps-1:0]                warp_kill;
   logic       [            Warps-1:0]                sb_simt_stopped;
   logic                                              sched_issue_valid;
@@ -390,7 +390,7 @@ module tb_simt;
       .rst_n                        (rst_n),
       .launch_valid                 (launch_valid),
       .launch                       (launch),
-      .launch_yield_quantum         (ctrl_simt_yield_quantum),
+      .launch_yield_quantum         (launch_yield_quantum),
       .warp_kill                    (warp_kill),
       .sb_simt_stopped              (sb_simt_stopped),
       .sched_issue_valid            (sched_issue_valid),
@@ -593,7 +593,7 @@ module tb_simt;
     launch.mask      = mask;
     launch.cta_warps = CtaWarpsWidth'(1);
     launch.reg_count = RegCountWidth'(8);
-    model[w].launch(mask, start_pc, int'(ctrl_simt_yield_quantum));
+    model[w].launch(mask, start_pc, int'(launch_yield_quantum));
     state[w]         = WarpLaunching;
     pending[w]       = 1'b0;
     arrived[w]       = 1'b0;
@@ -1231,7 +1231,7 @@ module tb_simt;
     drive_idle();
     drive_kills();
     if (traffic && chance(20)) begin
-      ctrl_simt_yield_quantum = chance(50) ? YieldQuantumWidth'(rand_range(0, 4)) :
+      launch_yield_quantum = chance(50) ? YieldQuantumWidth'(rand_range(0, 4)) :
           YieldQuantumWidth'($urandom);
     end
     for (int w = 0; w < Warps; w++) begin
@@ -1443,7 +1443,7 @@ module tb_simt;
       CmdLaunch: begin
         if (script_phase == 0) begin
           if (may_launch(w) && !launch_valid) begin
-            ctrl_simt_yield_quantum = YieldQuantumWidth'(c.value);
+            launch_yield_quantum = YieldQuantumWidth'(c.value);
             want_launch = 1'b1;
             want_launch_warp = w;
             want_launch_mask = c.lanes;
@@ -1538,7 +1538,7 @@ module tb_simt;
       end
 
       CmdQuantum: begin
-        ctrl_simt_yield_quantum = YieldQuantumWidth'(c.value);
+        launch_yield_quantum = YieldQuantumWidth'(c.value);
         return 1'b1;
       end
 
@@ -1904,7 +1904,7 @@ module tb_simt;
     check_masks = 1'b1;
     want_issue = 1'b0;
     want_launch = 1'b0;
-    ctrl_simt_yield_quantum = 8'd2;
+    launch_yield_quantum = 8'd2;
     for (int w = 0; w < Warps; w++) begin
       model[w] = new();
     end
