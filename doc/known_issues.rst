@@ -249,16 +249,14 @@ two such rows.
        the current RTL it passed in 421 seconds of processor time. Together the two would add about
        18 minutes of processor time to ``make formal``, which runs its checks one at a time, so F2 at
        full rate is checked only by ``make formal-slow``.
-   * - SIMT unit not proved
-     - The SIMT unit has no proof and no property module yet. The proof that the issue work asks
-       for (at 4 warps, 4 lanes and 3 barriers, by k-induction, of exclusive thread states, a
-       running group outside a switch, selected groups of one PC, released masks equal to the
-       BSSY mask less the exited lanes, and selection within 32 switches, each property also a
-       bound assertion) is written but has not closed, and its property module disagreed with the
-       manual on the restore of a dropped selection in its first run, so neither is in the tree.
-       ``make formal`` runs no check of the unit, and ``formal-sim-simt-0`` runs the unit
-       testbench with the unit's own checker (``orw_simt_chk``) in the simulator. The stack proof
-       of release 1.0 left with the stack.
+   * - SIMT proof environment
+     - The SIMT unit is proved at 4 warps, 4 lanes and 3 barriers, so the selection bound is
+       proved within 4 switches and the bound of 32 switches at full size is checked only in
+       simulation, where the property module is bound into every test that contains the unit.
+       The proof's environment launches a warp only into a drained slot, holds a kill until the
+       warp has drained, answers a BAR only after its arrival and sends a BRX row only after its
+       BRX. PCs are 4-bit word addresses, BRX targets lie below 64 bytes and predicate writes are
+       tied off. The cover task runs one warp.
    * - Arbiter proof environment
      - The arbiter is proved by k-induction. Its proof models the collectors' side of the request
        contract: a request the port has shown stays with its payload until its grant, any other
