@@ -579,22 +579,25 @@ two such rows.
        scheduler keeps the warp bound until its flush ends, so no case drives a result of a still
        active warp into a flushing slot.
    * - Timing of the joined netlists only
-     - ``make synth-1`` meets 2.6 ns at the slow corner on the current RTL, with +83.4 ps of worst
-       slack on its joined netlist, and ``make synth-0`` misses it by 57.4 ps, on paths of
-       partition 1 from a skid entry of write-back queue 2 through the stage-1 decision into the
-       written and installed masks of stage 2 (see Timing in the README). Release 1.0 met with
-       +58.2 ps and +110.8 ps. Two runs were made on the per-thread program counter RTL. In the
-       first ``synth-0`` met with +1.8 ps, on a write-back bank-write row copy, and ``synth-1``
-       missed by 78.4 ps on the issue register's source bits, which fed both the RFC lookup and
-       the bank request. The lookup then got its own copy of the issue register, after which
-       ``synth-1`` met and ``synth-0`` missed on write-back. The write-back path has not been
-       mended. These netlists are timed by ideal clocks and fan-out wire loads before any repair,
-       and the full design has not been through layout (see Layout of part of the design only).
+     - ``make synth-0`` and ``make synth-1`` meet 2.6 ns at the slow corner on the current RTL,
+       with +49.6 ps and +56.0 ps of worst slack on their joined netlists (see Timing in the
+       README). Release 1.0 met with +58.2 ps and +110.8 ps. Three pairs of runs were made on the
+       per-thread program counter RTL. In the first ``synth-0`` met with +1.8 ps, on a write-back
+       bank-write row copy, and ``synth-1`` missed by 78.4 ps on the issue register's source
+       bits, which fed both the RFC lookup and the bank request. The lookup then got its own copy
+       of the issue register, after which ``synth-1`` met and ``synth-0`` missed by 57.4 ps on
+       paths from a skid entry of write-back queue 2 through the stage-1 decision into the
+       written and installed masks of stage 2. The stage-1 decision now refuses a victim by the
+       other bus's prepared slot compare and forms the stage-2 unions from per-slot install bits,
+       and the instruction buffer's write enables leave out the flush of the incoming warp. These
+       netlists are timed by ideal clocks and fan-out wire loads before any repair, and the full
+       design has not been through layout (see Layout of part of the design only).
 
        Each partition is synthesized alone with the unit constraints, which give every input 20%
-       of the period. Timed so, partition 1 of ``synth-0`` has -284.5 ps on paths from the kill
-       input into the instruction buffer, which the joined netlist times from the registers of the
-       top and meets. Only the joined figures count for ``make synth``.
+       of the period. Timed so, the partitions miss by up to 120.3 ps (partition 1 of
+       ``synth-1``) on paths from the kill input into the instruction buffer, which the joined
+       netlist times from the registers of the top and meets. Only the joined figures count for
+       ``make synth``.
 
        The stage-1 decision of write-back missed the clock on earlier RTL by up to -104.2 ps at
        half rate. Two attempts trimmed it (a cut across the RFC and one-hot stage-2 targets, then a
@@ -629,9 +632,12 @@ two such rows.
           * - per-thread program counters
             - +1.8 ps
             - -78.4 ps
-          * - current, with the lookup copy of the issue register
+          * - with the lookup copy of the issue register
             - -57.4 ps
             - +83.4 ps
+          * - current, with the stage-1 victim refusal by the prepared slot compare
+            - +49.6 ps
+            - +56.0 ps
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the SIMT unit and the RFC,
        and the collectors' RFC lookup has a copy of its own, because a source bit shared by the
