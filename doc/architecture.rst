@@ -1792,9 +1792,9 @@ deadlocking Commit, and that a kill or stop seen in the Commit cycle leaves
 only the completion, without a fault.
 
 The SIMT checker checks at every release that the released lanes are the live
-lanes of the barrier as the unit holds it. A check against a record of each
-BSSY's lane mask kept from the ports belongs to the SIMT properties, which are
-not in place yet (see the Known issues).
+lanes of the barrier as the unit holds it. The SIMT properties compare the
+released lanes with a record of each BSSY's lane mask and waiting lanes kept
+from the ports, less the lanes that exited since.
 
 The arbiter checker allows one grant per shared port and cycle, only to a
 request that the port shows, and checks that a collector does not request the
