@@ -47,16 +47,6 @@ two such rows.
      - The long wait ends with the wake-up, and a stall report in the next cycle raises it again
        until the release. For the one cycle between them the warp is promotable, so a demoted
        warp can be promoted and demoted again, with an RFC flush. Performance only.
-   * - Run time on two cores
-     - ``.ci/run`` has not been timed on two cores on the current tree. A run held to two cores by
-       ``taskset`` was started on the tree with the per-thread program counters, with the other
-       six cores busy with layout and the mutants, and had passed lint, elaboration, the proof
-       simulations and 115 of the tests after 35 minutes when the disk of the machine filled and
-       the run died, so no figure came of it. On the tree before the prepared compares of
-       write-back it passed in 77.3 minutes on a machine with no other work, against the target
-       of 80 minutes. Since then the mutants no longer build the top-level simulator, the SIMT
-       proof is not in ``make formal`` (see SIMT unit not proved), and ``make test`` has about
-       30 more tests, among them 17 top-level runs at half rate.
    * - Killed warp's burst
      - A kill does not cancel an instruction-fetch burst already requested; the line is filled.
    * - Models cut down
@@ -550,10 +540,10 @@ two such rows.
        dropped it and the warp is halted, instead of when either holds. A kill or a stop stays
        high until the warp is launched again, so a selection first halted at Compare is still
        halted at Commit, whose gate drops it there with the same restore, and ``test-simt`` sees
-       no difference. Its miter (``m46.sby``, at 3 warps, 2 lanes and 2 barriers) passed when run
-       alone in 24.5 minutes (436 seconds of processor time) on a loaded machine, past the
-       15-minute limit of a row, so ``make mutants`` may end the proof undecided and the row stays
-       waived. The miter assumes that a kill or stop stays high while the warp's selection moves
+       no difference. Its miter (``m46.sby``, at 3 warps, 2 lanes and 2 barriers) passed within
+       the 15-minute limit of a row in the two-core CI run of the current tree, but took 24.5
+       minutes (436 seconds of processor time) when run alone on a loaded machine, so
+       ``make mutants`` may end the proof undecided and the row stays waived. The miter assumes that a kill or stop stays high while the warp's selection moves
        on, which ``halted_through_selection_a`` checks in every simulation of the unit.
    * - Two planted faults that no test catches
      - A copy whose Compare stage of the SIMT unit drops a selection only when an earlier stage
