@@ -653,9 +653,7 @@ two such rows.
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
        the figures of every unit that routes every net with no DRC violation and no negative setup
        or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
-       ``orw_simt`` at 8 of its 24 warps, not at full size. On the current RTL ``orw_collect`` has not been laid out at
-       either rate, because its runs were cut short when the disk of the machine filled, so its
-       rows are those of release 1.0. ``orw_wb`` met at both rates after its die was raised from
+       ``orw_simt`` at 8 of its 24 warps, not at full size. ``orw_wb`` met at both rates after its die was raised from
        220 to 230 um, on which no pin touches another net. Every
        other unit met in one run of ``make pnr-UNIT`` with the present constraints. ``orw_collect`` is laid out at full
        size, and on earlier RTL it met in its third run. The first was stopped after global routing,
