@@ -57,5 +57,8 @@ export HOLD_SLACK_MARGIN = 20
 endif
 export SYNTH_HIERARCHICAL = 1
 
+# setup uncertainty of the built clock tree
+export PRE_CTS_TCL = $(ORW_ROOT)/syn/propagated_clock.tcl
+
 # routed nets and the worst slack of each corner, written after the final report
 export POST_FINAL_REPORT_TCL = $(ORW_ROOT)/syn/signoff_report.tcl
