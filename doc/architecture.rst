@@ -962,10 +962,11 @@ all buses, so the locks, dirty bits and victims that stage 1 reads in the same
 cycle are a few gates from the registers of write-back.
 
 A slot flushes when its warp is demoted (which includes a kill) and when
-RFC_EN falls. When the warp was demoted because all its lanes exited
-(``sched_rfc_flush_drop``), its entries are dropped without write-back, since
-nothing reads them again. Each bank offers the lowest dirty, unlocked entry of a
-flushing slot in it, one-hot over the entries. In a cycle in which write-back
+RFC_EN falls. The entries of a warp whose lanes have all exited are written
+back like those of any flushing slot. The end of the warp raises its kill
+before the demotion commits, so the drop without write-back
+(``sched_rfc_flush_drop``) is never taken. Each bank offers the lowest dirty,
+unlocked entry of a flushing slot in it, one-hot over the entries. In a cycle in which write-back
 grants the bank to the flush (see Write-back), write-back registers the offered
 entry as the bank's eviction, and the entry's data is read in the next cycle, which is the cycle of
 the bank write. From that cycle the entry reads as clean unless stage 2 wrote

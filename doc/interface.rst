@@ -114,8 +114,9 @@ Launches of the warps of one CTA may arrive at any time and in any order.
 A warp ends when all its lanes have exited or it traps. After it ends, the
 block waits until every instruction of the warp has written back or been
 squashed and its register-file cache entries are written back. Then it sends one exit record. The slot's
-``warp_free`` bit rises in the cycle after the record is accepted, and the slot
-may be launched again from that cycle on. If an instruction older than an EXIT
+``warp_free`` bit rises in the cycle after the record is accepted. A launch
+into the slot accepted in the cycle in which the record is accepted, or later,
+finds the slot free. If an instruction older than an EXIT
 traps while the warp drains, the exit record reports the trap. A barrier id is
 free again when every warp of its CTA has ended.
 
@@ -727,8 +728,10 @@ a kill of a warp that ended on its exit event   the warp is not counted again at
                                                 is answered before the pulse and the next
                                                 belongs to a later launch
 several warps ready for one shared port         the oldest request wins, see the 8-cycle bound
-launch into a slot with a pending exit record   the launch fails the free-slot check until the
-                                                cycle after the record is accepted
+launch into a slot with a pending exit record   a launch accepted before the cycle in which the
+                                                record is accepted fails the free-slot check,
+                                                and one accepted in that cycle or later finds
+                                                the slot free
 two trap records in one cycle                   partition 0, then partition 1, then a launch
                                                 error
 fault and younger fault seen in reverse order   the older fault is recorded, once

@@ -317,9 +317,11 @@ Traps
 A warp traps on the causes below. The trap is precise. Every instruction older
 than the faulting one completes and retires, and neither the faulting
 instruction nor any younger one has an effect on registers, predicates, memory
-or barriers. When several instructions of a warp fault, the oldest in program
-order names the trap, whatever the order in which the faults were seen. The
-error record {warp, CTA, PC, cause, lane mask} is queued once every older
+or barriers, except that a younger control instruction that completed before
+the fault was seen keeps its effect. An EXIT that did so has counted its warp
+as ended at its CTA barrier. When several instructions of a warp fault, the
+oldest in program order names the trap, whatever the order in which the faults
+were seen. The error record {warp, CTA, PC, cause, lane mask} is queued once every older
 instruction has completed. A trapped warp never runs again.
 
 =====  ======================  ==============================================
@@ -335,8 +337,8 @@ Code   Cause                   Raised when
 7      reserved                never raised
 8      reserved                never raised
 9      barrier partial mask    BAR with a lane mask other than the live lanes
-10     barrier timeout         the warp waited at a barrier longer than
-                               BAR_TIMEOUT cycles
+10     barrier timeout         the first warp of its CTA at the barrier has
+                               waited longer than BAR_TIMEOUT cycles
 11     poisoned result         an execution unit returned a poisoned result
 12     watchdog                the warp issued nothing for WATCHDOG cycles
 13     launch error            a launch failed its checks (no warp runs)
