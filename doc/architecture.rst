@@ -530,6 +530,18 @@ earlier than three cycles after the demotion is committed, and the warp stays
 bound (``sched_warp_active``) until then. A demoted warp goes to the back of
 the pending order.
 
+A promotable warp is bound within 16 promotions. Each promotion takes the
+promotable warp that has been pending longest, a demoted or launched warp goes
+behind every pending warp, and at most 15 other live warps of the partition
+(24 less the 8 bound and the waiting one) can be pending ahead of it. While
+every slot is busy, each promotion takes one quantum turn. The counter runs for
+QUANTUM + 1 cycles, the demotion commits once the chosen warp has left the
+select and issue stages, the slot flushes for at least three cycles and its
+RFC entries are written back, and the promotion follows in the cycle after the
+slot is Free and clean. A promotable warp therefore waits for a slot for at most
+16 quantum turns, a little over 16 times QUANTUM cycles, and a WATCHDOG setting
+must allow for that wait.
+
 Differences from the reviewed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -833,9 +845,11 @@ dropped. Because the dispatch register holds one request at a time, the loads
 and stores of a warp leave the partition in program order at both rates, even
 when a younger one has its operands first, and at half rate no load or store
 of the same warp comes between the two halves of an instruction. Other warps
-are not held back. A load or store held behind an older one of its warp is not
-ready for the port in the sense of the 8-cycle bound until the older one has
-been loaded into the dispatch register.
+are not held back. The 8-cycle bound of the Interface specification (Execution
+ports) counts for such a load or store from the cycle after the older one's
+transfer at the earliest. At full rate, when the older one is transferred in the
+first cycle of its request, the late clear leaves the port idle for one cycle
+before the younger request, and that cycle counts toward the bound.
 
 The scoreboard sees every unread source through ``collect_sb_war_*``, from the
 cycle after issue until its bank data has returned, so a granted read that
@@ -1612,6 +1626,27 @@ The issue-rate and bank-read targets of the requirements are measured by
 requirements and random stalls on every handshake. The kernel mix fills the 48
 slots with 16 CTAs, each a DCT, a CORDIC and an angle-decomposition warp in
 three consecutive slots.
+
+The kernels are the programs ``dct.s``, ``cordic.s`` and ``angle.s`` of
+``dv/tests/cases``, assembled by ``dv/asm/orw_asm.py`` and launched by the
+harness option ``--mix`` with seed 1. Each warp gets the register count that
+its program declares (88, 12 and 18), and the warps of a partition take
+consecutive register-file rows in slot order, so a CTA takes 118 rows and the
+bank of a given register changes from one CTA to the next. The DCT is a
+fixed-point 8x8 transform of one block per lane, rows and then columns. Its row
+pass leaves its results in r16 to r79, so the column pass reads the transpose
+by register number, and its constants are immediates of IMULI. The CORDIC
+rotates by each lane's angle in 24 steps of a table load and a BSSY, a guarded
+BRA and a BSYNC. The angle decomposition repeats a micro-rotation in each lane
+until the residual angle is within that lane's precision.
+
+The assembler computes the next-use hints. The hint of an operand is the
+distance in instructions to the next read of its register along straight-line
+code and unconditional BRA. It is 0 when the register is written first by an
+unguarded instruction or the program ends, and 7 when the read is more than six
+instructions away or lies beyond a guarded BRA, a BRX, BSYNC, EXIT or YIELD.
+The bank-read figure holds for this code, this register allocation and these
+hints. Other code for the same algorithms can give a different figure.
 
 The requirement asks for a rate sustained with 48 warps running. A single
 launch of the mix is not that. It starts with every warp waiting for its first

@@ -93,7 +93,7 @@ barrier_free  out    [16]       barrier id is free for a new CTA
 launch_t       Width   Meaning
 =============  ======  =========================================================
 warp           6       warp slot, 0 to 47
-cta            16      CTA id, reported in records
+cta            16      CTA id, reported in exit and error records
 barrier        4       barrier id of the CTA
 cta_warps      6       number of warps in the CTA, 1 to 48
 start_pc       32      first instruction
@@ -109,7 +109,14 @@ cta_warps is 0 or above 48, the mask is empty,
 the barrier id belongs to another CTA, or the CTA already has cta_warps warps
 or gave another cta_warps before. A failed launch is still accepted, changes no
 slot, and queues an error record {warp, cta, start_pc, launch error, mask}.
-Launches of the warps of one CTA may arrive at any time and in any order.
+Launches of the warps of one CTA may arrive at any time and in any order. A
+CTA is named by its barrier id. The cta field is reported in records and
+compared only with the CTA that holds a busy barrier id, so one CTA id launched
+on two barrier ids makes two CTAs.
+
+After a launch that passes its checks, the slot's ``warp_free`` bit, and for a
+new CTA its ``barrier_free`` bit, are low from the second cycle after the launch
+is accepted.
 
 A warp ends when all its lanes have exited or it traps. After it ends, the
 block waits until every instruction of the warp has written back or been
@@ -195,18 +202,23 @@ a result, so its ready does not depend on the tag.
 At full rate every instruction is one dispatch with ``tag.half`` = 0. At half
 rate a port carries 16 lanes in the low 512 bits of each operand and of the data.
 Each instruction is two dispatches on its port, lanes 0 to 15 with ``tag.half``
-= 0 and later lanes 16 to 31 with ``tag.half`` = 1, and ``mask`` holds the
-half's lanes in its low 16 bits. Both halves carry operands read before the
-first half is dispatched. On a shared port, dispatches of other instructions may
-come between the two halves. Each half returns its own result.
+= 0 and later lanes 16 to 31 with ``tag.half`` = 1. In dispatches and results,
+``mask`` and ``pred_value`` hold the half's lanes in their low 16 bits. Both
+halves carry operands read before the first half is dispatched. On a shared
+port, dispatches of other instructions may come between the two halves. Each
+half returns its own result.
 
 An SFU dispatch follows the previous one by at least four cycles at full rate
 and eight at half rate, so ``sfu_dispatch_valid`` stays low in the three (or
-seven) cycles after each SFU transfer. Every
-instruction that is ready for a shared port is dispatched within 8 cycles,
-not counting the cycles in which that port's ready is low. A load or store is
-ready for the LSU port only once no older load or store of its warp is waiting
-to be dispatched.
+seven) cycles after each SFU transfer. A partition presents one request per
+shared port, so an instruction whose operands have been read can wait in its
+collector behind an earlier request of its partition, and a load or store
+waits behind every older load or store of its warp. Every instruction for a
+shared port is dispatched within 8 cycles, not counting the cycles in which
+that port's ready is low. The 8 cycles count from the later of two cycles: the
+cycle in which its dispatch would be valid on a private port (Architecture
+manual, Latencies), and the cycle after its partition's previous transfer on
+that port, at half rate the transfer of the previous instruction's high half.
 
 Load-store port
 ~~~~~~~~~~~~~~~
@@ -535,20 +547,25 @@ Offset  Name             Access  Reset         Fields
 0x064   PORT_WAIT        RO      0             cycles in which a ready shared-port request waited
 0x068   SWITCHES         RO      0             group selections after a switch
 0x06C   YIELDS           RO      0             switches made by YIELD or by the quantum
-0x070   ICACHE_MISSES    RO      0             L0 instruction cache misses
+0x070   ICACHE_MISSES    RO      0             line fills started, one AXI burst each (a
+                                               lookup that joins a fill in progress is not
+                                               counted)
 0x074   TRAPS            RO      0             warp traps (launch errors are not counted)
 ======  ===============  ======  ============  ===================================================
 
-The counters are 32 bits wide and wrap. The ID register reads 0x00003001 in the
-half-rate variant.
+Bits outside the listed fields read as zero and ignore writes. The counters are
+32 bits wide and wrap. The ID register reads 0x00003001 in the half-rate
+variant.
 
 The error queue holds 32 records. The head record reads as zero when the queue
-is empty, and ERRQ_POP on an empty queue does nothing. Up to three records can
-arrive in one cycle, from the two partitions and from a failed launch, and they
-enter in that order. A record that finds the queue full is counted in
-ERRQ_LOST and sets the overflow bit, which stays set until it is cleared. When a
-record is lost in the cycle that the overflow bit is cleared, the bit stays set
-and ERRQ_LOST counts that record. A pop in the same cycle makes room for one
+is empty, and ERRQ_POP on an empty queue does nothing. A pop acts in its access
+cycle, so the head registers and ERRQ_STATUS show the next record from the
+following cycle. Up to three records can arrive in one cycle, from the two
+partitions and from a failed launch, and they enter in that order. A record
+that finds the queue full is counted in ERRQ_LOST and sets the overflow bit,
+which stays set until it is cleared. When a record is lost in the cycle that
+the overflow bit is cleared, the bit stays set and ERRQ_LOST counts that
+record. A pop in the same cycle makes room for one
 arriving record.
 
 ``irq`` is high while IRQ_EN_NOT_EMPTY is set and the queue is not empty, or
@@ -678,6 +695,45 @@ reject every other write of a squashed store. A faulting store writes no lane
 at either rate. The warps of a CTA that wait at a barrier are released only
 once a killed warp of the CTA has drained, so a store of the killed warp that
 is still performed never lands after they leave the barrier.
+
+A record is in the error queue, as ERRQ_STATUS and ``irq`` show it, from the
+fourth cycle after the fault is seen. Except under the watchdog, the record
+also waits until the faulting instruction is the oldest of its warp, and is
+then in the queue from the third cycle after the retire record of the warp's
+previous instruction. Each partition takes one record per cycle, the lowest
+warp first, so a record is one cycle later for each record of a lower-numbered
+warp of its partition that is taken before it. Except under the watchdog, the
+record is in the queue no later than the cycle after the squashed retire
+record of the faulting instruction. The fault is seen as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Cycle in which the fault is seen
+   * - illegal encoding, register range, PC window, misaligned PC, fetch error
+     - the cycle of the instruction's issue record
+   * - barrier partial mask
+     - 4 cycles after the issue record of the BAR, at the earliest
+   * - convergence deadlock
+     - 7 cycles after the issue record of the instruction that made the
+       switch, at the earliest
+   * - barrier timeout
+     - BAR_TIMEOUT + 10 cycles after the issue record of the first BAR at the
+       barrier, at the earliest, for every warp that waits there
+   * - poisoned result
+     - 2 cycles after the poisoned result is transferred (at half rate, the
+       later half), at the earliest
+   * - watchdog
+     - WATCHDOG + 2 cycles after the latest of the warp's last issue record,
+       the last cycle in which it waited at a barrier, and the cycle after its
+       launch was accepted
+
+The control faults are seen later when the SIMT unit of the partition takes
+control operations of other warps first, one per cycle, and a poisoned result
+is seen later when it waits in write-back. The record of a failed launch is in
+the queue from the third cycle after the launch is accepted.
 
 Ordering where requests meet
 ----------------------------

@@ -84,7 +84,8 @@ Opcode  Name     Port   Format                                    Result per lan
 0x1d    IABS     alu    R1                                        absolute value (0x80000000 stays)
 0x1e    MOVHI    alu    DI                                        imm16 << 16
 0x1f    S2R      alu    d, a[22:20] selector, a[27:23] zero,      selector 0: lane index (0 to 31),
-                        a hint zero                               1: global warp number (0 to 47)
+                        a hint zero                               1: global warp number (0 to 47),
+                                                                  2 to 7: illegal encoding
 0x20    IADDI    alu    RI                                        a + imm
 0x22    ANDI     alu    RI                                        a & imm
 0x23    ORI      alu    RI                                        a | imm
@@ -321,8 +322,8 @@ or barriers, except that a younger control instruction that completed before
 the fault was seen keeps its effect. An EXIT that did so has counted its warp
 as ended at its CTA barrier. When several instructions of a warp fault, the
 oldest in program order names the trap, whatever the order in which the faults
-were seen. The error record {warp, CTA, PC, cause, lane mask} is queued once every older
-instruction has completed. A trapped warp never runs again.
+were seen. The error record {warp, CTA, PC, cause, lane mask} is queued once
+every older instruction has completed. A trapped warp never runs again.
 
 =====  ======================  ==============================================
 Code   Cause                   Raised when
@@ -347,9 +348,11 @@ Code   Cause                   Raised when
 =====  ======================  ==============================================
 
 A fault found by fetch or decode is taken when its instruction would issue. The
-record of a PC window, misaligned PC or fetch error names the faulting PC. The
-lane mask of a record is the faulting instruction's lane mask. For a fault found
-by fetch or decode, whose guard field cannot be trusted, it is the active mask.
+record of a PC window, misaligned PC or fetch error names the faulting PC. A PC
+that is both outside the window and misaligned traps with PC window. The lane
+mask of a record is the faulting instruction's lane mask. For a fault found by
+fetch or decode, whose guard field cannot be trusted, it is the active mask. A
+watchdog record carries the active mask.
 
 The watchdog counts the cycles in which a resident warp issues nothing while it
 is not waiting at a barrier and has not ended. It squashes every instruction of
