@@ -19,6 +19,7 @@ rtl/chk/orw_operand_chk.sv
 rtl/chk/orw_port_arb_chk.sv
 rtl/chk/orw_lsu_order_chk.sv
 rtl/chk/orw_warpctl_chk.sv
+rtl/chk/orw_trap_chk.sv
 rtl/chk/orw_partition_chk.sv
 rtl/chk/orw_port_arb_props.sv
 rtl/chk/orw_port_arb_sfu_props.sv

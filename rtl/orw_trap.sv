@@ -223,15 +223,16 @@ module orw_trap
   logic [QueueWidth:0] push_count;
   logic [$clog2(Sources+1)-1:0] lost_count;
 
-  // the pop is registered, so the apb address never reaches the queue write enables; the next
-  // access phase comes two cycles later and already sees the new head
+  // the pop is decoded in the setup phase, or in a wait state, and used in the access cycle that
+  // follows, whose address apb4 holds. This keeps the apb inputs off the queue write enables.
   logic queue_pop_request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_pop_request_q <= 1'b0;
     end else begin
-      queue_pop_request_q <= apb_write && apb_paddr == RegErrqPop;
+      queue_pop_request_q <= apb_psel && !(apb_penable && apb_pready) && apb_pwrite &&
+          apb_paddr == RegErrqPop && apb_pstrb == '1;
     end
   end
 

@@ -1,6 +1,6 @@
 TRAP_DIR := dv/unit/trap
 TRAP_BUILD := $(BUILD)/trap
-TRAP_SOURCES := rtl/orw_pkg.sv rtl/orw_trap.sv $(TRAP_DIR)/tb_trap.sv
+TRAP_SOURCES := rtl/orw_pkg.sv rtl/orw_trap.sv rtl/chk/orw_trap_chk.sv $(TRAP_DIR)/tb_trap.sv
 
 .PHONY: test-trap
 test-trap: $(TRAP_BUILD)/Vtb_trap
