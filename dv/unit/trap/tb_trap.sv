@@ -217,6 +217,77 @@ module tb_trap;
     if (queue_model.size() != 0) void'(queue_model.pop_front());
   endtask
 
+  // back-to-back writes to one register while records arrive in the cycles marked in arrivals.
+  // Cycle 2n is the setup and cycle 2n + 1 the access of write n.
+  logic irq_seen[9];
+
+  task automatic transfers_meet_records(logic [ApbAddrWidth-1:0] address,
+                                        logic [ApbDataWidth-1:0] data, int transfers,
+                                        logic [8:0] arrivals, logic [2:0] sources, int index,
+                                        logic [ApbDataWidth/8-1:0] strobe = 4'hF);
+    for (int c = 0; c <= 2 * transfers; c++) begin
+      apb_psel    = c < 2 * transfers;
+      apb_penable = apb_psel && c % 2 == 1;
+      apb_pwrite  = apb_psel;
+      apb_paddr   = address;
+      apb_pwdata  = data;
+      apb_pstrb   = strobe;
+      if (apb_penable && address == ErrqPopOffset && strobe == 4'hF && queue_model.size() != 0)
+        void'(queue_model.pop_front());
+
+      for (int p = 0; p < NumPartitions; p++) begin
+        sb_trap_event_valid[p] = arrivals[c] && sources[p];
+        sb_trap_event[p] = trap_event_for(2 * (index + c) + p);
+        if (sb_trap_event_valid[p]) model_push(partition_record(p, sb_trap_event[p]));
+      end
+      launch_error_valid = arrivals[c] && sources[2];
+      launch_error = launch_error_for(index + c);
+      if (launch_error_valid) model_push(launch_error);
+
+      #1;
+      irq_seen[c] = irq;
+      if (apb_penable && apb_pslverr != (strobe != 4'hF))
+        fail($sformatf("write of 0x%03h with strobes %h: error %b", address, strobe, apb_pslverr));
+      step();
+    end
+    sb_trap_event_valid = '0;
+    launch_error_valid  = 1'b0;
+    apb_pwrite          = 1'b0;
+  endtask
+
+  // 32 records without a loss
+  task automatic fill_queue(int index);
+    for (int n = 0; n < ErrorQueueDepth / 3; n++) post(3'b111, index + n);
+    post(3'b011, index + ErrorQueueDepth / 3);
+    step(2);
+  endtask
+
+  // empty queue with the overflow bit clear, whatever the design holds
+  task automatic restart_queue();
+    logic [ApbDataWidth-1:0] status;
+    apb_write(ErrqStatusOffset, 32'(1) << OverflowBit);
+    for (int n = 0; n <= ErrorQueueDepth; n++) begin
+      apb_read(ErrqStatusOffset, status);
+      if (status[5:0] == 0) break;
+      apb_write(ErrqPopOffset, '0);
+    end
+    queue_model.delete();
+    lost_model = 0;
+  endtask
+
+  task automatic expect_model(int held, int lost, string name);
+    if (queue_model.size() != held || lost_model != lost)
+      fail($sformatf(
+           "%s: model holds %0d, lost %0d, expected %0d and %0d",
+           name,
+           queue_model.size(),
+           lost_model,
+           held,
+           lost
+           ));
+    expect_queue(name);
+  endtask
+
   task automatic clear_pulses();
     for (int w = 0; w < NumWarps; w++) begin
       pulses[w]     = 0;
@@ -433,6 +504,84 @@ module tb_trap;
     expect_queue("overflow cleared");
     if (irq) fail("irq after the overflow bit was cleared");
     apb_write(CtrlOffset, 32'h1);
+
+    // a pop makes room for a record arriving in its access cycle
+    fill_queue(20);
+    expect_model(32, 0, "full before a pop");
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000010, 3'b001, 40);
+    step(2);
+    expect_model(32, 0, "record in the access cycle of a pop");
+
+    // a pop one cycle ahead of the record
+    restart_queue();
+    fill_queue(20);
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000100, 3'b100, 50);
+    step(2);
+    expect_model(32, 0, "record in the cycle after a pop");
+
+    // two pops back to back, a record in each access cycle
+    restart_queue();
+    fill_queue(20);
+    transfers_meet_records(ErrqPopOffset, '0, 2, 9'b000001010, 3'b010, 60);
+    step(2);
+    expect_model(32, 0, "records in the access cycles of two pops");
+
+    // two records in the access cycle, room for one
+    restart_queue();
+    fill_queue(20);
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000010, 3'b011, 70);
+    step(2);
+    expect_model(32, 1, "two records in the access cycle of a pop");
+
+    // a record in the setup cycle finds the queue still full
+    restart_queue();
+    fill_queue(20);
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000001, 3'b100, 80);
+    step(2);
+    expect_model(31, 1, "record in the setup cycle of a pop");
+
+    // a pop with partial strobes is refused and removes nothing
+    restart_queue();
+    fill_queue(20);
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000010, 3'b010, 90, 4'h3);
+    step(2);
+    expect_model(32, 1, "refused pop");
+
+    // a pop of an empty queue leaves a record of the same cycle
+    restart_queue();
+    transfers_meet_records(ErrqPopOffset, '0, 1, 9'b000000010, 3'b100, 100);
+    step(2);
+    expect_model(1, 0, "record in the access cycle of a pop of an empty queue");
+
+    // irq falls in the cycle after the pop that empties the queue
+    restart_queue();
+    post(3'b001, 110);
+    apb_write(CtrlOffset, 32'h5);
+    step();
+    transfers_meet_records(ErrqPopOffset, '0, 1, '0, '0, 0);
+    if (!irq_seen[0] || !irq_seen[1] || irq_seen[2])
+      fail($sformatf(
+           "pop of the last record: irq %b, %b, %b in the setup, access and next cycle",
+           irq_seen[0],
+           irq_seen[1],
+           irq_seen[2]
+           ));
+    expect_model(0, 0, "irq after the last pop");
+
+    // the same timing for a write that clears IRQ_EN_NOT_EMPTY
+    restart_queue();
+    post(3'b010, 120);
+    apb_write(CtrlOffset, 32'h5);
+    step();
+    transfers_meet_records(CtrlOffset, 32'h1, 1, '0, '0, 0);
+    if (!irq_seen[0] || !irq_seen[1] || irq_seen[2])
+      fail($sformatf(
+           "irq enable cleared: irq %b, %b, %b in the setup, access and next cycle",
+           irq_seen[0],
+           irq_seen[1],
+           irq_seen[2]
+           ));
+    restart_queue();
 
     // watchdog pulses of two warps in one cycle, in one partition and in both
     apb_write(WatchdogOffset, 20);
