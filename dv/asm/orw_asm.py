@@ -87,7 +87,8 @@ SPECIAL_REGS = {"LANEID": 0, "WARPID": 1}
 CONVERGENCE_BARRIERS = 16
 # a BSYNC or YIELD can hand the warp to other threads, so the next instruction the warp runs is unknown
 FLOW_BREAK = {"BRA", "BRX", "BSYNC", "EXIT", "YIELD"}
-LAUNCH_KEYS = {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join"}
+LAUNCH_KEYS = {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join",
+               "watchdog"}
 
 
 class AsmError(Exception):

@@ -307,6 +307,9 @@ class Harness {
   void sample_dispatch(int kind, int partition, bool valid, bool ready, const uint32_t *payload);
   void sample_result(int kind, int partition, bool valid, bool ready);
   void drive_launch();
+  bool watchdog_written(const Launch &launch);
+  void check_no_warp();
+  void check_timing_expectations();
   void sample_launch_exit();
   void drive_apb();
   void sample_apb();
@@ -323,7 +326,7 @@ class Harness {
   }
   void settle_fault(WarpTrack &track, const Inflight &fault);
   // the watchdog pulse of a warp that issues nothing more, c + WATCHDOG + 2 after its last issue c
-  uint64_t watchdog_pulse(uint32_t warp) const { return warps_[warp].last_issue_cycle + workload_.watchdog + 2; }
+  uint64_t watchdog_pulse(uint32_t warp) const { return warps_[warp].last_issue_cycle + watchdog_register_ + 2; }
   void check_watchdog_meets();
   void check_squashed_exit(uint32_t warp, WarpTrack &track);
   void on_sfu_issue(const Inflight &record, WarpTrack &track);
@@ -408,6 +411,17 @@ class Harness {
   uint32_t exits_ = 0;
   uint32_t expected_exits_ = 0;
   bool configured_ = false;
+
+  // WATCHDOG as last written, and the write that a launch waits for
+  uint32_t watchdog_register_ = 0;
+  uint32_t watchdog_pending_ = 0;
+  bool watchdog_busy_ = false;
+  size_t watchdog_launch_ = ~size_t{0};
+
+  // first cycle of the present stretch with no warp of the partition resident, and the stall records checked
+  uint64_t empty_since_[kPartitions] = {kNever, kNever};
+  bool empty_failed_[kPartitions] = {};
+  uint64_t empty_records_ = 0, empty_mismatches_ = 0, empty_stretches_failed_ = 0;
 
   // apb
   struct ApbRequest {
@@ -558,7 +572,7 @@ class Harness {
 
 constexpr int kApbConfig = 1, kApbStatus = 2, kApbInfo = 3, kApbPc = 4, kApbMask = 5, kApbPop = 6, kApbCounter = 7,
               kApbIdCheck = 8, kApbZeroCheck = 9, kApbInvalidate = 10, kApbWindowStart = 11, kApbWindowEnd = 12,
-              kApbQuantumWrite = 13;
+              kApbQuantumWrite = 13, kApbWatchdogWrite = 14;
 
 void Harness::apb_queue(bool write, uint32_t addr, uint32_t data, int tag) { apb_queue_.push_back({write, addr, data, tag}); }
 
@@ -616,6 +630,7 @@ void Harness::configure(bool rfc) {
   apb_queue(true, kApbCodeBase, workload_.code_base, kApbConfig);
   apb_queue(true, kApbCodeLimit, workload_.code_limit, kApbConfig);
   apb_queue(true, kApbWatchdog, workload_.watchdog, kApbConfig);
+  watchdog_register_ = workload_.watchdog;
   apb_queue(true, kApbBarTimeout, workload_.barrier_timeout, kApbConfig);
   if (options.probe.quantum >= 0)
     apb_queue(true, kApbQuantum, static_cast<uint32_t>(options.probe.quantum), kApbConfig);
@@ -662,6 +677,12 @@ void Harness::restart() {
   std::fill(std::begin(slot_busy_), std::end(slot_busy_), false);
   launched_ = exits_ = expected_exits_ = 0;
   configured_ = false;
+  watchdog_busy_ = false;
+  watchdog_launch_ = ~size_t{0};
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    empty_since_[partition] = kNever;
+    empty_failed_[partition] = false;
+  }
   apb_queue_.clear();
   apb_phase_ = 0;
   draining_ = false;
@@ -1087,7 +1108,7 @@ void Harness::sample_dispatch(int unit, int partition, bool valid, bool ready, c
   const bool watched = (workload_.timing_traps >> kCauseWatchdog & 1u) && !options.containment &&
                        track.last_opcode != kBar && track.last_opcode != kExit;
   if (unit == 5 && watched) {
-    const uint64_t pulse = track.last_issue_cycle + workload_.watchdog + 2;
+    const uint64_t pulse = track.last_issue_cycle + watchdog_register_ + 2;
     const bool high_of_presented = half == 1 && record->half_dispatched[0];
     if (valid_since_[unit] > pulse && !high_of_presented)
       fail("warp %u seq %u: %s presented in cycle %llu, after the watchdog pulse of cycle %llu", warp, record->seq,
@@ -1958,7 +1979,7 @@ void Harness::drive_launch() {
     const bool wait = workload_.serial && !launch.join &&
                       (invalidate_pending_ || std::any_of(std::begin(slot_busy_), std::end(slot_busy_),
                                                           [](bool busy) { return busy; }));
-    if ((free || launch.force) && !wait) {
+    if ((free || launch.force) && !wait && watchdog_written(launch)) {
       launch_valid_ = true;
       set_bits(top_->launch, launch_bits::kWarp, 6, launch.warp);
       set_bits(top_->launch, launch_bits::kCta, 16, launch.cta);
@@ -1973,6 +1994,16 @@ void Harness::drive_launch() {
   top_->launch_valid = launch_valid_;
   exit_ready_ = !stall();
   top_->exit_ready = exit_ready_;
+}
+
+bool Harness::watchdog_written(const Launch &launch) {
+  if (launch.watchdog < 0 || watchdog_launch_ == next_launch_) return true;
+  if (!watchdog_busy_ && std::none_of(std::begin(slot_busy_), std::end(slot_busy_), [](bool busy) { return busy; })) {
+    watchdog_busy_ = true;
+    watchdog_pending_ = static_cast<uint32_t>(launch.watchdog);
+    apb_queue(true, kApbWatchdog, watchdog_pending_, kApbWatchdogWrite);
+  }
+  return false;
 }
 
 void Harness::sample_launch_exit() {
@@ -2172,6 +2203,11 @@ void Harness::on_apb_done(const ApbRequestView &request, uint32_t data, bool err
       std::printf("yield quantum: %08x written at cycle %llu%s\n", quantum_pending_.first,
                   static_cast<unsigned long long>(cycle - run_start_), quantum_pending_.second ? " (mid-run)" : "");
       break;
+    case kApbWatchdogWrite:
+      watchdog_register_ = watchdog_pending_;
+      watchdog_busy_ = false;
+      watchdog_launch_ = next_launch_;
+      break;
     case kApbWindowStart: window_counters_[0][request.addr] = data; break;
     case kApbWindowEnd: window_counters_[1][request.addr] = data; break;
     case kApbInvalidate:
@@ -2294,6 +2330,36 @@ void Harness::check_handshakes() {
       cycle - sfu_dispatch_cycle_ < occupancy)
     fail("sfu_dispatch_valid raised %llu cycles after the last SFU dispatch",
          static_cast<unsigned long long>(cycle - sfu_dispatch_cycle_));
+}
+
+// A stall record describes the pick of two cycles before, so it must read NoWarp from the third cycle of a
+// stretch with no warp of its partition resident. The stretch starts in the cycle after an exit record is
+// accepted and ends with the cycle of the next launch, and the first cycle after reset is left out. Only
+// the first stretch that breaks the rule is an error, so that the run goes on, and the others are counted.
+void Harness::check_no_warp() {
+  for (int partition = 0; partition < kPartitions; ++partition) {
+    const bool *first = slot_busy_ + partition * kWarpsPerPartition;
+    if (cycle <= release_cycle_ || std::any_of(first, first + kWarpsPerPartition, [](bool busy) { return busy; })) {
+      empty_since_[partition] = kNever;
+      empty_failed_[partition] = false;
+      continue;
+    }
+    if (empty_since_[partition] == kNever) empty_since_[partition] = cycle;
+    if (cycle < empty_since_[partition] + kPickToIssue) continue;
+
+    const bool issued = top_->trace_issue_valid >> partition & 1u;
+    const bool stalled = top_->trace_stall_valid >> partition & 1u;
+    const uint32_t reason = top_->trace_stall >> (3 * partition) & 7u;
+    ++empty_records_;
+    if (!issued && stalled && reason == 0) continue;
+    ++empty_mismatches_;
+    if (empty_failed_[partition]) continue;
+    if (!empty_stretches_failed_++)
+      fail("partition %d: no warp resident since cycle %llu, and the trace shows issue %d, stall %d, reason %u (%s)",
+           partition, static_cast<unsigned long long>(empty_since_[partition]), issued, stalled, reason,
+           kStallNames[reason]);
+    empty_failed_[partition] = true;
+  }
 }
 
 // containment: relaunch good groups as they finish and fuzzed warps once their records are drained
@@ -2542,6 +2608,7 @@ void Harness::drive() {
 void Harness::sample() {
   probes_.sample(*top_, cycle);
   check_handshakes();
+  if (workload_.check_no_warp) check_no_warp();
   sample_warp_done();
   if (blocking_.counting()) sample_window();
   sample_trace();
@@ -2641,6 +2708,12 @@ void Harness::final_checks() {
          cause_name(static_cast<uint8_t>(seen.cause)), seen.pc, seen.mask);
   }
   check_watchdog_meets();
+  check_timing_expectations();
+  if (workload_.check_no_warp)
+    std::printf("checks: %llu stall records of partitions with no warp resident, %llu of them not NoWarp, in %llu "
+                "stretches\n", static_cast<unsigned long long>(empty_records_),
+                static_cast<unsigned long long>(empty_mismatches_),
+                static_cast<unsigned long long>(empty_stretches_failed_));
   for (const auto &expect : workload_.expect_mem) {
     const auto found = memory_.find(expect.addr);
     const uint32_t value = found == memory_.end() ? 0u : found->second;
@@ -2653,6 +2726,25 @@ void Harness::final_checks() {
     track.unperformed_stores.clear();
   }
   check_memory();
+}
+
+// the model has no timing traps, so their expected records are looked up in the error queue
+void Harness::check_timing_expectations() {
+  for (const auto &expect : workload_.expect_traps) {
+    if (!(workload_.timing_traps >> expect.cause & 1u)) continue;
+    bool found = false;
+    for (const auto &seen : design_traps_) {
+      if (seen.warp != expect.warp || seen.cause != expect.cause) continue;
+      if (!expect.pc_valid || seen.pc == expect.pc)
+        found = true;
+      else
+        std::printf("warp %u %s record names pc %08x\n", seen.warp, cause_name(static_cast<uint8_t>(seen.cause)),
+                    seen.pc);
+    }
+    if (!found)
+      fail("expected %s record of warp %u at pc %08x not in the error queue",
+           cause_name(static_cast<uint8_t>(expect.cause)), expect.warp, expect.pc);
+  }
 }
 
 void Harness::note_arrivals(uint32_t total) {

@@ -7,6 +7,7 @@ namespace orw {
 int check_expectations(const Workload &workload, const Model &model) {
   int failures = 0;
   for (const auto &expect : workload.expect_traps) {
+    if (workload.timing_traps >> expect.cause & 1u) continue;
     bool found = false;
     for (const auto &record : model.traps) {
       if (record.warp == expect.warp && record.cause == expect.cause && (!expect.pc_valid || record.pc == expect.pc))

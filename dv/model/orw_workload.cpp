@@ -36,14 +36,15 @@ bool parse_fields(std::istringstream &line, std::map<std::string, uint32_t> *fie
 // a key that no record of its kind reads is an error, so that a misspelt option cannot pass unnoticed
 bool check_keys(const std::string &kind, const std::map<std::string, uint32_t> &fields, std::string *error) {
   static const std::map<std::string, std::set<std::string>> kKeys = {
-      {"launch", {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join"}},
+      {"launch", {"warp", "count", "cta", "barrier", "cta_warps", "entry", "mask", "regs", "reg_base", "force", "join",
+                  "watchdog"}},
       {"config",
        {"code_base", "code_limit", "rfc", "watchdog", "bar_timeout", "timing_traps", "port_bound",
         "expect_evictions", "lsu_min", "lsu_max", "expect_sfu_corner", "expect_sfu_corner_half", "expect_timing",
         "expect_sfu_drop", "stall", "fetch_min", "fetch_max", "serial", "aim", "aim_sfu", "discard_latency",
         "lsu_hold", "lsu_hold_warp", "lsu_hold_access", "expect_withdraw", "tables", "check_memory",
         "yield_quantum", "quantum_write_at", "quantum_write_value", "kill_warp", "kill_label", "kill_delay",
-        "trap_within"}},
+        "trap_within", "check_no_warp"}},
       {"window", {"warp", "base", "limit"}},
       {"fetch_error", {"base", "limit"}},
       {"expect_trap", {"warp", "cause", "pc"}},
@@ -102,6 +103,7 @@ bool apply_config(std::map<std::string, uint32_t> &fields, Workload *workload, s
   workload->expect_sfu_corner_half =
       get(fields, "expect_sfu_corner_half", workload->expect_sfu_corner_half) != 0;
   workload->expect_timing = get(fields, "expect_timing", workload->expect_timing) != 0;
+  workload->check_no_warp = get(fields, "check_no_warp", workload->check_no_warp) != 0;
   workload->expect_sfu_drop = get(fields, "expect_sfu_drop", workload->expect_sfu_drop) != 0;
   if (fields.count("stall")) workload->stall_percent = static_cast<int>(fields["stall"]);
   workload->fetch_min = get(fields, "fetch_min", workload->fetch_min);
@@ -210,6 +212,7 @@ bool load_image(const std::string &path, Workload *workload, std::string *error,
         }
         launch.force = get(fields, "force", 0) != 0;
         launch.join = get(fields, "join", 0) != 0;
+        if (fields.count("watchdog")) launch.watchdog = fields["watchdog"];
         workload->launches.push_back(launch);
       }
     } else if (kind == "config") {

@@ -38,6 +38,8 @@ struct Launch {
   bool force = false;
   // launched beside the previous launch instead of after its exit, where launches are serial
   bool join = false;
+  // WATCHDOG is written with this value before the launch, once no warp is resident, or -1
+  int64_t watchdog = -1;
 };
 
 struct Window {
@@ -50,6 +52,8 @@ struct AddressRange {
   uint32_t limit = 0;
 };
 
+// an expected trap of a timing cause (a bit of timing_traps) is checked against the error records of the
+// design, because the model has no cycles
 struct ExpectTrap {
   uint32_t warp = 0;
   uint32_t cause = 0;
@@ -139,6 +143,9 @@ struct Workload {
   bool expect_sfu_corner_half = false;
   // every warp that is not expected to exit cleanly must end in one of the timing traps
   bool expect_timing = false;
+  // every stall record of a partition whose pick and select fell in cycles with no warp of the partition
+  // resident must read NoWarp
+  bool check_no_warp = false;
   // at half rate the run must withdraw a squashed SFU instruction after it reached its collector
   bool expect_sfu_drop = false;
   // random stall percentage of the harness's handshakes, or -1 for the command line's
