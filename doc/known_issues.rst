@@ -681,3 +681,25 @@ two such rows.
        the proof of the half-rate synthesized netlist of an earlier version of ``orw_wb`` with
        eight, most of them warp state read by a warp number past its 24 entries, gave no answer
        after 20 minutes.
+   * - ``dv-top-healthy_after_traps``
+     - Warps that trapped keep taking scheduler time in their partition after their exit records
+       are accepted. The other 23 warps of the healthy warp's partition, launched one after another,
+       should trap on their first word, but from the tenth on each waits longer than the watchdog
+       limit of 2,000 cycles for that first issue and is trapped by the watchdog. The healthy warp, run
+       again alone, is trapped by the watchdog before its first issue, and while its partition holds
+       no warp the stall trace reads Other (7) instead of NoWarp.
+   * - ``dv-top-healthy_after_traps-half``
+     - As ``dv-top-healthy_after_traps``, at half rate.
+   * - ``dv-top-healthy_beside_traps``
+     - Warps that trapped keep taking scheduler time after their exit records are accepted (see
+       ``dv-top-healthy_after_traps``). With the 23 trapped warps of its partition gone, the healthy
+       warp waits longer than the watchdog limit of 2,000 cycles and is trapped by the watchdog in
+       both partitions.
+   * - ``dv-top-healthy_beside_traps-half``
+     - As ``dv-top-healthy_beside_traps``, at half rate.
+   * - ``dv-top-watchdog_launch_pc``
+     - With WATCHDOG at 0 or 1 a warp is trapped by the watchdog before its first issue, and its
+       record names the PC that its slot last fetched for an earlier warp (0x001000a0 here), or 0 in
+       a slot unused since reset, instead of the start PC.
+   * - ``dv-top-watchdog_launch_pc-half``
+     - As ``dv-top-watchdog_launch_pc``, at half rate.

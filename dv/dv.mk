@@ -276,6 +276,16 @@ $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED))): dv-top-%-half: $(D
 
 TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_STORE_DIRECTED)))
 
+# a healthy warp beside warps that trap and leave, and watchdog records of warps that never issued, at half rate
+DV_LEAVE_DIRECTED := healthy_after_traps healthy_beside_traps watchdog_launch_pc
+
+.PHONY: $(addsuffix -half,$(addprefix dv-top-,$(DV_LEAVE_DIRECTED)))
+
+$(addsuffix -half,$(addprefix dv-top-,$(DV_LEAVE_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
+	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
+
+TESTS += $(addsuffix -half,$(addprefix dv-top-,$(DV_LEAVE_DIRECTED)))
+
 # a reset while a warp's accesses are discarded after a poisoned answer, placed by the harness in that state,
 # with the next launch in the first cycle after it
 dv-top-reset_discard: $(DV_SIM_FULL) $(DV_BUILD)/reset_discard.img
