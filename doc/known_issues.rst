@@ -681,3 +681,20 @@ two such rows.
        the proof of the half-rate synthesized netlist of an earlier version of ``orw_wb`` with
        eight, most of them warp state read by a warp number past its 24 entries, gave no answer
        after 20 minutes.
+   * - ``dv-top-pc_limit_pair``
+     - A warp that reaches a CODE_LIMIT on the second word of a 16-byte pair, from the first word
+       of that pair, issues the word at the limit and retires it unsquashed instead of trapping
+       with PC window there (Instruction set specification, Traps). The test places the limit at
+       0x00300688 and reaches it from a start and by a branch at 0x00300680, in both partitions,
+       and launches each of these slots again after its exit with no invalidation between, so
+       that the second run can find its lines in the L0 cache. Both runs end by the EXIT at the
+       limit. The same program with the limit on the first word of a pair
+       (``dv-top-pc_limit_line``) passes.
+   * - ``dv-top-pc_limit_pair-half``
+     - The fault of ``dv-top-pc_limit_pair`` in the half-rate variant.
+   * - ``dv-top-pc_limit_pair_end``
+     - The fault of ``dv-top-pc_limit_pair`` with the limit on the last pair of a line
+       (0x00300EB8). Warps started at 0x00300EB0 escape the trap at both rates, and one started at
+       0x00300E90 at full rate.
+   * - ``dv-top-pc_limit_pair_end-half``
+     - The fault of ``dv-top-pc_limit_pair_end`` in the half-rate variant.

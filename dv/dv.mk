@@ -120,10 +120,11 @@ $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
-# a kill that follows the exit event of its warp, and the group switches of the control flow
+# a kill that follows the exit event of its warp, the group switches of the control flow, and the limits of the
+# code window
 DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_ifelse \
   branch_uniform brx_unique brx_misaligned bsync_pass exit_release deadlock yield_pair bsync_pair quantum_write \
-  kill_select trap_select
+  kill_select trap_select pc_limit_pair pc_limit_pair_end pc_limit_line
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
