@@ -698,3 +698,15 @@ two such rows.
        0x00300E90 at full rate.
    * - ``dv-top-pc_limit_pair_end-half``
      - The fault of ``dv-top-pc_limit_pair_end`` in the half-rate variant.
+   * - ``dv-top-queue_pop``
+     - An ERRQ_POP write acts a cycle after its access cycle. A record that reaches a full queue in
+       the access cycle of a pop is lost (31 records held, ERRQ_LOST 1, overflow set), where the
+       Interface specification (Register block) has the pop make room for it, and irq falls in
+       the second cycle after the access cycle of a pop that empties the queue instead of the
+       first. A pop one cycle earlier keeps the record, and an overflow clear in the arrival
+       cycle behaves as specified. The specification does not give the cycle in which the record
+       of a failed launch reaches the queue, so the test takes it as the cycle before irq rises
+       (with IRQ_EN_OVERFLOW set at a full queue), which is two cycles after the launch handshake,
+       and places the pop from three cycles before it to three after.
+   * - ``dv-top-queue_pop-half``
+     - The fault of ``dv-top-queue_pop`` in the half-rate variant.

@@ -59,7 +59,8 @@ DV_CONTAIN_CYCLES := 100000
 
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
   dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_PLAIN)) dv-top-containment dv-top-containment-full \
-  dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+  dv-top-regs dv-top-regs-half dv-top-queue_pop dv-top-queue_pop-half dv-top-first-launch dv-top-reset-eager \
+  dv-top-targets
 
 $(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
 	@mkdir -p $(DV_BUILD)
@@ -169,6 +170,13 @@ dv-top-regs: $(DV_SIM_FULL)
 dv-top-regs-half: $(DV_SIM_HALF)
 	$(DV_SIM_HALF) --regs $(DV_COV)
 
+# ERRQ_POP placed cycle by cycle around a record that reaches a full queue, and irq after a pop
+dv-top-queue_pop: $(DV_SIM_FULL)
+	$(DV_SIM_FULL) --queue-pop $(DV_COV)
+
+dv-top-queue_pop-half: $(DV_SIM_HALF)
+	$(DV_SIM_HALF) --queue-pop $(DV_COV)
+
 # a launch handshake in the first cycle after reset, which the interface allows on every port
 dv-top-first-launch: $(DV_SIM_FULL)
 	$(DV_SIM_FULL) --first-launch $(DV_COV)
@@ -197,7 +205,8 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 	  $(DV_BUILD)/targets_rfc_0.log || status=1; \
 	exit $$status
 
-TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-queue_pop dv-top-queue_pop-half dv-top-first-launch \
+  dv-top-reset-eager dv-top-targets
 
 # issue, operand and wake-up budgets of one dependent chain per partition, with the RFC on and off
 dv-top-latency: $(DV_SIM_FULL) $(DV_BUILD)/latency_chain.img

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <deque>
 #include <type_traits>
+#include <vector>
 
 #include "Vorw_top.h"
 #include "orw_ports.h"
@@ -24,6 +25,16 @@ struct Access {
   bool error = false;
 };
 
+// a failed launch and an APB write placed in chosen cycles, counted from the first cycle of the run
+struct Timeline {
+  int launch = -1;
+  uint32_t launch_index = 0;
+  int access = -1;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  int cycles = 24;
+};
+
 struct RwRegister {
   uint32_t addr;
   uint32_t reset;
@@ -40,8 +51,8 @@ constexpr RwRegister kRwRegisters[] = {
 
 class RegisterTest {
  public:
-  RegisterTest(Vorw_top *top, bool half_rate, bool first_launch)
-      : top_(top), half_rate_(half_rate), first_launch_(first_launch) {}
+  RegisterTest(Vorw_top *top, bool half_rate, bool first_launch, bool queue_pop = false)
+      : top_(top), half_rate_(half_rate), first_launch_(first_launch), queue_pop_(queue_pop) {}
   int run();
 
  private:
@@ -55,16 +66,23 @@ class RegisterTest {
   void expect(uint32_t addr, uint32_t mask, uint32_t value, const char *what);
   void failed_launch(uint32_t index);
   void set_failed_launch(uint32_t index);
+  std::vector<bool> run_timeline(const Timeline &timeline);
+  void fill_queue();
+  void drain_queue();
+  int measure_arrival(uint32_t ctrl, const char *what);
 
   void reset_values();
   void read_write();
   void slave_errors();
   void error_queue();
   void counter_clear();
+  void queue_pop();
+  void pop_irq();
 
   Vorw_top *top_;
   bool half_rate_;
   bool first_launch_;
+  bool queue_pop_;
   int failures_ = 0;
   uint64_t cycle_ = 0;
   uint64_t release_cycle_ = 0;
@@ -191,6 +209,71 @@ void RegisterTest::set_failed_launch(uint32_t index) {
   set_bits(top_->launch, kMask, 32, 0x80000000u | index);
   set_bits(top_->launch, kRegBase, 10, 0);
   set_bits(top_->launch, kRegCount, 9, 0);
+}
+
+std::vector<bool> RegisterTest::run_timeline(const Timeline &timeline) {
+  std::vector<bool> irq;
+  for (int step = 0; step < timeline.cycles; ++step) {
+    if (step == timeline.launch) set_failed_launch(timeline.launch_index);
+    const bool selected = timeline.access > 0 && (step == timeline.access - 1 || step == timeline.access);
+    top_->apb_psel = selected;
+    top_->apb_penable = step == timeline.access;
+    top_->apb_pwrite = 1;
+    top_->apb_paddr = static_cast<std::remove_reference_t<decltype(top_->apb_paddr)>>(timeline.addr);
+    top_->apb_pwdata = timeline.data;
+    top_->apb_pstrb = 0xF;
+    top_->clk = 0;
+    top_->eval();
+    if (step == timeline.launch && !top_->launch_ready) fail("launch %u not accepted in its cycle", timeline.launch_index);
+    if (step == timeline.access && (!top_->apb_pready || top_->apb_pslverr))
+      fail("write of %03x: pready %d pslverr %d in its access cycle", timeline.addr, top_->apb_pready, top_->apb_pslverr);
+    irq.push_back(top_->irq);
+    tick();
+    top_->launch_valid = 0;
+  }
+  top_->apb_psel = 0;
+  top_->apb_penable = 0;
+  return irq;
+}
+
+void RegisterTest::fill_queue() {
+  for (uint32_t index = 0; index < 32; ++index) failed_launch(index);
+  for (int wait = 0; wait < 20; ++wait) tick();
+  expect(ORW_ERRQ_STATUS, 0x13Fu, 32u, "queue filled with 32 records");
+  expect(ORW_ERRQ_LOST, 0xFFFFFFFFu, 0, "queue filled with 32 records");
+}
+
+void RegisterTest::drain_queue() {
+  write(ORW_ERRQ_STATUS, ORW_ERRQ_STATUS_OVERFLOW);
+  for (int pops = 0; pops < 40 && (read(ORW_ERRQ_STATUS) & 0x3Fu); ++pops) write(ORW_ERRQ_POP, 0);
+  expect(ORW_ERRQ_STATUS, 0x13Fu, 0, "drained queue");
+}
+
+// The cycle in which a record reaches the queue is taken from irq, which is high from the next cycle on. The
+// result counts cycles from the launch handshake, or is -1.
+int RegisterTest::measure_arrival(uint32_t ctrl, const char *what) {
+  write(ORW_CTRL, ctrl);
+  if (top_->irq) fail("%s: irq is high before the launch", what);
+  Timeline timeline;
+  timeline.launch = 2;
+  timeline.launch_index = 90;
+  const std::vector<bool> irq = run_timeline(timeline);
+  int rise = -1;
+  for (int step = 0; step < static_cast<int>(irq.size()) && rise < 0; ++step)
+    if (irq[step]) rise = step;
+  if (rise < 0) {
+    fail("%s: irq never rose after a failed launch", what);
+    return -1;
+  }
+  if (rise <= timeline.launch) fail("%s: irq rose in cycle %d, before the launch of cycle %d was taken", what, rise, timeline.launch);
+  for (int step = rise; step < static_cast<int>(irq.size()); ++step) {
+    if (!irq[step]) {
+      fail("%s: irq fell in cycle %d without an access", what, step);
+      break;
+    }
+  }
+  write(ORW_CTRL, ORW_CTRL_RFC_EN);
+  return rise - 1 - timeline.launch;
 }
 
 void RegisterTest::reset_values() {
@@ -340,6 +423,118 @@ void RegisterTest::counter_clear() {
     expect(addr, 0xFFFFFFFFu, 0, "counter after COUNTER_CLEAR");
 }
 
+// The arrival cycle of a launch-error record is not specified, so it is measured through irq. The overflow clear
+// is swept across the same cycle to confirm the measurement, because its outcome there is specified as well.
+void RegisterTest::queue_pop() {
+  const int empty_arrival = measure_arrival(ORW_CTRL_RFC_EN | ORW_CTRL_IRQ_EN_NOT_EMPTY, "empty queue");
+  drain_queue();
+  fill_queue();
+  const int full_arrival = measure_arrival(ORW_CTRL_RFC_EN | ORW_CTRL_IRQ_EN_OVERFLOW, "full queue");
+  expect(ORW_ERRQ_STATUS, 0x13Fu, ORW_ERRQ_STATUS_OVERFLOW | 32u, "record lost at a full queue");
+  expect(ORW_ERRQ_LOST, 0xFFFFFFFFu, 1, "record lost at a full queue");
+  drain_queue();
+  std::printf("record arrival: %d cycles after the launch cycle at an empty queue, %d at a full queue\n", empty_arrival,
+              full_arrival);
+  if (full_arrival < 0) return;
+
+  // pop swept across the arrival
+  constexpr int kLaunchStep = 4;
+  const int arrival = kLaunchStep + full_arrival;
+  for (int offset = -3; offset <= 3; ++offset) {
+    const bool kept = offset <= 0;
+    const uint32_t index = 100u + static_cast<uint32_t>(offset + 3);
+    fill_queue();
+    write(ORW_CTRL, ORW_CTRL_RFC_EN | ORW_CTRL_IRQ_EN_OVERFLOW);
+    Timeline timeline;
+    timeline.launch = kLaunchStep;
+    timeline.launch_index = index;
+    timeline.access = arrival + offset;
+    timeline.addr = ORW_ERRQ_POP;
+    const std::vector<bool> irq = run_timeline(timeline);
+    for (int step = 0; step < static_cast<int>(irq.size()); ++step) {
+      const bool high = !kept && step > arrival;
+      if (irq[step] != high) {
+        fail("pop at arrival %+d: irq %d in cycle %d of the run, arrival in cycle %d", offset, static_cast<int>(irq[step]),
+             step, arrival);
+        break;
+      }
+    }
+    const uint32_t status = read(ORW_ERRQ_STATUS);
+    const uint32_t lost = read(ORW_ERRQ_LOST);
+    std::printf("pop at arrival %+d: %u held, %u lost, overflow %u\n", offset, status & 0x3Fu, lost, status >> 8 & 1u);
+    if ((status & 0x13Fu) != (kept ? 32u : ORW_ERRQ_STATUS_OVERFLOW | 31u) || lost != (kept ? 0u : 1u))
+      fail("pop at arrival %+d: status %08x and ERRQ_LOST %u, expected %u held, %u lost", offset, status, lost,
+           kept ? 32u : 31u, kept ? 0u : 1u);
+
+    // the kept record is the tail
+    if (kept && (status & 0x3Fu) == 32u) {
+      for (int pops = 0; pops < 31; ++pops) write(ORW_ERRQ_POP, 0);
+      expect(ORW_ERRQ_PC, 0xFFFFFFFFu, 0x2000u + 8u * index, "record kept by the pop");
+    }
+    write(ORW_CTRL, ORW_CTRL_RFC_EN);
+    drain_queue();
+  }
+
+  // overflow clear swept across the arrival
+  for (int offset = -1; offset <= 1; ++offset) {
+    const bool counted = offset <= 0;
+    fill_queue();
+    Timeline timeline;
+    timeline.launch = kLaunchStep;
+    timeline.launch_index = 110;
+    timeline.access = arrival + offset;
+    timeline.addr = ORW_ERRQ_STATUS;
+    timeline.data = ORW_ERRQ_STATUS_OVERFLOW;
+    run_timeline(timeline);
+    const uint32_t status = read(ORW_ERRQ_STATUS);
+    const uint32_t lost = read(ORW_ERRQ_LOST);
+    std::printf("clear at arrival %+d: %u held, %u lost, overflow %u\n", offset, status & 0x3Fu, lost, status >> 8 & 1u);
+    if ((status & 0x13Fu) != (counted ? ORW_ERRQ_STATUS_OVERFLOW | 32u : 32u) || lost != (counted ? 1u : 0u))
+      fail("clear at arrival %+d: status %08x and ERRQ_LOST %u, expected overflow %d and %u lost", offset, status, lost,
+           counted, counted ? 1u : 0u);
+    drain_queue();
+  }
+}
+
+// irq falls in the cycle after the access cycle that empties the queue, as after a CTRL write that
+// clears the enable
+void RegisterTest::pop_irq() {
+  struct Case {
+    uint32_t records;
+    uint32_t addr;
+    uint32_t data;
+    bool falls;
+    const char *what;
+  };
+  constexpr Case kCases[] = {
+      {1, ORW_ERRQ_POP, 0, true, "pop of the last record"},
+      {2, ORW_ERRQ_POP, 0, false, "pop with a record left"},
+      {1, ORW_CTRL, ORW_CTRL_RFC_EN, true, "CTRL write clearing IRQ_EN_NOT_EMPTY"},
+  };
+  constexpr int kAccessStep = 3;
+  for (const Case &item : kCases) {
+    write(ORW_CTRL, ORW_CTRL_RFC_EN | ORW_CTRL_IRQ_EN_NOT_EMPTY);
+    for (uint32_t index = 0; index < item.records; ++index) failed_launch(index);
+    for (int wait = 0; wait < 20; ++wait) tick();
+    expect(ORW_ERRQ_STATUS, 0x13Fu, item.records, item.what);
+    Timeline timeline;
+    timeline.access = kAccessStep;
+    timeline.addr = item.addr;
+    timeline.data = item.data;
+    timeline.cycles = 10;
+    const std::vector<bool> irq = run_timeline(timeline);
+    for (int step = 0; step < static_cast<int>(irq.size()); ++step) {
+      const bool high = !item.falls || step <= kAccessStep;
+      if (irq[step] != high) {
+        fail("%s: irq %d in cycle %+d from the access cycle", item.what, static_cast<int>(irq[step]), step - kAccessStep);
+        break;
+      }
+    }
+    write(ORW_CTRL, ORW_CTRL_RFC_EN);
+    drain_queue();
+  }
+}
+
 int RegisterTest::run() {
   top_->clk = 0;
   top_->rst_n = 0;
@@ -353,6 +548,12 @@ int RegisterTest::run() {
     expect(ORW_ERRQ_STATUS, 0x13Fu, 1, "record of the launch in the first cycle");
     write(ORW_ERRQ_POP, 0);
     std::printf("first-cycle launch: %llu cycles\n", static_cast<unsigned long long>(cycle_));
+    return failures_;
+  }
+  if (queue_pop_) {
+    queue_pop();
+    pop_irq();
+    std::printf("queue pop: %llu cycles\n", static_cast<unsigned long long>(cycle_));
     return failures_;
   }
   const Access first = access(false, ORW_ID);
@@ -379,6 +580,10 @@ int RegisterTest::run() {
 
 int run_register_test(Vorw_top *top, bool half_rate, bool first_launch) {
   return RegisterTest(top, half_rate, first_launch).run();
+}
+
+int run_queue_pop_test(Vorw_top *top, bool half_rate) {
+  return RegisterTest(top, half_rate, false, true).run();
 }
 
 }  // namespace orw

@@ -3027,18 +3027,21 @@ int main(int argc, char **argv) {
     }
     else if (arg == "--regs") options.image = "regs";
     else if (arg == "--first-launch") options.image = "first-launch";
+    else if (arg == "--queue-pop") options.image = "queue-pop";
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       std::fprintf(stderr, "unknown option %s\n", arg.c_str());
       return 2;
     }
   }
-  if (options.image == "regs" || options.image == "first-launch") {
+  if (options.image == "regs" || options.image == "first-launch" || options.image == "queue-pop") {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
     context->fatalOnError(false);
     auto top = std::make_unique<Vorw_top>(context.get());
-    int result = orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
+    int result = options.image == "queue-pop"
+                     ? orw::run_queue_pop_test(top.get(), options.half_rate)
+                     : orw::run_register_test(top.get(), options.half_rate, options.image == "first-launch");
     if (context->gotError()) {
       std::printf("ERROR: an assertion of the design failed (message above)\n");
       result += 1;
