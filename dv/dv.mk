@@ -59,7 +59,8 @@ DV_CONTAIN_CYCLES := 100000
 
 .PHONY: dv-model dv-model-mix dv-model-directed dv-top-mix dv-top-mix-rfc-off dv-top-mix-half dv-top-reset \
   dv-top-rand-init dv-top-directed $(addprefix dv-top-,$(DV_PLAIN)) dv-top-containment dv-top-containment-full \
-  dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+  dv-top-regs dv-top-regs-half dv-top-queue_pop dv-top-queue_pop-half dv-top-first-launch dv-top-reset-eager \
+  dv-top-targets
 
 $(DV_BUILD)/%.img: dv/tests/cases/%.s dv/asm/orw_asm.py
 	@mkdir -p $(DV_BUILD)
@@ -120,10 +121,11 @@ $(addprefix dv-top-,$(DV_PLAIN)): dv-top-%: $(DV_SIM_FULL) $(DV_BUILD)/%.img
 	$(DV_SIM_FULL) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
 
 # shared-port contention and a trap beside the sfu at half rate, where the partitions share one sfu credit,
-# a kill that follows the exit event of its warp, and the group switches of the control flow
+# a kill that follows the exit event of its warp, the group switches of the control flow, and the limits of the
+# code window
 DV_HALF_DIRECTED := port_stream sfu_trap exit_then_kill spin_lock spin_lock_ifelse \
   branch_uniform brx_unique brx_misaligned bsync_pass exit_release deadlock yield_pair bsync_pair quantum_write \
-  kill_select trap_select
+  kill_select trap_select pc_limit_pair pc_limit_pair_end pc_limit_line
 
 $(addsuffix -half,$(addprefix dv-top-,$(DV_HALF_DIRECTED))): dv-top-%-half: $(DV_SIM_HALF) $(DV_BUILD)/%.img
 	$(DV_SIM_HALF) --image $(DV_BUILD)/$*.img --seed 5 $(DV_CONFIG_FLAGS) $(DV_COV)
@@ -168,6 +170,13 @@ dv-top-regs: $(DV_SIM_FULL)
 dv-top-regs-half: $(DV_SIM_HALF)
 	$(DV_SIM_HALF) --regs $(DV_COV)
 
+# ERRQ_POP placed cycle by cycle around a record that reaches a full queue, and irq after a pop
+dv-top-queue_pop: $(DV_SIM_FULL)
+	$(DV_SIM_FULL) --queue-pop $(DV_COV)
+
+dv-top-queue_pop-half: $(DV_SIM_HALF)
+	$(DV_SIM_HALF) --queue-pop $(DV_COV)
+
 # a launch handshake in the first cycle after reset, which the interface allows on every port
 dv-top-first-launch: $(DV_SIM_FULL)
 	$(DV_SIM_FULL) --first-launch $(DV_COV)
@@ -196,7 +205,8 @@ dv-top-targets: $(DV_SIM_FULL) $(DV_IMAGES)
 	  $(DV_BUILD)/targets_rfc_0.log || status=1; \
 	exit $$status
 
-TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-first-launch dv-top-reset-eager dv-top-targets
+TESTS += dv-top-containment dv-top-regs dv-top-regs-half dv-top-queue_pop dv-top-queue_pop-half dv-top-first-launch \
+  dv-top-reset-eager dv-top-targets
 
 # issue, operand and wake-up budgets of one dependent chain per partition, with the RFC on and off
 dv-top-latency: $(DV_SIM_FULL) $(DV_BUILD)/latency_chain.img
