@@ -2,7 +2,8 @@ module orw_trap_chk
   import orw_pkg::*;
 #(
     parameter int Sources = NumPartitions + 1,
-    parameter int CountWidth = $clog2(ErrorQueueDepth) + 1
+    parameter int CountWidth = $clog2(ErrorQueueDepth) + 1,
+    parameter logic [ApbAddrWidth-1:0] PopOffset = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,13 +16,11 @@ module orw_trap_chk
     input logic [     Sources-1:0] record_in_valid
 );
 
-  localparam logic [ApbAddrWidth-1:0] ErrqPopOffset = 12'h020;
-
   // the pop is decoded a cycle ahead of its access, so a transfer that breaks apb4 (an access
   // without its setup, or a setup that is dropped) fails here
   trap_pop_setup_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_pop_request_q == (apb_write && apb_paddr == ErrqPopOffset));
+      queue_pop_request_q == (apb_write && apb_paddr == PopOffset));
 
   trap_pop_full_arrival_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -30,7 +29,8 @@ module orw_trap_chk
 endmodule
 
 bind orw_trap orw_trap_chk #(
-    .Sources(Sources)
+    .Sources  (Sources),
+    .PopOffset(RegErrqPop)
 ) u_orw_trap_chk (
     .clk                (clk),
     .rst_n              (rst_n),
