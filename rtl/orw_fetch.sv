@@ -86,6 +86,8 @@ module orw_fetch
   logic                                                    lookup_bus_error_l;
   logic                                                    lookup_drop_l;
   logic                                                    lookup_window_fault_l;
+  logic                                                    lookup_pair_outside_l;
+  logic         [FetchCountWidth-1:0]                      lookup_deliver_count_l;
   logic                                                    lookup_misaligned_l;
   logic                                                    lookup_fault_l;
   cause_e                                                  lookup_cause_l;
@@ -101,6 +103,7 @@ module orw_fetch
   warp_id_t                                                data_warp_d;
   pc_t                                                     data_pc_d;
   logic         [FetchCountWidth-1:0]                      data_count_d;
+  logic         [FetchCountWidth-1:0]                      data_reserved_d;
   logic                                                    data_hit_d;
   logic                                                    data_fault_d;
   cause_e                                                  data_cause_d;
@@ -244,6 +247,12 @@ module orw_fetch
   assign lookup_misaligned_l   = lookup_pc_l[HalfSelectBit-1:0] != '0;
   assign lookup_fault_l        = lookup_window_fault_l || lookup_misaligned_l || lookup_bus_error_l;
 
+  // a pair starts 16-byte aligned above the base, so only the limit can cut its second word, and
+  // the cut trims the delivered count without touching the hit and miss logic
+  assign lookup_pair_outside_l = lookup_count_l == FetchCountWidth'(FetchSlots) &&
+      (lookup_pc_l | pc_t'(InstBytes)) >= ctrl.code_limit;
+  assign lookup_deliver_count_l = lookup_pair_outside_l ? FetchCountWidth'(1) : lookup_count_l;
+
   always_comb begin
     if (lookup_window_fault_l) lookup_cause_l = CausePcWindow;
     else if (lookup_misaligned_l) lookup_cause_l = CausePcMisaligned;
@@ -386,19 +395,21 @@ module orw_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_warp_d  <= '0;
-      data_pc_d    <= '0;
-      data_count_d <= '0;
-      data_hit_d   <= 1'b0;
-      data_fault_d <= 1'b0;
-      data_cause_d <= CauseNone;
+      data_warp_d     <= '0;
+      data_pc_d       <= '0;
+      data_count_d    <= '0;
+      data_reserved_d <= '0;
+      data_hit_d      <= 1'b0;
+      data_fault_d    <= 1'b0;
+      data_cause_d    <= CauseNone;
     end else if (lookup_valid_l) begin
-      data_warp_d  <= lookup_warp_l;
-      data_pc_d    <= lookup_pc_l;
-      data_count_d <= lookup_count_l;
-      data_hit_d   <= lookup_hit_l;
-      data_fault_d <= lookup_fault_l;
-      data_cause_d <= lookup_cause_l;
+      data_warp_d     <= lookup_warp_l;
+      data_pc_d       <= lookup_pc_l;
+      data_count_d    <= lookup_deliver_count_l;
+      data_reserved_d <= lookup_count_l;
+      data_hit_d      <= lookup_hit_l;
+      data_fault_d    <= lookup_fault_l;
+      data_cause_d    <= lookup_cause_l;
     end
   end
 
@@ -426,7 +437,7 @@ module orw_fetch
     end
   end
 
-  assign data_returned_d = data_count_d - data_delivered_d;
+  assign data_returned_d = data_reserved_d - data_delivered_d;
   assign data_deliver_d  = data_valid_d && !data_drop_d && (data_hit_d || data_fault_d);
 
   // output register

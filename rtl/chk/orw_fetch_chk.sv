@@ -23,6 +23,9 @@ module orw_fetch_chk
     input logic                                                   fetch_decode_valid,
     input logic                                                   fetch_decode_fault,
     input logic     [  FetchCountWidth-1:0]                       fetch_decode_count,
+    input pc_t                                                    fetch_decode_packet_pc,
+    input pc_t                                                    code_base,
+    input pc_t                                                    code_limit,
     input logic     [WarpsPerPartition-1:0]                       sched_fetch_eligible,
     input logic     [WarpsPerPartition-1:0]                       flush,
     input logic     [WarpsPerPartition-1:0]                       busy,
@@ -34,6 +37,7 @@ module orw_fetch_chk
     input logic                                                   lookup_miss_l,
     input logic                                                   lookup_drop_l,
     input logic                                                   lookup_fault_l,
+    input logic                                                   lookup_pair_outside_l,
     input logic                                                   miss_fill_write_valid,
     input logic     [WarpsPerPartition-1:0]                       miss_warp_priority,
 
@@ -219,6 +223,27 @@ module orw_fetch_chk
     fetch_decode_valid |-> fetch_decode_count inside {1, 2} &&
                            (!fetch_decode_fault || fetch_decode_count == 1));
 
+  // every delivered word lies inside the window that its lookup saw two cycles before
+  pc_t [1:0] base_q;
+  pc_t [1:0] limit_q;
+  pc_t       packet_last_pc;
+
+  always_ff @(posedge clk) begin
+    base_q  <= {base_q[0], code_base};
+    limit_q <= {limit_q[0], code_limit};
+  end
+
+  assign packet_last_pc = fetch_decode_packet_pc +
+      pc_t'(InstBytes) * (pc_t'(fetch_decode_count) - pc_t'(1));
+
+  packet_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_decode_valid && !fetch_decode_fault |->
+    fetch_decode_packet_pc >= base_q[1] && packet_last_pc < limit_q[1]);
+
+  pair_cut_c :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_hit_l && lookup_pair_outside_l);
+
   // lookup outcomes
   lookup_outcome_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +288,9 @@ bind orw_fetch orw_fetch_chk u_orw_fetch_chk (
     .fetch_decode_valid       (fetch_decode_valid),
     .fetch_decode_fault       (fetch_decode_packet.fault),
     .fetch_decode_count       (fetch_decode_packet.count),
+    .fetch_decode_packet_pc   (fetch_decode_packet.pc),
+    .code_base                (ctrl.code_base),
+    .code_limit               (ctrl.code_limit),
     .sched_fetch_eligible     (sched_fetch_eligible),
     .flush                    (flush),
     .busy                     (busy),
@@ -274,6 +302,7 @@ bind orw_fetch orw_fetch_chk u_orw_fetch_chk (
     .lookup_miss_l            (lookup_miss_l),
     .lookup_drop_l            (lookup_drop_l),
     .lookup_fault_l           (lookup_fault_l),
+    .lookup_pair_outside_l    (lookup_pair_outside_l),
     .miss_fill_write_valid    (miss_fill_write_valid),
     .miss_warp_priority       (miss_warp_priority),
     .miss_phase               (u_miss.phase_q),

@@ -6,7 +6,8 @@ module tb_front;
   localparam bit Partition = 1'b1;
   localparam int MemWords = 8192;
   localparam logic [31:0] CodeBase = 32'h0000_0400;
-  localparam logic [31:0] CodeLimit = 32'h0000_F000;
+  // the second word of a pair, so random runs also meet a pair cut by the limit
+  localparam logic [31:0] CodeLimit = 32'h0000_F008;
   localparam int RandomCycles = 120000;
   localparam int HangCycles = 20000;
   localparam int RandomWaitBound = 4000;
@@ -289,6 +290,14 @@ module tb_front;
     mem[(addr>>3)+words] = {8'h00, 12'h0, 16'h0, 8'd0, 8'd0, 1'b0, 3'd7, 8'h02};
   endfunction
 
+  // movi words ending in an exit
+  function automatic void fill_moves(int unsigned addr, int words);
+    for (int i = 0; i < words; i++) begin
+      mem[(addr>>3)+i] = {20'h0, 16'(i), 8'h0, 8'(i), 1'b0, 3'd7, 8'h2a};
+    end
+    mem[(addr>>3)+words] = {52'h0, 1'b0, 3'd7, 8'h06};
+  endfunction
+
   function automatic void rewrite_straight(int unsigned addr, int words);
     for (int i = 0; i < words; i++) mem[(addr>>3)+i][19:12] = 8'(8 + i % 8);
   endfunction
@@ -464,8 +473,12 @@ module tb_front;
     return e;
   endfunction
 
+  // code window of the model, set with the registers of the dut
+  logic [31:0] code_base;
+  logic [31:0] code_limit;
+
   function automatic inst_t expected_entry(logic [31:0] pc, int reg_count);
-    if (pc < CodeBase || pc >= CodeLimit) return fault_entry(pc, CausePcWindow, 8'h00);
+    if (pc < code_base || pc >= code_limit) return fault_entry(pc, CausePcWindow, 8'h00);
     if (pc[2:0] != 0) return fault_entry(pc, CausePcMisaligned, 8'h00);
     if (error_line(pc)) return fault_entry(pc, CauseFetchError, 8'h00);
     return model_decode(mem[pc>>3], pc, reg_count);
@@ -755,6 +768,13 @@ module tb_front;
     state[w] = WarpRunning;
   endtask
 
+  task automatic set_window(logic [31:0] base, logic [31:0] limit);
+    code_base = base;
+    code_limit = limit;
+    ctrl.code_base = base;
+    ctrl.code_limit = limit;
+  endtask
+
   task automatic settle();
     for (int i = 0; i < W; i++) begin
       if (state[i] == WarpRedirect) state[i] = WarpIdle;
@@ -981,6 +1001,46 @@ module tb_front;
     settle();
   endtask
 
+  // run one warp from pc until the model pops its fault or its redirecting opcode
+  task automatic run_warp(int w, logic [31:0] pc);
+    longint start;
+    steer(w, pc);
+    start = cycle;
+    tick();
+    while (cycle < start + 2000 && state[w] == WarpRunning) tick();
+  endtask
+
+  task automatic run_to_fault(int w, logic [31:0] pc, logic [31:0] fault_pc, string name);
+    run_warp(w, pc);
+    if (state[w] != WarpKilled) begin
+      fail($sformatf("%s: warp %0d did not stop on a fault", name, w));
+    end else if (expect_pc[w] != fault_pc) begin
+      fail($sformatf("%s: warp %0d faulted at %h, expected %h", name, w, expect_pc[w], fault_pc));
+    end
+  endtask
+
+  // window bounds on the second word of a pair
+  task automatic pair_window();
+    int faults_before;
+    fill_moves(32'hB658, 6);
+    mem[32'hB690>>3] = mem[32'hB688>>3];
+    fill_moves(32'hB280, 3);
+    latency_min = 20;
+    latency_max = 20;
+    pop_rate = 1000;
+    set_window(32'hB288, 32'hB688);
+    invalidate_request = 1'b1;
+    tick();
+    faults_before = faults_seen;
+    run_to_fault(13, 32'hB680, 32'hB688, "limit on a missing pair");
+    run_to_fault(14, 32'hB680, 32'hB688, "limit on a cached pair");
+    run_to_fault(15, 32'hB658, 32'hB688, "limit reached from the line before");
+    run_to_fault(16, 32'hB280, 32'hB280, "base on the second word");
+    $display("code window cutting a pair: %0d faults checked", faults_seen - faults_before);
+    set_window(CodeBase, CodeLimit);
+    settle();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1007,8 +1067,7 @@ module tb_front;
     fill_memory();
 
     ctrl = '0;
-    ctrl.code_base = CodeBase;
-    ctrl.code_limit = CodeLimit;
+    set_window(CodeBase, CodeLimit);
     launch_valid = 1'b0;
     launch = '0;
     warp_kill = '0;
@@ -1045,6 +1104,7 @@ module tb_front;
     trapped_waiters();
     invalidate_checks();
     misses_in_order();
+    pair_window();
 
     // random traffic with resets in the middle
     fill_memory();
