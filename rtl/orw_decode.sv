@@ -171,10 +171,13 @@ module orw_decode
     end
   end
 
-  // pc of the oldest instruction not yet issued
+  // Pc of the oldest instruction not yet issued. In the cycle of a launch flush the buffer and
+  // the incoming packet still hold the previous warp of the slot, so fetch gives the start pc.
   always_comb begin
     for (int w = 0; w < W; w++) begin
-      if (buffer_count_q[w] != '0) begin
+      if (launch_flush_q[w]) begin
+        decode_sb_next_pc[w] = fetch_decode_pc[w];
+      end else if (buffer_count_q[w] != '0) begin
         decode_sb_next_pc[w] = buffer_entry_q[w][0].pc;
       end else if (fetch_decode_valid && incoming_warp == warp_id_t'(w)) begin
         decode_sb_next_pc[w] = fetch_decode_packet.pc;

@@ -13,7 +13,7 @@ module orw_fetch
 
     // warps
     input logic                             launch_valid,
-    // a launch only resets the warp here, so only its number is used
+    // a launch resets the warp here, so only its number and start pc are used
     /* verilator lint_off UNUSEDSIGNAL */
     input launch_t                          launch,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -472,6 +472,9 @@ module orw_fetch
         if (redirect_hit[w]) begin
           warp_pc_q[w]  <= simt_fetch_redirect_pc;
           warp_run_q[w] <= 1'b1;
+        end else if (launch_hit[w]) begin
+          // decode names this pc in a watchdog record until the redirect with the start pc comes
+          warp_pc_q[w] <= launch.start_pc;
         end else if (launch_flush_q[w]) begin
           warp_run_q[w] <= 1'b0;
         end else if (data_deliver_d && data_warp_d == warp_id_t'(w)) begin

@@ -58,6 +58,7 @@ module tb_front;
   warp_id_t decode_fetch_credit_warp;
   logic [W-1:0] decode_sched_head_valid;
   inst_t [W-1:0] decode_sched_head;
+  logic [W-1:0] decode_sched_next_valid;
   pc_t [W-1:0] decode_sb_next_pc;
 
   orw_fetch #(
@@ -112,6 +113,7 @@ module tb_front;
       .sched_decode_pop_warp    (sched_decode_pop_warp),
       .decode_sched_head_valid  (decode_sched_head_valid),
       .decode_sched_head        (decode_sched_head),
+      .decode_sched_next_valid  (decode_sched_next_valid),
       .decode_sb_next_pc        (decode_sb_next_pc)
   );
 
@@ -501,6 +503,9 @@ module tb_front;
   longint cycle;
   longint last_pop;
   int random_targets;
+  bit launch_waiting[W];
+  logic [31:0] launch_pc[W];
+  int launch_checks;
 
   // axi slave model
   bit ar_busy[MissRegisters];
@@ -557,6 +562,7 @@ module tb_front;
       hungry[w] = 0;
     end
     for (int m = 0; m < MissRegisters; m++) ar_busy[m] = 0;
+    for (int w = 0; w < W; w++) launch_waiting[w] = 1'b0;
     warp_kill = '0;
     sched_fetch_eligible = '1;
   endtask
@@ -578,6 +584,16 @@ module tb_front;
     if (!rst_n) begin
       if (icache_arvalid || icache_rready) fail("axi valid or ready during reset");
       return;
+    end
+
+    // a launched warp names its start pc until its first redirect
+    for (int i = 0; i < W; i++) begin
+      if (launch_waiting[i]) begin
+        if (decode_sb_next_pc[i] != launch_pc[i]) begin
+          fail($sformatf("warp %0d next pc %h, start %h", i, decode_sb_next_pc[i], launch_pc[i]));
+        end
+        launch_checks++;
+      end
     end
 
     // head checks and pops
@@ -639,6 +655,9 @@ module tb_front;
         launch_valid = 1'b1;
         launch = '0;
         launch.warp = GlobalWarpWidth'(int'(Partition) * W + w);
+        launch.start_pc = 32'h0010_0000 | (32'(cycle) << 3);
+        launch_pc[w] = launch.start_pc;
+        launch_waiting[w] = 1'b1;
         warp_kill[w] = 1'b0;
         reg_count[w] = chance(100) ? 16 : 64 + int'(rand_below(193));
         warp_info[w].reg_count = RegCountWidth'(reg_count[w]);
@@ -647,6 +666,7 @@ module tb_front;
       end else if (state[w] == WarpRedirect && cycle >= event_time[w] && !redirected &&
                    random_mode) begin
         redirected = 1'b1;
+        launch_waiting[w] = 1'b0;
         expect_pc[w] = random_target();
         simt_fetch_redirect_valid = 1'b1;
         simt_fetch_redirect_warp = warp_id_t'(w);
@@ -765,7 +785,19 @@ module tb_front;
     simt_fetch_redirect_warp = warp_id_t'(w);
     simt_fetch_redirect_pc = pc;
     expect_pc[w] = pc;
+    launch_waiting[w] = 1'b0;
     state[w] = WarpRunning;
+  endtask
+
+  // directed launch of one warp, checked from the next cycle on
+  task automatic launch_warp(int w, logic [31:0] pc);
+    launch_valid = 1'b1;
+    launch = '0;
+    launch.warp = GlobalWarpWidth'(int'(Partition) * W + w);
+    launch.start_pc = pc;
+    launch.reg_count = RegCountWidth'(reg_count[w]);
+    launch_pc[w] = pc;
+    launch_waiting[w] = 1'b1;
   endtask
 
   task automatic set_window(logic [31:0] base, logic [31:0] limit);
@@ -1019,6 +1051,11 @@ module tb_front;
     end
   endtask
 
+  task automatic run_to_stop(int w, logic [31:0] pc);
+    run_warp(w, pc);
+    if (state[w] != WarpRedirect) fail($sformatf("warp %0d did not reach its branch", w));
+  endtask
+
   // window bounds on the second word of a pair
   task automatic pair_window();
     int faults_before;
@@ -1041,6 +1078,34 @@ module tb_front;
     settle();
   endtask
 
+  // launches into used slots, with the old buffer empty and full
+  task automatic launch_next_pc();
+    fill_straight(32'hC000, 5);
+    fill_straight(32'hC1B0, 3);
+    fill_straight(32'hC400, 7);
+    fill_straight(32'hC5B8, 3);
+    latency_min = 10;
+    latency_max = 10;
+    pop_rate = 1000;
+    run_to_stop(18, 32'hC000);
+    tick();
+    launch_warp(18, 32'hC1B0);
+    for (int i = 0; i < 6; i++) tick();
+    run_to_stop(18, 32'hC1B0);
+
+    pop_rate = 0;
+    steer(19, 32'hC400);
+    for (int i = 0; i < 60; i++) tick();
+    if (!decode_sched_next_valid[19]) fail("warp 19 did not fill its buffer before its launch");
+    state[19] = WarpIdle;
+    launch_warp(19, 32'hC5B8);
+    for (int i = 0; i < 6; i++) tick();
+    pop_rate = 1000;
+    run_to_stop(19, 32'hC5B8);
+    $display("launch into a used slot: %0d next pc checks", launch_checks);
+    settle();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1058,6 +1123,7 @@ module tb_front;
     invalidate_request = 1'b0;
     record_ar = 1'b0;
     random_targets = 0;
+    launch_checks = 0;
     random_mode = 1'b0;
     pop_rate = 700;
     kill_rate = 1;
@@ -1105,6 +1171,7 @@ module tb_front;
     invalidate_checks();
     misses_in_order();
     pair_window();
+    launch_next_pc();
 
     // random traffic with resets in the middle
     fill_memory();
@@ -1129,6 +1196,7 @@ module tb_front;
     $display(
         "random traffic: %0d instructions checked, %0d faults, %0d bursts, %0d interleaved beats, longest fetch wait %0d",
         checked, faults_seen, axi_bursts, axi_interleaved, longest_wait);
+    $display("next pc after launches: %0d checks in all", launch_checks);
     if (longest_wait > RandomWaitBound) fail("longest fetch wait over its bound in random traffic");
     if (checked < 10000) fail("too few instructions checked");
     if (axi_interleaved == 0) fail("no interleaved read data seen");
