@@ -172,13 +172,16 @@ Each warp holds its fetch PC, a run bit and a credit count of two, the depth of
 its instruction buffer. A credit is taken at select and returned when decode
 pops the entry or when the data stage delivers fewer instructions than were
 reserved. After a redirecting opcode or a fault the run bit is cleared, and the
-warp fetches again only when ``orw_simt`` sends the next PC. A launch clears
-the run bit and the SIMT unit then sends the start PC as a redirect.
+warp fetches again only when ``orw_simt`` sends the next PC. A launch loads
+the start PC into the fetch PC and clears the run bit a cycle later, and the
+SIMT unit then sends the start PC as a redirect.
 
 A hit in a cycle in which a refill beat writes the macro is dropped and
 fetched again, because the refill owns the macro. A fault (PC outside the code
 window, misaligned PC, or a line that returned an error response) is delivered
-as a single fault packet.
+as a single fault packet. When the second word of a pair lies at or above
+CODE_LIMIT, only the first word is delivered, so the second is looked up alone
+and faults there.
 
 Misses
 ~~~~~~
@@ -237,7 +240,9 @@ bit, go to the scheduler and the scoreboard. The scheduler pops at most one
 entry per cycle, in its select stage, and only when the select is not
 cancelled. ``decode_sb_next_pc`` is the PC of the oldest unissued instruction
 (the head, else a packet arriving this cycle, else the fetch PC), used for
-watchdog records. A kill or a launch of the warp empties its buffer, and a pop
+watchdog records. In the cycle of a launch flush the buffer and the arriving
+packet still belong to the slot's previous warp, so the fetch PC, which then
+holds the start PC, is given. A kill or a launch of the warp empties its buffer, and a pop
 of a buffer that is being emptied is ignored.
 
 Scoreboard
