@@ -124,8 +124,15 @@ module orw_sched
         if (launch_hit[w]) begin
           resident_q[w]  <= 1'b1;
           seen_live_q[w] <= 1'b0;
-        end else if (resident_q[w] && simt_sched_active[w] != '0) begin
-          seen_live_q[w] <= 1'b1;
+        end else begin
+          // A trapped warp gets its running group back from the SIMT unit, so it never looks
+          // ended here. Its residency goes with the kill, which falls only after the exit record.
+          if (warp_kill[w]) begin
+            resident_q[w] <= 1'b0;
+          end
+          if (resident_q[w] && simt_sched_active[w] != '0) begin
+            seen_live_q[w] <= 1'b1;
+          end
         end
       end
     end
