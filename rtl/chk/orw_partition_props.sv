@@ -1,3 +1,50 @@
+// ownership of warp 0's rows, from its launch to the fall of its kill after the exit record
+module orw_partition_props
+  import orw_pkg::*;
+#(
+    parameter bit PartitionId = 1'b0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         launch_valid,
+    input global_warp_t launch_warp,
+    input logic         warp_kill
+);
+
+  localparam global_warp_t FirstWarp = global_warp_t'(int'(PartitionId) * WarpsPerPartition);
+
+  logic launch_hit;
+  logic kill_q;
+  logic owned_q;
+
+  assign launch_hit = launch_valid && launch_warp == FirstWarp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q  <= 1'b0;
+      owned_q <= 1'b0;
+    end else begin
+      kill_q <= warp_kill;
+      if (launch_hit) begin
+        owned_q <= 1'b1;
+      end else if (kill_q && !warp_kill) begin
+        owned_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
+
+bind orw_partition orw_partition_props #(
+    .PartitionId(PartitionId)
+) u_orw_partition_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .launch_valid(launch_valid),
+    .launch_warp (launch.warp),
+    .warp_kill   (warp_kill[0])
+);
+
 // cache and write-back properties at three busy registers of warp 0
 bind orw_partition orw_rfcwb_props #(
     .Tracks(3)
@@ -11,11 +58,11 @@ bind orw_partition orw_rfcwb_props #(
       u_wb.warp_info[0].reg_base + 10'd3,
       u_wb.warp_info[0].reg_base + 10'd1
     }),
-    // a followed row is warp 0's only while it is resident and holds that register
+    // a followed row is warp 0's only while it owns its rows and holds that register
     .track_owned({
-      u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd80,
-      u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd3,
-      u_sched.resident_q[0] && u_wb.warp_info[0].reg_count > 9'd1
+      u_orw_partition_props.owned_q && u_wb.warp_info[0].reg_count > 9'd80,
+      u_orw_partition_props.owned_q && u_wb.warp_info[0].reg_count > 9'd3,
+      u_orw_partition_props.owned_q && u_wb.warp_info[0].reg_count > 9'd1
     }),
     .wb_head_valid_s1(u_wb.head_valid_s1),
     .wb_control_s1(u_wb.control_s1),
