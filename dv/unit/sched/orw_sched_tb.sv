@@ -13,6 +13,8 @@ module orw_sched_tb;
   localparam int Quantum = 64;
   localparam int ActiveIssueGap = 96;
   localparam int PromotionBound = (W - ActiveSlots) * (Quantum + 32);
+  localparam int ExitDelay = 4;
+  localparam int TrappedWarps = 17;
 
   logic clk;
   logic rst_n;
@@ -268,7 +270,9 @@ module orw_sched_tb;
     KindPredicateBehind,
     KindRegisterBehind,
     KindHeadPoison,
-    KindWarWindow
+    KindWarWindow,
+    KindLoadUse,
+    KindIllegal
   } program_kind_e;
 
   inst_t         program_inst   [W] [MaxProgram];
@@ -523,6 +527,40 @@ module orw_sched_tb;
         program_inst[warp][1] = with_dst(make_inst(program_pc(warp, 1), OpMovi), 2);
         program_inst[warp][1].imm_valid = 1'b1;
       end
+      KindLoadUse: begin
+        // twelve loads, each followed by an add of the loaded value and a store of the sum
+        length = 38;
+        program_inst[warp][0] = with_dst(make_inst(program_pc(warp, 0), OpMovi), 1);
+        program_inst[warp][0].imm_valid = 1'b1;
+        program_latency[warp][0] = 4;
+        for (int group = 0; group < 12; group++) begin
+          int i;
+          i = 1 + 3 * group;
+          program_inst[warp][i] = with_src(with_dst(make_inst(program_pc(warp, i), OpLd), 2), 0, 1);
+          program_inst[warp][i].is_load = 1'b1;
+          program_inst[warp][i].imm_valid = 1'b1;
+          program_latency[warp][i] = 100;
+          program_inst[warp][i+1] = with_dst(make_inst(program_pc(warp, i + 1), OpIadd), 3);
+          program_inst[warp][i+1] = with_src(with_src(program_inst[warp][i+1], 0, 2), 1, 1);
+          program_latency[warp][i+1] = 4;
+          program_inst[warp][i+2] =
+              with_src(with_src(make_inst(program_pc(warp, i + 2), OpSt), 0, 1), 1, 3);
+          program_inst[warp][i+2].is_store = 1'b1;
+          program_inst[warp][i+2].imm_valid = 1'b1;
+          program_latency[warp][i+2] = 20;
+        end
+      end
+      KindIllegal: begin
+        // an illegal first word, which decode hands over as a faulting control entry
+        length = 2;
+        program_inst[warp][0] = '0;
+        program_inst[warp][0].pc = program_pc(warp, 0);
+        program_inst[warp][0].guard = PredTrue;
+        program_inst[warp][0].port = PortCtrl;
+        program_inst[warp][0].fault = 1'b1;
+        program_inst[warp][0].cause = CauseIllegal;
+        program_poison[warp][0] = 1'b1;
+      end
       KindFaultControl: begin
         // a poisoned load whose release meets control instructions in the pick and select stages
         length = 40;
@@ -614,6 +652,17 @@ module orw_sched_tb;
   int          war_ready_cycle;
   bit          launched           [          W];
   bit          exited             [          W];
+  int          exit_cycle         [          W];
+  bit          kill_falls;
+  int          exit_wait          [          W];
+  bit          gone               [          W];
+  int          gone_binds;
+  int          trapped_flushes;
+  int          relaunch_gap       [          W];
+  int          relaunch_at        [          W];
+  program_kind_e relaunch_kind    [          W];
+  int          promote_wait       [          W];
+  int          promote_wait_max   [          W];
   bit          stalled            [          W];
   int          refill_wait        [          W];
   int          launch_cycle       [          W];
@@ -778,6 +827,11 @@ module orw_sched_tb;
     fault_seen[warp] = -1;
     launched[warp] = 1'b1;
     exited[warp] = 1'b0;
+    exit_cycle[warp] = -1;
+    exit_wait[warp] = 0;
+    gone[warp] = 1'b0;
+    promote_wait[warp] = 0;
+    promote_wait_max[warp] = 0;
     stalled[warp] = 1'b0;
     refill_wait[warp] = 2;
     launch_cycle[warp] = cycle;
@@ -802,7 +856,13 @@ module orw_sched_tb;
       exited[w] = 1'b0;
       control_busy[w] = 1'b0;
       trap_events[w] = 0;
+      exit_wait[w] = 0;
+      gone[w] = 1'b0;
+      relaunch_gap[w] = -1;
+      relaunch_at[w] = -1;
     end
+    gone_binds = 0;
+    trapped_flushes = 0;
     for (int c = 0; c < C; c++) begin
       coll_valid[c]   = 1'b0;
       coll_request[c] = 1'b0;
@@ -891,6 +951,28 @@ module orw_sched_tb;
           && cycle > war_issue[0] && sb_sched_ready[0])
         war_ready_cycle = cycle;
 
+      // the kill of a drained warp falls when its exit record is accepted
+      for (int w = 0; w < W; w++) begin
+        if (kill_falls && kill_level[w] && sb_part_drained[w] && !sched_warp_active[w]) begin
+          exit_wait[w]++;
+        end else begin
+          exit_wait[w] = 0;
+        end
+        if (exit_wait[w] == ExitDelay) begin
+          kill_level[w] = 1'b0;
+          gone[w] = 1'b1;
+          launched[w] = 1'b0;
+          exit_wait[w] = 0;
+          if (relaunch_gap[w] >= 0) relaunch_at[w] = cycle + relaunch_gap[w];
+        end
+        if (relaunch_at[w] == cycle) begin
+          make_program(w, relaunch_kind[w]);
+          launch_queue.push_back(w);
+          relaunch_at[w] = -1;
+          relaunch_gap[w] = -1;
+        end
+      end
+
       // launches, one per cycle
       if (launch_valid) begin
         int w;
@@ -902,6 +984,27 @@ module orw_sched_tb;
       end
       launch_valid <= launch_queue.size() > 0;
       if (launch_queue.size() > 0) launch <= launch_of(launch_queue[0]);
+
+      // a warp whose kill has fallen is never bound again, and a trapped warp keeps its registers
+      if (sched_rfc_bind_valid && gone[sched_rfc_bind_warp]) gone_binds++;
+      if (sched_rfc_flush_valid && kill_level[sched_slot_warp[sched_rfc_flush_slot]]) begin
+        trapped_flushes++;
+        if (sched_rfc_flush_drop)
+          fail($sformatf("trapped warp %0d dropped its cache entries",
+                         sched_slot_warp[sched_rfc_flush_slot]));
+      end
+
+      // longest wait of each warp for a slot while nothing else holds it back
+      for (int w = 0; w < W; w++) begin
+        if (launched[w] && !exited[w] && !kill_level[w] && !sched_warp_active[w]
+            && !sb_sched_wait_long[w] && !simt_sched_wait_long[w] && cycle - launch_cycle[w] > 1)
+        begin
+          promote_wait[w]++;
+          if (promote_wait[w] > promote_wait_max[w]) promote_wait_max[w] = promote_wait[w];
+        end else begin
+          promote_wait[w] = 0;
+        end
+      end
       trap_sb_watchdog <= watchdog_request;
       watchdog_request = '0;
 
@@ -979,7 +1082,7 @@ module orw_sched_tb;
         record_inst[w][issued[w]%RecordDepth]   = expected;
         record_mask[w][issued[w]%RecordDepth]   = sched_issue.mask;
         record_poison[w][issued[w]%RecordDepth] = program_poison[w][issued[w]%program_length[w]];
-        record_done[w][issued[w]%RecordDepth]   = 1'b0;
+        record_done[w][issued[w]%RecordDepth]   = expected.fault;
         if (first_issue[w] < 0) first_issue[w] = cycle;
         idle_active[w] = 0;
 
@@ -997,7 +1100,7 @@ module orw_sched_tb;
             coll_inst[slot] = expected;
             for (int i = 0; i < NumSources; i++) coll_pending[slot][i] = expected.src_valid[i];
           end
-        end else if (expected.port == PortCtrl) begin
+        end else if (expected.port == PortCtrl && !expected.fault) begin
           if (control_busy[w])
             fail($sformatf("warp %0d control issued while one is in progress", w));
           control_busy[w] = 1'b1;
@@ -1102,6 +1205,7 @@ module orw_sched_tb;
             stalled[w]   = 1'b0;
             if (inst.opcode == OpExit) begin
               exited[w] = 1'b1;
+              exit_cycle[w] = cycle;
               simt_sched_active[w] <= '0;
             end
           end
@@ -1168,7 +1272,8 @@ module orw_sched_tb;
                         KindPoisonBehind,
                         KindStoreBehind,
                         KindPredicateBehind,
-                        KindRegisterBehind
+                        KindRegisterBehind,
+                        KindLoadUse
                     })
                   result_due[slot] = cycle
                     + program_latency[coll_warp[c]][s % program_length[coll_warp[c]]];
@@ -1616,7 +1721,7 @@ module orw_sched_tb;
   function automatic bit all_finished(int count);
     for (int w = 0; w < count; w++) begin
       if (program_kind[w] == KindLoop) continue;
-      if (!exited[w] && !kill_level[w]) return 1'b0;
+      if (!exited[w] && !kill_level[w] && !gone[w]) return 1'b0;
       if (retired[w] != issued[w]) return 1'b0;
       if (!sb_part_drained[w]) return 1'b0;
     end
@@ -1748,6 +1853,40 @@ module orw_sched_tb;
     if (war_issue[1] != free_at + 3) fail($sformatf("%s: the writer missed its issue cycle", name));
   endtask
 
+  // launch one warp after reset and wait until the testbench has taken the launch
+  task automatic launch_now(int warp, program_kind_e kind);
+    make_program(warp, kind);
+    launch_queue.push_back(warp);
+    while (launch_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic wait_exit(string name, int warp);
+    int start;
+    start = cycle;
+    while (!(exited[warp] && retired[warp] == issued[warp] && sb_part_drained[warp])) begin
+      @(posedge clk);
+      if (cycle - start > TestCycleLimit) begin
+        fail($sformatf("%s: warp %0d did not exit", name, warp));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_gone(string name, int warp);
+    int start;
+    start = cycle;
+    while (!gone[warp]) begin
+      @(posedge clk);
+      if (cycle - start > TestCycleLimit) begin
+        fail($sformatf("%s: the kill of warp %0d never fell", name, warp));
+        return;
+      end
+    end
+    if (trap_events[warp] != 1 || trap_seen[warp].cause != CauseIllegal)
+      fail($sformatf("%s: warp %0d has %0d trap events, cause %0d", name, warp, trap_events[warp],
+                     trap_seen[warp].cause));
+  endtask
+
   program_kind_e kinds[W];
 
   int unsigned   seed;
@@ -1777,6 +1916,7 @@ module orw_sched_tb;
     last_issue_cycle = 0;
     cycle = 0;
     watchdog_request = '0;
+    kill_falls = 1'b0;
     ctrl = '0;
     ctrl.rfc_enable = 1'b1;
     ctrl.quantum = 16'(Quantum);
@@ -1944,6 +2084,67 @@ module orw_sched_tb;
       reset_and_start(2, kinds, 1);
       wait_finished(name, 1);
       check_war_window(name);
+    end
+
+    // trapped warps whose kill falls with their mask still set, as after an exit record
+    begin
+      string name;
+      int before_cycles;
+      int before_wait;
+      int after_cycles;
+      int after_wait;
+      int stray;
+      name = "trapped warps after their exit";
+      kill_falls = 1'b1;
+      reset_and_start(2, kinds, 0);
+      launch_now(0, KindLoadUse);
+      wait_exit(name, 0);
+      before_cycles = exit_cycle[0] - launch_cycle[0];
+      before_wait = promote_wait_max[0];
+
+      for (int w = 1; w <= TrappedWarps; w++) begin
+        launch_now(w, KindIllegal);
+        wait_gone(name, w);
+      end
+      if (trapped_flushes == 0) fail($sformatf("%s: no trapped warp was flushed", name));
+
+      // nothing is resident, so no slot is held and every stall record says so
+      repeat (8) @(posedge clk);
+      stray = 0;
+      for (int i = 0; i < 8 * Quantum; i++) begin
+        @(posedge clk);
+        if (sched_slot_valid != '0 || !sched_trace_stall_valid
+            || sched_trace_stall != StallNoWarp)
+          stray++;
+      end
+      if (stray != 0)
+        fail($sformatf("%s: %0d cycles with a slot held or a stall other than none", name, stray));
+
+      launch_now(0, KindLoadUse);
+      wait_exit(name, 0);
+      after_cycles = exit_cycle[0] - launch_cycle[0];
+      after_wait = promote_wait_max[0];
+      $display("%s: healthy warp %0d cycles before the traps, %0d after", name, before_cycles,
+               after_cycles);
+      $display("  longest wait for a slot: %0d cycles before, %0d after", before_wait, after_wait);
+      if (after_wait > before_wait + 4 || after_cycles > before_cycles + before_cycles / 4)
+        fail($sformatf("%s: the healthy warp was slowed by the trapped warps", name));
+
+      // the slot of a trapped warp launched again in the first cycle of its fallen kill, and in
+      // the cycle after
+      for (int gap = 0; gap < 2; gap++) begin
+        int w;
+        w = TrappedWarps + 1 + gap;
+        relaunch_gap[w]  = gap;
+        relaunch_kind[w] = KindLoadUse;
+        launch_now(w, KindIllegal);
+        while (relaunch_gap[w] >= 0 || launch_queue.size() > 0) @(posedge clk);
+        wait_exit(name, w);
+      end
+
+      if (gone_binds != 0)
+        fail($sformatf("%s: %0d bindings of warps whose kill had fallen", name, gone_binds));
+      kill_falls = 1'b0;
     end
 
     $display("seed %0d: head cycles compared %0d, not compared %0d (%.2f%%)", seed, seed_compared,
