@@ -681,54 +681,3 @@ two such rows.
        the proof of the half-rate synthesized netlist of an earlier version of ``orw_wb`` with
        eight, most of them warp state read by a warp number past its 24 entries, gave no answer
        after 20 minutes.
-   * - ``dv-top-healthy_after_traps``
-     - Warps that trapped keep taking scheduler time in their partition after their exit records
-       are accepted. The other 23 warps of the healthy warp's partition, launched one after another,
-       should trap on their first word, but from the tenth on each waits longer than the watchdog
-       limit of 2,000 cycles for that first issue and is trapped by the watchdog. The healthy warp, run
-       again alone, is trapped by the watchdog before its first issue, and while its partition holds
-       no warp the stall trace reads Other (7) instead of NoWarp.
-   * - ``dv-top-healthy_after_traps-half``
-     - As ``dv-top-healthy_after_traps``, at half rate.
-   * - ``dv-top-healthy_beside_traps``
-     - Warps that trapped keep taking scheduler time after their exit records are accepted (see
-       ``dv-top-healthy_after_traps``). With the 23 trapped warps of its partition gone, the healthy
-       warp waits longer than the watchdog limit of 2,000 cycles and is trapped by the watchdog in
-       both partitions.
-   * - ``dv-top-healthy_beside_traps-half``
-     - As ``dv-top-healthy_beside_traps``, at half rate.
-   * - ``dv-top-watchdog_launch_pc``
-     - With WATCHDOG at 0 or 1 a warp is trapped by the watchdog before its first issue, and its
-       record names the PC that its slot last fetched for an earlier warp (0x001000a0 here), or 0 in
-       a slot unused since reset, instead of the start PC.
-   * - ``dv-top-watchdog_launch_pc-half``
-     - As ``dv-top-watchdog_launch_pc``, at half rate.
-   * - ``dv-top-pc_limit_pair``
-     - A warp that reaches a CODE_LIMIT on the second word of a 16-byte pair, from the first word
-       of that pair, issues the word at the limit and retires it unsquashed instead of trapping
-       with PC window there (Instruction set specification, Traps). The test places the limit at
-       0x00300688 and reaches it from a start and by a branch at 0x00300680, in both partitions,
-       and launches each of these slots again after its exit with no invalidation between, so
-       that the second run can find its lines in the L0 cache. Both runs end by the EXIT at the
-       limit. The same program with the limit on the first word of a pair
-       (``dv-top-pc_limit_line``) passes.
-   * - ``dv-top-pc_limit_pair-half``
-     - The fault of ``dv-top-pc_limit_pair`` in the half-rate variant.
-   * - ``dv-top-pc_limit_pair_end``
-     - The fault of ``dv-top-pc_limit_pair`` with the limit on the last pair of a line
-       (0x00300EB8). Warps started at 0x00300EB0 escape the trap at both rates, and one started at
-       0x00300E90 at full rate.
-   * - ``dv-top-pc_limit_pair_end-half``
-     - The fault of ``dv-top-pc_limit_pair_end`` in the half-rate variant.
-   * - ``dv-top-queue_pop``
-     - An ERRQ_POP write acts a cycle after its access cycle. A record that reaches a full queue in
-       the access cycle of a pop is lost (31 records held, ERRQ_LOST 1, overflow set), where the
-       Interface specification (Register block) has the pop make room for it, and irq falls in
-       the second cycle after the access cycle of a pop that empties the queue instead of the
-       first. A pop one cycle earlier keeps the record, and an overflow clear in the arrival
-       cycle behaves as specified. The specification does not give the cycle in which the record
-       of a failed launch reaches the queue, so the test takes it as the cycle before irq rises
-       (with IRQ_EN_OVERFLOW set at a full queue), which is two cycles after the launch handshake,
-       and places the pop from three cycles before it to three after.
-   * - ``dv-top-queue_pop-half``
-     - The fault of ``dv-top-queue_pop`` in the half-rate variant.
