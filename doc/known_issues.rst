@@ -570,64 +570,17 @@ two such rows.
        active warp into a flushing slot.
    * - Timing of the joined netlists only
      - ``make synth-0`` and ``make synth-1`` meet 2.6 ns at the slow corner on the current RTL,
-       with +49.6 ps and +56.0 ps of worst slack on their joined netlists (see Timing in the
-       README). Release 1.0 met with +58.2 ps and +110.8 ps. Three pairs of runs were made on the
-       per-thread program counter RTL. In the first ``synth-0`` met with +1.8 ps, on a write-back
-       bank-write row copy, and ``synth-1`` missed by 78.4 ps on the issue register's source
-       bits, which fed both the RFC lookup and the bank request. The lookup then got its own copy
-       of the issue register, after which ``synth-1`` met and ``synth-0`` missed by 57.4 ps on
-       paths from a skid entry of write-back queue 2 through the stage-1 decision into the
-       written and installed masks of stage 2. The stage-1 decision now refuses a victim by the
-       other bus's prepared slot compare and forms the stage-2 unions from per-slot install bits,
-       and the instruction buffer's write enables leave out the flush of the incoming warp. These
-       netlists are timed by ideal clocks and fan-out wire loads before any repair, and the full
-       design has not been through layout (see Layout of part of the design only).
+       with +35.9 ps and +11.5 ps of worst slack on their joined netlists and 76 ps of setup
+       uncertainty (see Timing in the README). These netlists are timed by ideal clocks and
+       fan-out wire loads before any repair, with 50 ps of that uncertainty standing for the skew
+       of a clock tree, and the full design has not been through layout (see Layout of part of the
+       design only).
 
        Each partition is synthesized alone with the unit constraints, which give every input 20%
-       of the period. Timed so, the partitions miss by up to 120.3 ps (partition 1 of
-       ``synth-1``) on paths from the kill input into the instruction buffer, which the joined
-       netlist times from the registers of the top and meets. Only the joined figures count for
-       ``make synth``.
-
-       The stage-1 decision of write-back missed the clock on earlier RTL by up to -104.2 ps at
-       half rate. Two attempts trimmed it (a cut across the RFC and one-hot stage-2 targets, then a
-       registered drain report), and a third prepared the register, distance, stage-2 and slot
-       compares of stage 1 in the skid stage (Prepared compares in the Architecture manual). The
-       table gives the joined figures on each RTL.
-
-       .. list-table::
-          :header-rows: 1
-
-          * - RTL
-            - ``synth-0`` worst slack
-            - ``synth-1`` worst slack
-          * - first with the fan-out limit
-            - -171.6 ps
-            - -96.0 ps
-          * - before the first attempt
-            - -204.5 ps
-            - -204.5 ps
-          * - first attempt
-            - -515.5 ps
-            - -578.3 ps
-          * - second attempt
-            - -30.8 ps
-            - -104.2 ps
-          * - prepared register, distance and stage-2 compares
-            - not joined, partition 1 at -11.6 ps on a bank-write row copy from the slot compare
-            - +4.1 ps
-          * - release 1.0, with the slot compare prepared as well
-            - +58.2 ps
-            - +110.8 ps
-          * - per-thread program counters
-            - +1.8 ps
-            - -78.4 ps
-          * - with the lookup copy of the issue register
-            - -57.4 ps
-            - +83.4 ps
-          * - current, with the stage-1 victim refusal by the prepared slot compare
-            - +49.6 ps
-            - +56.0 ps
+       of the period. Timed so, the partitions miss by up to 201.7 ps (partition 0 of
+       ``synth-0``) on paths from the control and kill inputs into the fetch miss queue and the
+       instruction buffer, which the joined netlist times from the registers of the top and
+       meets. Only the joined figures count for ``make synth``.
    * - Issue register fan-out in the RFC and the scoreboard
      - The issue register is split into copies for the collectors, the SIMT unit and the RFC,
        and the collectors' RFC lookup has a copy of its own, because a source bit shared by the
@@ -642,8 +595,7 @@ two such rows.
        loads, the fault bit 379, each PC bit 243 and each lane-mask bit 225. Synthesis buffers
        these nets. These counts are from partition 0 of ``synth-0`` on the RTL just after the
        issue register was split, where every endpoint of the scheduler, the collectors, the
-       register file and the scoreboard had at least 222.6 ps of slack. The later runs are given
-       in Timing of the joined netlists only.
+       register file and the scoreboard had at least 222.6 ps of slack.
    * - Operand value check on four registers
      - The operand checker compares every lane of each RFC capture and bank read of registers r1,
        r3, r4 and r80 of every warp with a shadow of the last write, and lane 0 only for the other
