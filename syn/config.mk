@@ -53,7 +53,9 @@ export PLACE_DENSITY = 0.55
 ORW_HOLD_UNITS = orw_rf
 ifneq ($(filter $(ORW_UNIT),$(ORW_HOLD_UNITS)),)
 export POST_CTS_TCL = $(ORW_ROOT)/syn/hold_repair.tcl
-export HOLD_SLACK_MARGIN = 20
+# Detailed routing took about 20 ps of hold from the bank write inputs of the register file that
+# the repair at global route had left with 20 ps, so the repairs keep 40 ps.
+export HOLD_SLACK_MARGIN = 40
 endif
 export SYNTH_HIERARCHICAL = 1
 

@@ -2,6 +2,6 @@
 # inputs reach bank macros whose clock arrives later than at the reference macro. Setup has about
 # 1 ns to spare on these paths, so the repair is run again with a higher limit, and with a margin
 # for the detours of routing.
-repair_timing -hold -hold_margin 20 -max_buffer_percent 60 -verbose
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
