@@ -605,21 +605,16 @@ two such rows.
      - The design is laid out unit by unit at 2.6 ns with ``make pnr-UNIT``, and the README gives
        the figures of every unit that routes every net with no DRC violation and no negative setup
        or hold slack at either corner. ``orw_rfc`` was laid out with 4 of its 32 lanes and
-       ``orw_simt`` at 8 of its 24 warps, not at full size. ``orw_wb`` met at both rates after its die was raised from
-       220 to 230 um, on which no pin touches another net. Every
-       other unit met in one run of ``make pnr-UNIT`` with the present constraints. ``orw_collect`` is laid out at full
-       size, and on earlier RTL it met in its third run. The first was stopped after global routing,
-       because 42,513 endpoints missed hold after the clock tree, the worst of them the operand
-       data flops that load from the register-file and RFC ports, and hold repair stopped at the
-       flow's limit of 74,676 buffers with about -400 ps left at WC. In the second its inputs were
-       timed from the clock at one of its registers, which left no hold violation, but the paths
-       from the issue record to the bank read rows missed setup by 52.4 ps at WC after the clock
-       tree, and the run was stopped there. The third timed its outputs from the same register, and
-       the half-rate variant met in its one run with the same constraints.
-       Its dispatch outputs leave the block, whose constraints time them from the ideal clock, and
-       that has not been checked in layout. ``orw_partition`` and ``orw_top`` have no size
-       parameter and have not been laid out, so the paths between units, among them the
-       register-file bank paths of the timing item above, have not been through layout.
+       ``orw_simt`` at 8 of its 24 warps, not at full size. The inputs of ``orw_rf``,
+       ``orw_collect`` and ``orw_wb`` and the outputs of ``orw_collect`` are timed from the clock
+       at one of their own registers (see Layout in the README). The dispatch outputs of
+       ``orw_collect`` leave the block, whose constraints time them from the ideal clock, and that
+       has not been checked in layout. ``orw_partition`` and ``orw_top`` have no size parameter
+       and have not been laid out, so the paths between units, among them the register-file bank
+       paths of the timing item above, have not been through layout. The joined netlists of
+       ``make synth`` keep 50 ps of setup uncertainty for the skew of a tree, where the tree of
+       ``orw_collect`` at full rate has 64.2 ps of skew at WC and that of ``orw_rf`` clocks its
+       bank macros up to 432.5 ps before its flops.
    * - Gate-level runs limited
      - Two tests run on a netlist, ``gl-reset-x`` from unknown values and
        ``gl-top-trap_illegal``. On the current RTL both pass on the joined netlists of
