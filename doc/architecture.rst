@@ -504,7 +504,10 @@ Promotion and demotion
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A slot is Free, Run or Flush. A warp is live from its launch until it is
-killed or has ended, and a warp stopped by a fault stays live until its kill. A
+killed or has ended, and a warp stopped by a fault stays live until its kill.
+A kill also ends the warp's residency in the scheduler, so the warp is not
+live again when the kill falls after its exit record, although the SIMT unit
+gives a trapped warp its running group back. A
 live warp that is not bound and not in a long wait is promoted into a free slot
 whose RFC slot is clean, one per cycle, longest pending first. Promotion binds
 the RFC slot (``sched_rfc_bind_*``). A killed warp is never promoted, so once
