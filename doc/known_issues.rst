@@ -507,6 +507,16 @@ two such rows.
             - ``assign part_warpctl_drained = sb_part_drained & simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``assign part_warpctl_drained = simt_part_idle & ~sched_warp_active & ~rfc_warp_held;``
             - ``dv-top-exit_loads``
+          * - ``packet_window_a``
+            - rtl/orw_fetch.sv
+            - ``assign lookup_deliver_count_l = lookup_pair_outside_l ? FetchCountWidth'(1) : lookup_count_l;``
+            - ``assign lookup_deliver_count_l = lookup_count_l;``
+            - ``test-fetch``
+          * - ``trap_pop_setup_a``
+            - rtl/orw_trap.sv
+            - ``queue_pop_request_q <= apb_psel && !(apb_penable && apb_pready) && apb_pwrite &&``
+            - ``queue_pop_request_q <= apb_psel && apb_penable && apb_pwrite &&``
+            - ``test-trap``
 
        The fault of the drain report that leaves out the scoreboard fails both drain assertions,
        because the warp of that test also has loads unanswered. A second fault of
